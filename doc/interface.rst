@@ -1,0 +1,1019 @@
+Chinde-TBR interface specification
+==================================
+
+Chinde-TBR takes clip-space vertices on a stream, bins them into per-tile
+primitive bitmasks in memory, and renders the binned passes tile by tile into
+a render target in memory. Software drives it through a command ring in
+memory and a small register file. This document defines everything that can
+be seen at the ports and in memory, and the arithmetic that the reference
+model matches bit for bit. Names of constants are those of the include files
+``rtl/include/chd_params.vh`` and ``rtl/include/chd_defs.vh``.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Default
+     - Meaning
+   * - ``TILE_SIZE``
+     - 16, 32
+     - 32
+     - tile edge in pixels
+   * - ``PASS_PRIMS``
+     - 512, 1024, 2048
+     - 2048
+     - primitive IDs per bin pass
+   * - ``SAMPLES``
+     - 1, 4
+     - 4
+     - samples per pixel
+   * - ``QUADS_PER_CLOCK``
+     - 1, 2
+     - 2
+     - shader lanes and raster quads per clock
+
+The render target is at most 2048x2048 pixels in every build. Tiles per axis
+are ``2048 / TILE_SIZE``. Tiles are grouped in mask blocks of 4x2 tiles, so a
+build has ``BLOCKS = (2048/TILE_SIZE)^2 / 8`` blocks, 512 in the default
+build. Primitive IDs of a pass are grouped in ``GROUPS = PASS_PRIMS / 64``
+groups of 64.
+
+Clock and reset
+---------------
+
+The block has one clock ``clk`` and one active-low asynchronous reset
+``rst_n``. The reset clears all control state: the registers return to their
+reset values, both pass buffers are free, every queue is empty, the fault log
+is empty and no fault is active. While ``rst_n`` is low every valid and ready
+output is low, ``irq`` is low, and no port accepts a transfer. Reset may be
+asserted at any time, including in the middle of AXI bursts. The memory and
+the shader are expected to be reset with the block, so no response to a
+request issued before the reset arrives after it. On the first rising edge
+with ``rst_n`` high the block accepts transfers normally: the AXI4-Lite slave
+and the vertex stream may see a transfer in the first cycle after reset.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Signals
+     - Notes
+   * - clock, reset
+     - ``clk``, ``rst_n``
+     - single domain
+   * - vertex stream (in)
+     - ``vs_tvalid``, ``vs_tready``, ``vs_tdata[127:0]``, ``vs_tuser[0]``,
+       ``vs_tlast``
+     - AXI4-Stream, x, y, z, w FP32 in bits [31:0], [63:32], [95:64],
+       [127:96]
+   * - shader request (out)
+     - per lane ``shreq_valid``, ``shreq_ready``, ``shreq_tag[8:0]``,
+       ``shreq_x[10:0]``, ``shreq_y[10:0]``, ``shreq_coverage[15:0]``,
+       ``shreq_bary[255:0]``, ``shreq_prim[10:0]``, ``shreq_pass[7:0]``
+     - ``QUADS_PER_CLOCK`` lanes, vectors concatenated lane 0 lowest
+   * - shader response (in)
+     - per lane ``shrsp_valid``, ``shrsp_ready``, ``shrsp_tag[8:0]``,
+       ``shrsp_color[255:0]``, ``shrsp_kill[3:0]``, ``shrsp_depth[95:0]``
+     - same lane packing
+   * - register slave
+     - ``s_axil_*``: ``awvalid``, ``awready``, ``awaddr[11:0]``, ``wvalid``,
+       ``wready``, ``wdata[31:0]``, ``wstrb[3:0]``, ``bvalid``, ``bready``,
+       ``bresp[1:0]``, ``arvalid``, ``arready``, ``araddr[11:0]``,
+       ``rvalid``, ``rready``, ``rdata[31:0]``, ``rresp[1:0]``
+     - AXI4-Lite, 32-bit
+   * - front-end master
+     - ``m_fe_*``: AXI4 AW, W, B, AR, R channels
+     - 32-bit address, 256-bit data, 4-bit ID
+   * - back-end master
+     - ``m_be_*``: AXI4 AW, W, B, AR, R channels
+     - as the front-end master
+   * - interrupt
+     - ``irq``
+     - level, active high
+
+The AXI4 master channel signals are ``awvalid``, ``awready``, ``awid``,
+``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``wvalid``, ``wready``,
+``wdata``, ``wstrb``, ``wlast``, ``bvalid``, ``bready``, ``bid``, ``bresp``,
+``arvalid``, ``arready``, ``arid``, ``araddr``, ``arlen``, ``arsize``,
+``arburst``, ``rvalid``, ``rready``, ``rid``, ``rdata``, ``rresp`` and
+``rlast``. Every other AXI4 signal takes its default value and is not a port.
+
+AXI4 masters
+~~~~~~~~~~~~
+
+Both masters issue INCR bursts of 32-byte beats (``awsize`` = ``arsize`` =
+5) of 1 to 16 beats, aligned to 32 bytes, never crossing a 4 KB boundary.
+Write strobes may be partial only where a section below says so. The top two
+bits of the ID name the requester and the memory may reorder responses of
+different IDs. Responses of one ID return in request order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Master
+     - ID[3:2]
+     - Requester
+     - Traffic
+   * - front end
+     - 0
+     - cmd
+     - ring reads
+   * - front end
+     - 1
+     - setup
+     - record and state-record writes
+   * - front end
+     - 2
+     - mask
+     - fine-segment writes and fill reads
+   * - back end
+     - 0
+     - pfetch
+     - fine-word and record reads
+   * - back end
+     - 1
+     - wb
+     - tile loads and stores
+
+A read of an address that has a write of the same master outstanding is not
+issued until that write's response has arrived. Traffic of the two masters
+never overlaps in memory while software keeps the pass regions and the
+surfaces apart, and the order between the masters is then free. A response
+with ``SLVERR`` or ``DECERR`` is a bus fault.
+
+Vertex stream
+~~~~~~~~~~~~~
+
+Each beat carries one vertex or, with ``vs_tuser[0]`` set, a restart that
+carries no vertex. ``vs_tlast`` marks the last beat of a draw. The beats of a
+draw are exactly the count given in its DRAW packet, restart beats included,
+and the stream must present the draws in ring order. A draw whose
+``vs_tlast`` is seen on any other beat than its counted last beat is a
+framing fault. After a framing fault the rest of that draw is discarded
+through its ``vs_tlast``. The stream is only read while a draw is open in
+clip, so a stream that runs ahead of the ring is held back by
+``vs_tready``.
+
+Shader interface
+~~~~~~~~~~~~~~~~
+
+The block sends each quad that needs shading as one request on a lane.
+Requests and responses are independent valid/ready channels per lane. The
+shader must answer every request exactly once, on any lane, in any order,
+with the request's tag. A response whose tag is not outstanding is a fault
+and is dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 9
+     - quad tag, 0 to 511
+   * - ``x``, ``y``
+     - 11 each
+     - pixel coordinates of the quad's top-left pixel, both even
+   * - ``coverage``
+     - 16
+     - bit ``4*p + s`` is sample ``s`` of pixel ``p``; pixels are
+       ``p0 = (x, y)``, ``p1 = (x+1, y)``, ``p2 = (x, y+1)``,
+       ``p3 = (x+1, y+1)``; at one sample only bits ``4*p`` are used
+   * - ``bary``
+     - 256
+     - per pixel ``p``, FP32 ``b1`` at bits ``[64p +: 32]`` and ``b2`` at
+       ``[64p+32 +: 32]``
+   * - ``prim``
+     - 11
+     - primitive ID in the pass
+   * - ``pass``
+     - 8
+     - pass number, counted from reset modulo 256
+   * - ``color``
+     - 256
+     - per pixel ``p``, FP16 R, G, B, A at ``[64p +: 16]`` upward
+   * - ``kill``
+     - 4
+     - pixel ``p`` discarded when bit ``p`` is set and the draw state has
+       shader discard
+   * - ``depth``
+     - 96
+     - per pixel ``p``, unorm24 depth at ``[24p +: 24]``, used when the draw
+       state has shader depth
+
+The shader reads the source record of ``(pass, prim)`` from memory to find
+the source primitive and interpolate its attributes. The pass region of a
+quad is not reused before every quad of the pass has been answered.
+
+Register map
+------------
+
+Registers are 32 bits wide at the byte offsets below. Writes with a partial
+``wstrb`` update the selected bytes. Reads of unmapped offsets return zero
+and writes to them are ignored, both with ``OKAY``. Registers marked RW are
+written only while the block is idle (status ``idle`` set) except CONTROL,
+IRQ_STATUS, IRQ_ENABLE, RING_TAIL and FAULT_POP. A write to a locked register
+is ignored and answered with ``SLVERR``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x43484454
+     - block identification
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - [7:0] TILE_SIZE, [11:8] log2(PASS_PRIMS/512), [15:12] SAMPLES,
+       [19:16] QUADS_PER_CLOCK
+   * - 0x008
+     - CONTROL
+     - RW
+     - 0
+     - [0] enable: fetch from the ring; [1] fault clear, write 1, reads 0
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0x2
+     - [0] busy, [1] idle, [2] fault, [3] error, [4] draining
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] frame done, [1] fault, [2] ring empty
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits; ``irq`` = OR of IRQ_STATUS AND IRQ_ENABLE
+   * - 0x020
+     - RING_BASE
+     - RW
+     - 0
+     - byte address, bits [4:0] zero
+   * - 0x024
+     - RING_SIZE
+     - RW
+     - 0
+     - bytes, multiple of 32, 32 to 2^24
+   * - 0x028
+     - RING_HEAD
+     - RW
+     - 0
+     - byte offset of the next packet, multiple of 4, below RING_SIZE
+   * - 0x02C
+     - RING_TAIL
+     - RW
+     - 0
+     - byte offset after the last packet, multiple of 4, below RING_SIZE
+   * - 0x030
+     - PASS_BASE0
+     - RW
+     - 0
+     - pass region of buffer 0, bits [11:0] zero
+   * - 0x034
+     - PASS_BASE1
+     - RW
+     - 0
+     - pass region of buffer 1, bits [11:0] zero
+   * - 0x038
+     - BIN_WIN_BASE
+     - RW
+     - 0
+     - first byte of the bin window
+   * - 0x03C
+     - BIN_WIN_LIMIT
+     - RW
+     - 0
+     - first byte past the bin window
+   * - 0x040
+     - RT_WIN_BASE
+     - RW
+     - 0
+     - first byte of the render-target window
+   * - 0x044
+     - RT_WIN_LIMIT
+     - RW
+     - 0
+     - first byte past the render-target window
+   * - 0x048
+     - CONTEXT
+     - RW
+     - 0
+     - software's context number, copied into fault records
+   * - 0x04C
+     - FRAME_COUNT
+     - RO
+     - 0
+     - frames completed
+   * - 0x050
+     - WATCHDOG
+     - RW
+     - 0x10000
+     - cycles without progress before a watchdog fault, 0 disables
+   * - 0x060
+     - FAULT_STATUS
+     - RO
+     - 0
+     - [3:0] records held, [15:8] records lost, saturating at 255
+   * - 0x064
+     - FAULT_CODE
+     - RO
+     - 0
+     - oldest record: [7:0] code, [15:8] pass
+   * - 0x068
+     - FAULT_CONTEXT
+     - RO
+     - 0
+     - oldest record: context
+   * - 0x06C
+     - FAULT_PRIM
+     - RO
+     - 0
+     - oldest record: [15:0] primitive ID, 0xFFFF when none
+   * - 0x070
+     - FAULT_ADDR
+     - RO
+     - 0
+     - oldest record: address, zero when none
+   * - 0x074
+     - FAULT_POP
+     - WO
+     - 0
+     - write any value to drop the oldest record
+   * - 0x080
+     - CNT_PRIMS
+     - RO
+     - 0
+     - primitives given an ID
+   * - 0x084
+     - CNT_NAN
+     - RO
+     - 0
+     - primitives dropped for NaN or infinity
+   * - 0x088
+     - CNT_CULLED
+     - RO
+     - 0
+     - primitives culled wholly outside a plane
+   * - 0x08C
+     - CNT_CLIPPED
+     - RO
+     - 0
+     - primitives sent to the clipper
+   * - 0x090
+     - CNT_ZERO_AREA
+     - RO
+     - 0
+     - triangles of zero area
+   * - 0x094
+     - CNT_FACE
+     - RO
+     - 0
+     - triangles face-culled
+   * - 0x098
+     - CNT_OFF_TARGET
+     - RO
+     - 0
+     - triangles whose box misses the render target
+   * - 0x09C
+     - CNT_PASSES
+     - RO
+     - 0
+     - passes binned
+
+Counters wrap at 2^32 and are cleared by reset only.
+
+Status bits: ``busy`` is set while any unit holds work. ``idle`` is set when
+the ring is empty or fetching is disabled, and no unit holds work or has a
+request outstanding. ``fault`` is set from the end of an abort until software
+clears it. ``error`` marks a stop without a fault record and is not used by
+a complete build. ``draining`` is set while clip discards stream beats.
+
+Interrupts. ``frame done`` is set when the last pass of a frame has every
+tile stored and its write responses received. ``fault`` is set when an abort
+has finished and the block is idle. ``ring empty`` is set when fetching has
+consumed the ring up to RING_TAIL and every unit is idle.
+
+Command ring
+------------
+
+The ring is RING_SIZE bytes at RING_BASE. While CONTROL.enable is set and
+RING_HEAD differs from RING_TAIL, cmd reads the ring from RING_HEAD, wrapping
+from RING_SIZE to 0, and advances RING_HEAD past each packet it has decoded.
+Software submits work by writing packets and then RING_TAIL. RING_TAIL must
+be written at a packet boundary. A packet whose dwords extend past RING_TAIL
+is a fault. Every packet starts with a header dword whose bits [7:0] are the
+opcode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Packet
+     - Header fields
+     - Payload
+   * - 0x00
+     - NOP
+     - [23:8] payload dwords, [31:24] zero
+     - ignored dwords
+   * - 0x01
+     - SET_STATE
+     - [15:8] first state word, [23:16] count N (1 to 22), [31:24] zero
+     - N state words
+   * - 0x02
+     - DRAW
+     - [10:8] topology, [31:11] zero
+     - one dword: stream beats of the draw, 1 to 2^24 - 1
+   * - 0x03
+     - END_FRAME
+     - [31:8] zero
+     - none
+
+Any other opcode, or a reserved header field that is not zero, is an illegal
+opcode fault. A SET_STATE whose words run past word 21, a DRAW with an
+illegal topology or beat count, and a state word with a value outside its
+range below are state-range faults. Topologies: 0 triangle list, 1 triangle
+strip, 2 triangle fan, 3 point list, 4 line list, 5 line strip.
+
+State words
+~~~~~~~~~~~
+
+Reserved bits must be zero. The draw state words take effect for the draws
+that follow them in the ring. The render-target words (12 to 21) are latched
+at the first DRAW or END_FRAME of a frame and a later change takes effect in
+the next frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Name
+     - Fields and range
+   * - 0
+     - RASTER
+     - [1:0] cull: 0 none, 1 front, 2 back; [2] front face is negative area
+   * - 1
+     - DEPTH
+     - [2:0] depth function, [3] depth test enable, [4] depth write enable,
+       [5] shader discard, [6] shader depth
+   * - 2
+     - STENCIL
+     - [0] enable, [3:1] function, [11:4] reference, [19:12] read mask,
+       [27:20] write mask
+   * - 3
+     - STENCIL_OPS
+     - [2:0] stencil fail, [5:3] depth fail, [8:6] depth pass
+   * - 4
+     - BLEND
+     - [0] enable, [3:1] color equation, [6:4] alpha equation, [10:7] source
+       color factor, [14:11] destination color factor, [18:15] source alpha
+       factor, [22:19] destination alpha factor, [26:23] write mask R, G, B,
+       A; equations 0 to 4, factors 0 to 14
+   * - 5, 6
+     - BLEND_CONST_RG, _BA
+     - FP16 constant color, R in [15:0] of word 5, G [31:16], B and A in
+       word 6; not NaN or infinite
+   * - 7
+     - POINT_SIZE
+     - [15:0] unsigned, 8 fraction bits, 0x0100 to 0x4000
+   * - 8 to 11
+     - VP_SCALE_X, VP_OFFSET_X, VP_SCALE_Y, VP_OFFSET_Y
+     - FP32, finite
+   * - 12
+     - RT_SIZE
+     - [10:0] width - 1, [26:16] height - 1
+   * - 13
+     - RT_FORMAT
+     - [1:0] 0 RGBA8, 1 RGB565, 2 RGBA16F; [2] depth store enable
+   * - 14
+     - RT_COLOR_BASE
+     - byte address, [5:0] zero
+   * - 15
+     - RT_COLOR_PITCH
+     - bytes per row, multiple of 32, at least width times bytes per pixel,
+       below 2^16
+   * - 16
+     - RT_DEPTH_BASE
+     - depth store surface, [5:0] zero
+   * - 17
+     - SCRATCH_COLOR_BASE
+     - scratch color sample surface, [5:0] zero
+   * - 18
+     - SCRATCH_DEPTH_BASE
+     - scratch depth/stencil sample surface, [5:0] zero
+   * - 19, 20
+     - CLEAR_COLOR_RG, _BA
+     - FP16 clear color, packed as words 5 and 6
+   * - 21
+     - CLEAR_DEPTH
+     - [23:0] depth, [31:24] stencil
+
+Depth and stencil functions follow ``CMP_*`` (never, less, equal, less or
+equal, greater, not equal, greater or equal, always), stencil operations
+``SOP_*``, blend equations ``BEQ_*`` and factors ``BF_*`` of the include
+file. A comparison ``f(a, b)`` compares the incoming value ``a`` with the
+stored value ``b``.
+
+Frames and passes
+-----------------
+
+A frame is the work between two END_FRAME packets. Its first DRAW or its
+END_FRAME latches the render-target state. Every accepted primitive gets the
+next primitive ID of the current pass. A pass ends when a primitive needs an
+ID and the pass already holds PASS_PRIMS primitives, when it needs a state
+index and 256 are in use, or at END_FRAME. The pass that ends at END_FRAME is
+the last pass of the frame and may hold no primitive. The pass after it, and
+the first pass after reset or after a fault is cleared, is the first pass of
+a frame. A strip or fan in progress continues in the next pass with its
+assembly state intact. Passes use pass buffer 0 and 1 alternately, starting
+with buffer 0 after reset and after a fault.
+
+Each pass region starts at PASS_BASE0 or PASS_BASE1 and holds, in bytes from
+the base:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Content
+   * - ``64 * id``
+     - setup record of primitive ``id`` (two 32-byte beats)
+   * - ``PASS_PRIMS * 64 + 32 * i``
+     - state record ``i``
+   * - ``PASS_PRIMS * 64 + 8192 + 64 * (g * BLOCKS + b)``
+     - fine segment of group ``g`` and block ``b``
+
+The region is ``PASS_PRIMS * 64 + 8192 + GROUPS * BLOCKS * 64`` bytes long,
+1,187,840 bytes in the default build. It must lie inside the bin window
+``[BIN_WIN_BASE, BIN_WIN_LIMIT)``. It is checked when the pass starts, and a
+pass whose region fails the check raises a bin-window fault before any write.
+
+State records
+~~~~~~~~~~~~~
+
+Before the record of a primitive, setup writes a state record and takes the
+next state index when no state record has yet been written in the pass, or
+when a SET_STATE has written any of words 1 to 6 since the last state record
+was written. The 256-bit record packs the draw state words as below and
+holds zero elsewhere.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Content
+   * - [6:0]
+     - DEPTH [6:0]
+   * - [34:7]
+     - STENCIL [27:0]
+   * - [43:35]
+     - STENCIL_OPS [8:0]
+   * - [70:44]
+     - BLEND [26:0]
+   * - [159:128]
+     - BLEND_CONST_RG
+   * - [191:160]
+     - BLEND_CONST_BA
+
+Setup record
+~~~~~~~~~~~~
+
+Beat 0 is read by the block. Beat 1, the source record, is read by the shader
+only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat 0 bits
+     - Field
+   * - [20:0], [41:21]
+     - X0, Y0, 21-bit signed, 8 fraction bits
+   * - [62:42], [83:63]
+     - X1, Y1
+   * - [104:84], [125:105]
+     - X2, Y2
+   * - [149:126]
+     - Z0, unorm24 depth at vertex 0
+   * - [181:150]
+     - dz/dx, FP32, depth units per 1/256 pixel
+   * - [213:182]
+     - dz/dy, FP32
+   * - [245:214]
+     - reciprocal of the signed doubled area, FP32; its sign is the face
+   * - [253:246]
+     - state index
+   * - [255:254]
+     - zero
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat 1 bits
+     - Field
+   * - [23:0]
+     - index of the primitive in its draw, counting every primitive assembled
+       from the draw from 0, dropped ones included
+   * - [31:24]
+     - index of the draw in its frame, modulo 256
+   * - [63:32], [95:64], [127:96]
+     - clip-space w of corners 0, 1 and 2, FP32
+   * - ``[128 + 42k +: 21]``
+     - weight of source vertex 1 at corner ``k``, unsigned, 20 fraction bits
+   * - ``[149 + 42k +: 21]``
+     - weight of source vertex 2 at corner ``k``
+   * - [255:254]
+     - zero
+
+For a triangle drawn without clipping, corner ``k`` is source vertex ``k``, so
+the weights are (0, 0), (1, 0) and (0, 1). The source vertices of a strip
+triangle are taken in the order given under primitive assembly.
+
+Fine segments and coarse words
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Tile ``(tx, ty)`` lies in block ``b = (ty / 2) * BLOCKS_X + tx / 4`` at
+position ``k = (ty % 2) * 4 + tx % 4``, where ``BLOCKS_X = 2048 / TILE_SIZE /
+4``. Its fine word for group ``g`` is the 64-bit word ``k`` of segment
+``(g, b)``, little-endian, and bit ``j`` of the word is set when primitive
+``64g + j`` of the pass is binned to the tile. Its coarse word holds bit
+``g`` set exactly when that fine word is nonzero. After the pass is flushed,
+every fine word whose coarse bit is set holds exactly the pass's bits. A
+fine word whose coarse bit is clear may hold anything, because the block
+writes only nonzero words (byte strobes cover nonzero words only) and never
+clears memory. Coarse words live on chip and are visible to tests through
+the front-end subsystem's read port.
+
+Vertex processing
+-----------------
+
+Floating-point rules
+~~~~~~~~~~~~~~~~~~~~
+
+Every FP32 operation of the block is one of the following, applied in exactly
+the order written in this document. Inputs that are denormal are taken as
+zero of the same sign. A result is first rounded to 24 significant bits, to
+nearest with ties to even, with an unbounded exponent. A rounded result whose
+magnitude is below 2^-126 becomes zero of the same sign, and one at or above
+2^128 becomes infinity of the same sign. NaN results are the quiet NaN
+0x7FC00000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Result
+   * - ``fmul(a, b)``
+     - rounded ``a * b``
+   * - ``fadd(a, b)``
+     - rounded ``a + b``; an exact zero sum is +0 unless both inputs are -0
+   * - ``i2f(n)``
+     - integer ``n`` rounded to FP32
+   * - ``f2i(a)``
+     - FP32 ``a`` rounded to the nearest integer, ties to even; a NaN or
+       infinite ``a`` gives no integer and the caller's rule applies
+   * - ``recip(a)``
+     - the reciprocal procedure below
+
+``recip(a)`` for a finite nonzero ``a``: let ``a = (-1)^s * m * 2^e`` with
+``m`` in [1, 2) and ``f`` its 23 fraction bits. The seed is ``r0 =
+RECIP_SEED[f[22:15]] * 2^-16`` with ``RECIP_SEED[i] = round(2^24 / (256 + i +
+0.5))``, an integer of at most 16 bits. Then, with ``x = m`` as FP32,
+``t1 = fmul(x, r0)``, ``r1 = fmul(r0, fadd(2.0, -t1))``,
+``t2 = fmul(x, r1)``, ``r2 = fmul(r1, fadd(2.0, -t2))``, and the result is
+``(-1)^s * r2 * 2^-e`` rounded as above (only the flush and overflow rules
+can apply). ``recip(0)`` is not used.
+
+Primitive assembly
+~~~~~~~~~~~~~~~~~~
+
+Vertices of a draw are numbered from 0 in stream order, restart beats
+excluded. A restart beat discards any partial primitive and restarts
+assembly, as if the draw began again at the next beat. Triangle lists take
+vertices ``(3i, 3i+1, 3i+2)``. Strips take ``(i, i+1, i+2)`` for even ``i``
+and ``(i+1, i, i+2)`` for odd ``i``, counted from the last restart. Fans take
+``(0, i+1, i+2)`` counted from the last restart. Point lists take every
+vertex, line lists ``(2i, 2i+1)`` and line strips ``(i, i+1)``. Vertices left
+over at the end of a draw are discarded.
+
+Per-vertex arithmetic
+~~~~~~~~~~~~~~~~~~~~~
+
+For each vertex ``(x, y, z, w)`` after the denormal flush:
+
+1. The vertex is bad when any component is NaN or infinite.
+2. Outcodes, by exact FP32 comparison: left ``x < -w``, right ``x > w``,
+   bottom ``y < -w``, top ``y > w``, near ``z < 0``, far ``z > w``, and
+   w-plane ``w < 2^-20``.
+3. Unless the w-plane bit is set: ``rw = recip(w)``, ``xn = fmul(x, rw)``,
+   ``yn = fmul(y, rw)``, ``zn = fmul(z, rw)``,
+   ``xs = fadd(fmul(xn, VP_SCALE_X), VP_OFFSET_X)`` and likewise ``ys``.
+4. ``X = f2i(xs * 256)``, ``Y = f2i(ys * 256)``. The scaling by 256 is exact
+   unless it overflows to infinity. The vertex is outside the guard band when
+   ``xs`` or ``ys`` is NaN or infinite or ``X`` or ``Y`` lies outside
+   ``[-2^20, 2^20 - 1]``, which is the half-open band [-4096, 4096) pixels.
+5. ``Z = f2i(fmul(zn, 16777215.0))`` clamped to ``[0, 16777215]``.
+
+Screen y grows downward: row 0 of the render target is at the lowest
+address. Pixel ``(px, py)`` covers ``X`` in ``[256 px, 256 px + 256)`` and
+``Y`` likewise.
+
+Per-primitive decisions
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In this order, each counted as listed in the register map:
+
+1. any bad vertex: dropped (CNT_NAN);
+2. the AND of the three vertices' outcodes nonzero: culled (CNT_CULLED);
+3. any vertex with the near, far or w-plane bit, or outside the guard band:
+   sent to the clipper (CNT_CLIPPED);
+4. otherwise the primitive goes to setup as it is.
+
+The clipper clips against the near (``z >= 0``), far (``z <= w``) and w
+(``w >= 2^-20``) planes and the guard band, classifying and interpolating each
+plane with its own distance, and emits a triangle fan whose corners carry
+their source weights.
+
+Triangle setup
+~~~~~~~~~~~~~~
+
+With vertices ``(Xi, Yi, Zi)``, ``dx1 = X1 - X0``, ``dy1 = Y1 - Y0``,
+``dx2 = X2 - X0``, ``dy2 = Y2 - Y0`` and the exact integer
+``area2 = dx1 * dy2 - dx2 * dy1``:
+
+1. ``area2 = 0``: rejected (CNT_ZERO_AREA).
+2. The triangle is front-facing when ``area2 > 0`` and RASTER[2] is clear, or
+   ``area2 < 0`` and RASTER[2] is set. Culled by the cull mode
+   (CNT_FACE) unless it came from a point or line.
+3. The pixel box is ``[min(Xi) >> 8, max(Xi) >> 8]`` by
+   ``[min(Yi) >> 8, max(Yi) >> 8]`` with arithmetic shifts. A box wholly
+   outside ``[0, width - 1]`` by ``[0, height - 1]`` is culled
+   (CNT_OFF_TARGET).
+4. The triangle gets the next ID, and its record holds ``Z0``,
+   ``rarea = recip(i2f(area2))``,
+   ``dzdx = fmul(i2f(dz1 * dy2 - dz2 * dy1), rarea)`` and
+   ``dzdy = fmul(i2f(dz2 * dx1 - dz1 * dx2), rarea)``, with
+   ``dz1 = Z1 - Z0`` and ``dz2 = Z2 - Z0``. The integer products and
+   differences are exact.
+
+Edge functions
+~~~~~~~~~~~~~~
+
+For the edges ``(0,1)``, ``(1,2)`` and ``(2,0)`` and a point ``P`` in
+1/256-pixel units, ``E_ij(P) = (Xj - Xi)(Py - Yi) - (Yj - Yi)(Px - Xi)``.
+With ``s`` the sign of ``area2``, the normalized edge is ``N_ij = s E_ij``,
+which is positive inside. Its coefficients are ``A = -s (Yj - Yi)`` for x and
+``B = s (Xj - Xi)`` for y. An edge is top-left when ``A > 0``, or ``A = 0``
+and ``B > 0``. A sample at ``P`` is covered when, for all three edges,
+``N > 0``, or ``N = 0`` on a top-left edge, and its pixel lies inside the
+render target.
+
+Sample positions in 1/256 pixel from the pixel's top-left corner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Samples
+     - s0
+     - s1
+     - s2
+     - s3
+   * - 4
+     - (96, 32)
+     - (224, 96)
+     - (32, 160)
+     - (160, 224)
+   * - 1
+     - (128, 128)
+     -
+     -
+     -
+
+Binning
+~~~~~~~
+
+The tile box is the pixel box divided by TILE_SIZE (arithmetic shift) and
+clamped to the tiles of the render target, ``[0, ceil(width/TILE_SIZE) -
+1]`` and likewise in y. A box of at most 2x2 tiles marks every tile in it.
+For a larger box, tile ``(tx, ty)`` is marked when, for every edge, the
+largest of ``N`` at the four points ``(256 T tx + {0, 256 T}, 256 T ty + {0,
+256 T})`` is at least zero, with ``T = TILE_SIZE``. This is conservative, so
+a tile holding a covered sample is always marked.
+
+Rasterization
+-------------
+
+The back end renders the passes in binning order. For every tile of the
+render target, in block order (blocks row by row, the tiles of a block row by
+row) it visits the primitives binned to the tile in ascending ID order. A
+primitive's covered samples in the tile are tested, shaded and blended in
+that order. Pixels outside the render target are never rasterized, loaded or
+stored.
+
+Depth
+~~~~~
+
+Depth is unorm24. Let ``(Tx, Ty)`` be the tile's top-left pixel, ``dX =
+256 Tx - X0`` and ``dY = 256 Ty - Y0`` (exact in FP32). The tile's plane
+origin is ``zt = fadd(fadd(fmul(dzdx, i2f(dX)), fmul(dzdy, i2f(dY))),
+i2f(Z0))``, taken as the signed fixed-point ``Zt = f2i(zt * 2^16)`` clamped to
+``[-(2^47 - 1), 2^47 - 1]`` (a NaN or infinite ``zt`` clamps by its sign, NaN
+to zero). The steps are ``Gx = f2i(dzdx * 2^20)`` and ``Gy = f2i(dzdy *
+2^20)``, clamped to ``[-(2^40 - 1), 2^40 - 1]`` the same way. A sample at
+``(u, v)`` sixteenths of a pixel from the tile origin has depth
+``clamp((Zt + Gx u + Gy v + 2^15) >> 16, 0, 16777215)`` with an arithmetic
+shift. Sample positions in sixteenths are those above divided by 16.
+
+Barycentrics
+~~~~~~~~~~~~
+
+For the pixel center ``C = (256 px + 128, 256 py + 128)``,
+``b1 = fmul(i2f(E_20(C)), rarea)`` and ``b2 = fmul(i2f(E_01(C)), rarea)``.
+
+Depth and stencil test
+~~~~~~~~~~~~~~~~~~~~~~
+
+The depth/stencil sample holds depth in [23:0] and stencil in [31:24]. For
+each covered sample: if stencil is enabled, ``func(ref & read mask, stored &
+read mask)`` is tested first and a failing sample takes the stencil-fail
+operation and is removed. Then, if the depth test is enabled, ``func(depth,
+stored depth)`` is tested and a failing sample takes the depth-fail operation
+and is removed. A surviving sample takes the depth-pass operation and, with
+depth write enabled and the depth test enabled, stores its depth. Stencil
+operations write only the bits of the write mask and only when stencil is
+enabled. With the depth test disabled every sample passes the depth test and
+depth is not written.
+
+A quad is the aligned 2x2 pixel group whose top-left pixel has even
+coordinates. A quad of a primitive is sent to the shader when at least one of
+its samples is covered and, for a draw tested early, survives the tests.
+Its request carries the coverage that remains and the barycentrics of all
+four pixels.
+
+A draw with shader discard or shader depth is tested late, after shading: the
+killed pixels' samples are removed first, and with shader depth every sample
+of a pixel takes the shader's depth for that pixel. Other draws are tested
+before shading, and a quad left with no covered sample is not shaded. The
+results are the same as if every test were made in primitive order at retire.
+
+Color
+-----
+
+Formats and conversions
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Bytes per pixel
+     - Encoding
+   * - RGBA8
+     - 4
+     - R [7:0], G [15:8], B [23:16], A [31:24], unorm8
+   * - RGB565
+     - 2
+     - B [4:0], G [10:5], R [15:11], unorm; A reads as 1.0
+   * - RGBA16F
+     - 8
+     - R [15:0], G [31:16], B [47:32], A [63:48], FP16
+
+FP16 arithmetic follows the FP32 rules with 11 significant bits, minimum
+normal 2^-14 and overflow at 2^16. FP16 operations are ``hmul`` and ``hadd``.
+A unorm value ``c`` of ``n`` bits converts to FP16 as ``c / (2^n - 1)``
+rounded to nearest even. FP16 ``v`` converts to unorm ``n`` as NaN to 0,
+clamped to [0, 1], then ``floor(v (2^n - 1) + 1/2)`` exactly. FP16 stored as
+RGBA16F has NaN replaced by 0x7E00. The clear color converts to the format
+the same way.
+
+Blending
+~~~~~~~~
+
+For each sample that survives the tests, the source is the shader's color of
+its pixel and the destination is the stored sample converted to FP16. With
+blending disabled the result is the source. Otherwise each of R, G, B uses
+the color equation and factors, and A the alpha ones:
+
+* ``ADD``: ``hadd(hmul(src, sf), hmul(dst, df))``
+* ``SUBTRACT``: ``hadd(hmul(src, sf), -hmul(dst, df))``
+* ``REV_SUBTRACT``: ``hadd(hmul(dst, df), -hmul(src, sf))``
+* ``MIN``, ``MAX``: ``src < dst ? src : dst`` and ``src > dst ? src : dst``,
+  factors unused
+
+Factors are taken per channel: ``ONE_MINUS_x`` is ``hadd(1.0, -x)``,
+``SRC_ALPHA_SATURATE`` is ``min(src A, hadd(1.0, -dst A))`` for R, G, B and
+1.0 for A, and the constant factors use BLEND_CONST. The result converts to
+the format and only the channels of the write mask are stored.
+
+Resolve
+~~~~~~~
+
+In the last pass of a frame each pixel of the render target is written to
+the color surface at ``RT_COLOR_BASE + y * RT_COLOR_PITCH + x * bytes``. At
+four samples each unorm channel is ``(c0 + c1 + c2 + c3 + 2) >> 2``, and each
+FP16 channel is the FP32 sum ``(c0 + c1) + (c2 + c3)`` of the exact FP32
+values, times 0.25, rounded to FP16. At one sample the sample is written.
+Writes cover only pixels inside the render target, with byte strobes where a
+beat is partly outside.
+
+Sample surfaces
+~~~~~~~~~~~~~~~
+
+In a pass that is not the last of its frame every tile's color and
+depth/stencil samples are stored to the scratch surfaces, and every pass that
+is not the first loads them back. With depth store enabled, the last pass
+also stores the depth/stencil samples to RT_DEPTH_BASE. A sample surface is
+row-major with pitch ``round_up(width, 16) * SAMPLES * bytes`` and sample
+``s`` of pixel ``(x, y)`` at ``base + y * pitch + (x * SAMPLES + s) *
+bytes``, with 4 bytes per depth/stencil sample and the format's bytes per
+color sample. Only pixels inside the render target are loaded or stored.
+
+Window checks
+~~~~~~~~~~~~~
+
+Before the first burst of a tile's load or store, the clipped byte range of
+every row of the tile on every surface it touches must lie inside
+``[RT_WIN_BASE, RT_WIN_LIMIT)``. A tile that fails is never started and
+raises a render-target-window fault. Every write of a pass region must lie
+inside the bin window.
+
+Faults and abort
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Fault
+     - Address field
+   * - 1
+     - illegal opcode
+     - ring address of the header
+   * - 2
+     - packet past RING_TAIL
+     - ring address of the header
+   * - 3
+     - state out of range
+     - ring address of the offending dword
+   * - 4
+     - stream framing
+     - zero
+   * - 5
+     - bin window
+     - first failing byte address
+   * - 6
+     - render-target window
+     - first failing byte address
+   * - 7
+     - front-end bus error
+     - burst address
+   * - 8
+     - back-end bus error
+     - burst address
+   * - 9
+     - shader tag not outstanding
+     - the tag
+   * - 10
+     - watchdog
+     - zero
+   * - 11
+     - shader time limit
+     - the tag
+
+A fault logs a record (code, context, pass, primitive ID, address) in a FIFO
+of eight records. Further faults while it is full are counted as lost. The
+first fault starts an abort: every unit stops starting work and discards its
+queued work, issued bursts complete and every outstanding response is
+received, and both pass buffers are freed. A render-target tile whose resolve
+store has started is completed, so no render-target tile is half-written.
+Other tiles are dropped unwritten. Stores to scratch surfaces stop at a burst
+boundary. A quad whose shader response has not arrived 256 cycles into the
+abort is retired with no coverage, and its tag stays out of use until its
+response arrives or the block is reset. When the abort has finished, STATUS
+has ``fault`` set, IRQ_STATUS ``fault`` is set and the block is idle, within
+2,000 cycles of the fault. No write falls outside the windows during an
+abort.
+
+From the abort until software clears the fault, clip accepts and discards
+every vertex beat. Software must stop and drain its vertex source before it
+clears the fault. It then writes RING_HEAD and RING_TAIL and sets
+CONTROL.enable. The first draw after the clear opens a new frame.
+
+NaN and infinite vertices, zero-area triangles, culled and clipped-away
+primitives are not faults.
