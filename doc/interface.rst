@@ -110,7 +110,9 @@ AXI4 masters
 
 Both masters issue INCR bursts of 32-byte beats (``awsize`` = ``arsize`` =
 5) of 1 to 16 beats, aligned to 32 bytes, never crossing a 4 KB boundary.
-Write strobes may be partial only where a section below says so. The top two
+Record, state-record, ring and load beats are whole. Fine-segment writes
+strobe whole 8-byte words, resolve writes whole pixels and sample-surface
+writes whole samples. The top two
 bits of the ID name the requester and the memory may reorder responses of
 different IDs. Responses of one ID return in request order.
 
@@ -455,7 +457,10 @@ strip, 2 triangle fan, 3 point list, 4 line list, 5 line strip.
 State words
 ~~~~~~~~~~~
 
-Reserved bits must be zero. The draw state words take effect for the draws
+Every state word resets to zero. Reserved bits must be zero. A SET_STATE
+applies its words in order, so the words before an out-of-range word keep
+their new values. RT_COLOR_PITCH is checked when it is written, against the
+RT_SIZE and RT_FORMAT words held at that moment. The draw state words take effect for the draws
 that follow them in the ring. The render-target words (12 to 21) are latched
 at the first DRAW or END_FRAME of a frame and a later change takes effect in
 the next frame.
@@ -748,7 +753,9 @@ In this order, each counted as listed in the register map:
 The clipper clips against the near (``z >= 0``), far (``z <= w``) and w
 (``w >= 2^-20``) planes and the guard band, classifying and interpolating each
 plane with its own distance, and emits a triangle fan whose corners carry
-their source weights.
+their source weights. In this revision of the block the clipper is not
+present: a primitive that needs it is counted in CNT_CLIPPED and dropped.
+Points and lines are also counted in CNT_CLIPPED and dropped.
 
 Triangle setup
 ~~~~~~~~~~~~~~
@@ -864,7 +871,9 @@ A quad is the aligned 2x2 pixel group whose top-left pixel has even
 coordinates. A quad of a primitive is sent to the shader when at least one of
 its samples is covered and, for a draw tested early, survives the tests.
 Its request carries the coverage that remains and the barycentrics of all
-four pixels.
+four pixels. A quad of an early draw that meets a late quad still
+outstanding at its position is tested at retire instead, and its request
+then carries its raster coverage.
 
 A draw with shader discard or shader depth is tested late, after shading: the
 killed pixels' samples are removed first, and with shader depth every sample
@@ -895,11 +904,12 @@ Formats and conversions
      - R [15:0], G [31:16], B [47:32], A [63:48], FP16
 
 FP16 arithmetic follows the FP32 rules with 11 significant bits, minimum
-normal 2^-14 and overflow at 2^16. FP16 operations are ``hmul`` and ``hadd``.
+normal 2^-14, overflow at 2^16 and the quiet NaN 0x7E00. Denormal operands
+are taken as zero in every FP16 operation and comparison. FP16 operations are ``hmul`` and ``hadd``.
 A unorm value ``c`` of ``n`` bits converts to FP16 as ``c / (2^n - 1)``
 rounded to nearest even. FP16 ``v`` converts to unorm ``n`` as NaN to 0,
-clamped to [0, 1], then ``floor(v (2^n - 1) + 1/2)`` exactly. FP16 stored as
-RGBA16F has NaN replaced by 0x7E00. The clear color converts to the format
+clamped to [0, 1], then ``floor(v (2^n - 1) + 1/2)`` exactly. FP16 converts to RGBA16F with denormals flushed to zero of the same sign
+and NaN replaced by 0x7E00. The clear color converts to the format
 the same way.
 
 Blending
@@ -913,8 +923,9 @@ the color equation and factors, and A the alpha ones:
 * ``ADD``: ``hadd(hmul(src, sf), hmul(dst, df))``
 * ``SUBTRACT``: ``hadd(hmul(src, sf), -hmul(dst, df))``
 * ``REV_SUBTRACT``: ``hadd(hmul(dst, df), -hmul(src, sf))``
-* ``MIN``, ``MAX``: ``src < dst ? src : dst`` and ``src > dst ? src : dst``,
-  factors unused
+* ``MIN``, ``MAX``: ``src < dst ? src : dst`` and ``src > dst ? src : dst``
+  on the flushed operands, factors unused; a NaN operand makes the comparison
+  false
 
 Factors are taken per channel: ``ONE_MINUS_x`` is ``hadd(1.0, -x)``,
 ``SRC_ALPHA_SATURATE`` is ``min(src A, hadd(1.0, -dst A))`` for R, G, B and
@@ -997,7 +1008,15 @@ Faults and abort
      - the tag
 
 A fault logs a record (code, context, pass, primitive ID, address) in a FIFO
-of eight records. Further faults while it is full are counted as lost. The
+of eight records. Faults of cmd and clip carry the number of the open pass,
+or of the next pass when none is open, and primitive 0xFFFF. A pass that is
+aborted, or fails its bin-window check, has used its number. A stream
+framing fault is raised at the counted last beat when it lacks
+``vs_tlast``, or at an earlier beat that has it. The address of a
+render-target window fault is the first byte of the first failing row,
+taking the surfaces in the order scratch color load, scratch depth load,
+color or scratch color store, depth store. Code 11 is logged once per
+abort, with the tag of the first quad retired without a response. Further faults while it is full are counted as lost. The
 first fault starts an abort: every unit stops starting work and discards its
 queued work, issued bursts complete and every outstanding response is
 received, and both pass buffers are freed. A render-target tile whose resolve
