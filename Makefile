@@ -1,0 +1,151 @@
+BUILD ?= build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+RUMUR ?= rumur
+CC ?= cc
+FLOW_HOME ?= /opt/orfs/flow
+MODEL_TIMEOUT ?= 300
+TEST_ARGS ?=
+
+TOP_LIST := rtl/chd_top.f
+FE_LIST := rtl/chd_fe.f
+COMMON_LIST := rtl/chd_common.f
+CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
+MACRO_STUBS := syn/asap7_macros_stub.v
+
+# shipped builds: default plus one parameter at the other end of its range
+BUILDS := default tile16 pass512 samples1 quads1
+PARAMS_default :=
+PARAMS_tile16 := TILE_SIZE=16
+PARAMS_pass512 := PASS_PRIMS=512
+PARAMS_samples1 := SAMPLES=1
+PARAMS_quads1 := QUADS_PER_CLOCK=1
+
+COMMON_MODULES := $(basename $(notdir $(filter %.v,$(shell cat $(COMMON_LIST) 2>/dev/null))))
+
+.PHONY: all lint elab test model mutants synth pnr clean
+all: lint elab test
+
+# summary of the status files of a check: $(call summary,check,pieces)
+summary = cat $(addprefix $(BUILD)/$(1)/,$(addsuffix .status,$(2))) | grep -v '^ok' \
+	> $(BUILD)/$(1)/failed.txt; \
+	if [ -s $(BUILD)/$(1)/failed.txt ]; then \
+	  echo "$(1): $$(wc -l < $(BUILD)/$(1)/failed.txt) of $(words $(2)) checks failed"; exit 1; \
+	else \
+	  echo "$(1): all $(words $(2)) checks passed"; \
+	fi
+
+# lint: Verilator -Wall and slang on each build of each file list; every piece
+# writes a status line and the target fails if any piece failed or could not run
+LINT_PIECES := $(foreach b,$(BUILDS),top-$(b) fe-$(b)) top-asap7 $(addprefix common-,$(COMMON_MODULES))
+PARAMS_asap7 :=
+
+lint: $(addprefix lint-,$(LINT_PIECES))
+	@$(call summary,lint,$(LINT_PIECES))
+
+define lint_list
+.PHONY: lint-$(1)-$(2)
+lint-$(1)-$(2):
+	@mkdir -p $(BUILD)/lint
+	@if [ ! -f $(3) ]; then \
+	  echo "FAILED lint $(1) $(2): file list $(3) is missing" | tee $(BUILD)/lint/$(1)-$(2).status; \
+	elif $(VERILATOR) --lint-only -Wall -F $(3) $(6) --top-module $(4) $(addprefix -G,$(PARAMS_$(2))) \
+	       > $(BUILD)/lint/$(1)-$(2).verilator.log 2>&1 \
+	     && $(SLANG) -q -F $(3) $(6) $(5) --top $(4) $(addprefix -G ,$(PARAMS_$(2))) \
+	       > $(BUILD)/lint/$(1)-$(2).slang.log 2>&1; then \
+	  echo "ok lint $(1) $(2)" | tee $(BUILD)/lint/$(1)-$(2).status; \
+	else \
+	  cat $(BUILD)/lint/$(1)-$(2).verilator.log $(BUILD)/lint/$(1)-$(2).slang.log 2>/dev/null | grep -v '^- ' | head -40; \
+	  echo "FAILED lint $(1) $(2), logs in $(BUILD)/lint" | tee $(BUILD)/lint/$(1)-$(2).status; \
+	fi
+endef
+$(foreach b,$(BUILDS),$(eval $(call lint_list,top,$(b),$(TOP_LIST),chd_top,$(CHECKERS))))
+$(eval $(call lint_list,top,asap7,$(TOP_LIST),chd_top,,+define+CHD_ASAP7_MACROS $(MACRO_STUBS)))
+$(foreach b,$(BUILDS),$(eval $(call lint_list,fe,$(b),$(FE_LIST),chd_fe,)))
+$(foreach m,$(COMMON_MODULES),$(eval PARAMS_$(m) :=))
+$(foreach m,$(COMMON_MODULES),$(eval $(call lint_list,common,$(m),$(COMMON_LIST),$(m),)))
+
+# elab: Yosys reads each build of the whole design and fails on a latch, a
+# combinational loop, an undriven or a multiply driven net; the ASAP7 piece
+# checks the RAM macro mapping against blackbox stubs
+ELAB_PIECES := $(BUILDS) asap7
+
+elab: $(addprefix elab-,$(ELAB_PIECES))
+	@$(call summary,elab,$(ELAB_PIECES))
+
+define elab_build
+.PHONY: elab-$(1)
+elab-$(1):
+	@mkdir -p $(BUILD)/elab
+	@if [ ! -f $(TOP_LIST) ]; then \
+	  echo "FAILED elab $(1): file list $(TOP_LIST) is missing" | tee $(BUILD)/elab/$(1).status; \
+	elif ELAB_LIST=$(TOP_LIST) ELAB_TOP=chd_top ELAB_PARAMS="$(2)" ELAB_DEFINES="$(3)" ELAB_FILES="$(4)" \
+	     $(YOSYS) -q -l $(BUILD)/elab/$(1).log -c syn/elab.tcl > /dev/null 2>&1; then \
+	  echo "ok elab $(1)" | tee $(BUILD)/elab/$(1).status; \
+	else \
+	  grep -E 'ERROR|Warning|error:' $(BUILD)/elab/$(1).log | head -40; \
+	  sed -n '/^Latches:/,/^ERROR/p' $(BUILD)/elab/$(1).log | head -40; \
+	  echo "FAILED elab $(1), log $(BUILD)/elab/$(1).log" | tee $(BUILD)/elab/$(1).status; \
+	fi
+endef
+$(foreach b,$(BUILDS),$(eval $(call elab_build,$(b),$(PARAMS_$(b)),,)))
+$(eval $(call elab_build,asap7,,CHD_ASAP7_MACROS,$(MACRO_STUBS)))
+
+# test: every test of dv/tests/tests.txt
+test:
+	$(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/tests --jobs $(JOBS) $(TEST_ARGS)
+
+# model: each Murphi model, checked to the end within MODEL_TIMEOUT seconds
+MODELS := $(sort $(wildcard dv/protocol/*.m))
+
+model:
+	@if [ -z "$(MODELS)" ]; then echo "FAILED model: no models in dv/protocol"; exit 1; fi
+	@command -v $(RUMUR) > /dev/null || { echo "FAILED model: $(RUMUR) not found (apt-get install rumur)"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@status=0; \
+	for model in $(MODELS); do \
+	  name=$$(basename $$model .m); \
+	  if ! $(RUMUR) --output $(BUILD)/model/$$name.c $$model > $(BUILD)/model/$$name.rumur.log 2>&1; then \
+	    tail -20 $(BUILD)/model/$$name.rumur.log; echo "FAILED model $$name: rumur"; status=1; continue; \
+	  fi; \
+	  if ! $(CC) -O2 -mcx16 -pthread -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -latomic \
+	       > $(BUILD)/model/$$name.cc.log 2>&1; then \
+	    tail -20 $(BUILD)/model/$$name.cc.log; echo "FAILED model $$name: compile"; status=1; continue; \
+	  fi; \
+	  timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1; result=$$?; \
+	  if [ $$result -eq 0 ]; then \
+	    echo "ok model $$name: $$(grep -E 'states' $(BUILD)/model/$$name.log | tail -1)"; \
+	  elif [ $$result -eq 124 ]; then \
+	    echo "FAILED model $$name: still running after $(MODEL_TIMEOUT) s"; status=1; \
+	  else \
+	    tail -30 $(BUILD)/model/$$name.log; \
+	    echo "FAILED model $$name: exit $$result, log $(BUILD)/model/$$name.log"; status=1; \
+	  fi; \
+	done; exit $$status
+
+# mutants: the mutant table run against the tests named in it
+MUTANT_SCRIPT := $(firstword $(wildcard scripts/run_mutants*))
+MUTANT_TABLE := $(firstword $(wildcard dv/mutants/*.tsv dv/mutants/*.txt dv/mutants/*.csv))
+
+mutants:
+	@if [ -z "$(MUTANT_TABLE)" ]; then echo "FAILED mutants: no mutant table in dv/mutants"; exit 1; fi
+	@if [ -z "$(MUTANT_SCRIPT)" ]; then echo "FAILED mutants: scripts/run_mutants is missing"; exit 1; fi
+	./$(MUTANT_SCRIPT) $(MUTANT_TABLE)
+
+# synth and pnr: the OpenROAD flow on ASAP7, outside CI
+ORFS = $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(abspath $(BUILD)/pnr) FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(JOBS)
+
+synth:
+	@mkdir -p $(BUILD)/pnr
+	$(ORFS) synth
+
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	$(ORFS) finish
+
+clean:
+	rm -rf $(BUILD)

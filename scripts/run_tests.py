@@ -1,0 +1,422 @@
+#!/usr/bin/env python3
+"""Build the Verilator benches and run the tests listed in dv/tests/tests.txt."""
+
+import argparse
+import fnmatch
+import os
+import re
+import shutil
+import subprocess
+import sys
+import threading
+import time
+import zlib
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+BENCHES = os.path.join(ROOT, "dv", "tests", "benches.txt")
+TESTS = os.path.join(ROOT, "dv", "tests", "tests.txt")
+KNOWN_ISSUES = os.path.join(ROOT, "dv", "known_issues.txt")
+DEFAULT_FILE_LIST = "rtl/chd_top.f"
+MIN_VERILATOR = (5, 52)
+PASS_LINE = "TEST PASSED"
+
+
+def fail(message):
+    print("run_tests: " + message, file=sys.stderr)
+    sys.exit(2)
+
+
+def read_rows(path):
+    rows = []
+    if not os.path.exists(path):
+        return rows
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if line:
+                rows.append((number, line.split()))
+    return rows
+
+
+def read_benches():
+    if not os.path.exists(BENCHES):
+        fail("missing " + os.path.relpath(BENCHES, ROOT))
+    benches = {}
+    for number, fields in read_rows(BENCHES):
+        if len(fields) not in (4, 5):
+            fail("benches.txt line %d: expected <bench> <top> <params|-> <tb.cpp> [file list]" % number)
+        name, top, params, testbench = fields[:4]
+        file_list = fields[4] if len(fields) == 5 else DEFAULT_FILE_LIST
+        if name in benches:
+            fail("benches.txt line %d: bench %s listed twice" % (number, name))
+        overrides = []
+        if params != "-":
+            for item in params.split(","):
+                if not re.match(r"^[A-Za-z_]\w*=\S+$", item):
+                    fail("benches.txt line %d: bad parameter %r" % (number, item))
+                overrides.append(item)
+        benches[name] = {
+            "top": top,
+            "params": overrides,
+            "testbench": testbench,
+            "file_list": file_list,
+        }
+    return benches
+
+
+def read_tests(path):
+    if not os.path.exists(path):
+        fail("missing " + os.path.relpath(path, ROOT))
+    tests = []
+    names = set()
+    for number, fields in read_rows(path):
+        if len(fields) < 2:
+            fail("tests.txt line %d: expected <test> <bench> [args...]" % number)
+        if fields[0] in names:
+            fail("tests.txt line %d: test %s listed twice" % (number, fields[0]))
+        names.add(fields[0])
+        timeout = None
+        args = []
+        for arg in fields[2:]:
+            match = re.match(r"^\+timeout=(\d+)$", arg)
+            if match:
+                timeout = int(match.group(1))
+            else:
+                args.append(arg)
+        tests.append({"name": fields[0], "bench": fields[1], "args": args, "timeout": timeout})
+    return tests
+
+
+def read_known_issues(path):
+    known = {}
+    for _, fields in read_rows(path):
+        known[fields[0]] = " ".join(fields[1:]) or "no reason given"
+    return known
+
+
+def find_verilator():
+    verilator = os.environ.get("VERILATOR") or shutil.which("verilator")
+    if not verilator:
+        fail("verilator not found on PATH")
+    try:
+        version = subprocess.run([verilator, "--version"], capture_output=True, text=True,
+                                 check=True).stdout
+    except (OSError, subprocess.CalledProcessError) as error:
+        fail("cannot run %s: %s" % (verilator, error))
+    match = re.search(r"Verilator (\d+)\.(\d+)", version)
+    if not match or (int(match.group(1)), int(match.group(2))) < MIN_VERILATOR:
+        fail("%s is %s, need Verilator %d.%03d or newer" %
+             (verilator, version.strip(), MIN_VERILATOR[0], MIN_VERILATOR[1]))
+    return verilator
+
+
+class Tokens:
+    """Counting pool of cores shared by bench builds and test runs, served in
+    the order asked for."""
+
+    def __init__(self, count):
+        self.count = count
+        self.free = count
+        self.waiting = []
+        self.condition = threading.Condition()
+
+    def reserve(self):
+        ticket = object()
+        with self.condition:
+            self.waiting.append(ticket)
+        return ticket
+
+    def take(self, wanted, ticket=None):
+        wanted = min(wanted, self.count)
+        ticket = ticket or self.reserve()
+        with self.condition:
+            while self.waiting[0] is not ticket or self.free < wanted:
+                self.condition.wait()
+            self.waiting.pop(0)
+            self.free -= wanted
+            self.condition.notify_all()
+        return wanted
+
+    def give(self, count):
+        with self.condition:
+            self.free += count
+            self.condition.notify_all()
+
+
+def list_weight(path, seen=None):
+    """Bytes of Verilog named by a file list, nested lists included."""
+    seen = seen if seen is not None else set()
+    if path in seen or not os.path.exists(path):
+        return 0
+    seen.add(path)
+    folder = os.path.dirname(path)
+    total = 0
+    tokens = open(path, encoding="utf-8").read().split()
+    for index, token in enumerate(tokens):
+        if token in ("-F", "-f") and index + 1 < len(tokens):
+            total += list_weight(os.path.join(folder, tokens[index + 1]), seen)
+        elif token.endswith((".v", ".sv")):
+            file_path = os.path.join(folder, token)
+            if os.path.exists(file_path):
+                total += os.path.getsize(file_path)
+    return total
+
+
+def sources(pattern_dir):
+    folder = os.path.join(ROOT, pattern_dir)
+    if not os.path.isdir(folder):
+        return []
+    return sorted(os.path.join(folder, name) for name in os.listdir(folder)
+                  if name.endswith(".cpp"))
+
+
+def checker_files():
+    folder = os.path.join(ROOT, "dv", "checkers")
+    if not os.path.isdir(folder):
+        return []
+    return sorted(os.path.join(folder, name) for name in os.listdir(folder)
+                  if name.endswith(".sv"))
+
+
+def build_bench(name, bench, verilator, build_dir, jobs, opt, build_timeout):
+    bench_dir = os.path.join(build_dir, name)
+    os.makedirs(bench_dir, exist_ok=True)
+    log_path = os.path.join(bench_dir, "build.log")
+    binary = os.path.join(bench_dir, "V" + name)
+    file_list = os.path.join(ROOT, bench["file_list"])
+    testbench = os.path.join(ROOT, "dv", "tests", bench["testbench"])
+    problems = []
+    if not os.path.exists(file_list):
+        problems.append("file list %s is missing" % bench["file_list"])
+    if not os.path.exists(testbench):
+        problems.append("testbench %s is missing" % bench["testbench"])
+    if problems:
+        with open(log_path, "w", encoding="utf-8") as log:
+            log.write("\n".join(problems) + "\n")
+        return None, "; ".join(problems)
+
+    include_dirs = ["dv/harness", "dv/model", "dv/tests"]
+    command = [
+        verilator, "--cc", "--exe", "--build", "--assert",
+        "--x-assign", "unique", "--x-initial", "unique",
+        "-j", str(jobs),
+        "--top-module", bench["top"],
+        "--Mdir", os.path.join(bench_dir, "obj"),
+        "-o", binary,
+        "+incdir+" + os.path.join(ROOT, "rtl", "include"),
+        # the model's evaluation code and the testbench at the chosen level,
+        # its run-once initial code unoptimized, which halves the build
+        "-MAKEFLAGS", "OPT_FAST=" + opt,
+        "-MAKEFLAGS", "OPT_SLOW=-O0",
+        "-MAKEFLAGS", "OPT_GLOBAL=-O2",
+    ]
+    for folder in include_dirs:
+        command += ["-CFLAGS", "-I" + os.path.join(ROOT, folder)]
+    for item in bench["params"]:
+        command.append("-G" + item)
+    command += ["-F", file_list]
+    command += checker_files()
+    command.append(testbench)
+    command += sources("dv/harness") + sources("dv/model")
+
+    # every bench compiles the same harness, model and Verilator runtime, so a
+    # compiler cache shared by the benches of one build folder saves most of it
+    environment = dict(os.environ)
+    if "OBJCACHE" not in environment and shutil.which("ccache"):
+        environment["OBJCACHE"] = "ccache"
+        environment.setdefault("CCACHE_DIR", os.path.join(os.path.dirname(bench_dir), "ccache"))
+        environment.setdefault("CCACHE_BASEDIR", ROOT)
+
+    start = time.time()
+    with open(log_path, "w", encoding="utf-8") as log:
+        log.write(" ".join(command) + "\n\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                    env=environment, timeout=build_timeout)
+            status = result.returncode
+        except subprocess.TimeoutExpired:
+            status = "timeout"
+    if status == "timeout":
+        return None, "build timed out after %d s" % build_timeout
+    if status != 0 or not os.path.exists(binary):
+        return None, "build failed, see %s" % os.path.relpath(log_path, ROOT)
+    return binary, "built in %.0f s" % (time.time() - start)
+
+
+def run_test(test, binary, build_dir, timeout):
+    test_dir = os.path.join(build_dir, "tests", test["name"])
+    os.makedirs(test_dir, exist_ok=True)
+    log_path = os.path.join(test_dir, "run.log")
+    args = list(test["args"])
+    if not any(arg.startswith("+verilator+seed+") for arg in args):
+        args.append("+verilator+seed+%d" % (zlib.crc32(test["name"].encode()) % 2147483647 + 1))
+    if not any(arg.startswith("+verilator+rand+reset+") for arg in args):
+        args.append("+verilator+rand+reset+2")
+    command = [binary] + args
+    start = time.time()
+    with open(log_path, "w", encoding="utf-8", errors="replace") as log:
+        log.write(" ".join(command) + "\n\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, cwd=test_dir, stdout=subprocess.PIPE,
+                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                    timeout=timeout)
+            output = result.stdout.decode("utf-8", errors="replace")
+            status = result.returncode
+        except subprocess.TimeoutExpired as expired:
+            output = (expired.output or b"").decode("utf-8", errors="replace")
+            status = None
+        log.write(output)
+    elapsed = time.time() - start
+    relative_log = os.path.relpath(log_path, ROOT)
+    if status is None:
+        return False, "timed out after %d s, log %s" % (timeout, relative_log)
+    if status != 0:
+        return False, "exit %d after %.1f s, log %s" % (status, elapsed, relative_log)
+    if not any(line.strip() == PASS_LINE for line in output.splitlines()):
+        return False, "no '%s' line, log %s" % (PASS_LINE, relative_log)
+    return True, "%.1f s" % elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build-dir", default=os.path.join(
+        os.environ.get("BUILD", os.path.join(ROOT, "build")), "tests"))
+    parser.add_argument("--bench", action="append", default=[],
+                        help="run only the tests of this bench (repeatable, glob)")
+    parser.add_argument("--test", action="append", default=[],
+                        help="run only this test (repeatable, glob)")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--list", action="store_true", help="list the selected tests and exit")
+    parser.add_argument("--timeout", type=int, default=600,
+                        help="seconds per test unless the test gives +timeout=S")
+    parser.add_argument("--build-timeout", type=int, default=1200)
+    parser.add_argument("--opt", default="-O1", help="C++ optimization of the benches")
+    parser.add_argument("--tests-file", default=TESTS, help="test list instead of dv/tests/tests.txt")
+    parser.add_argument("--known-issues", default=KNOWN_ISSUES,
+                        help="known-issues list instead of dv/known_issues.txt")
+    options = parser.parse_args()
+
+    benches = read_benches()
+    tests = read_tests(options.tests_file)
+    known = read_known_issues(options.known_issues)
+
+    selected = tests
+    if options.bench:
+        selected = [test for test in selected
+                    if any(fnmatch.fnmatchcase(test["bench"], pattern) for pattern in options.bench)]
+        for pattern in options.bench:
+            if not any(fnmatch.fnmatchcase(name, pattern) for name in benches):
+                fail("no bench matches %s" % pattern)
+    if options.test:
+        for pattern in options.test:
+            if not any(fnmatch.fnmatchcase(test["name"], pattern) for test in tests):
+                fail("no test matches %s" % pattern)
+        selected = [test for test in selected
+                    if any(fnmatch.fnmatchcase(test["name"], pattern) for pattern in options.test)]
+
+    if options.list:
+        for test in selected:
+            note = "  [known issue: %s]" % known[test["name"]] if test["name"] in known else ""
+            print("%-40s %-24s %s%s" % (test["name"], test["bench"], " ".join(test["args"]), note))
+        return 0
+
+    if not selected:
+        print("no tests selected")
+        print("0 passed, 0 failed")
+        return 1
+
+    verilator = find_verilator()
+    build_dir = os.path.abspath(options.build_dir)
+    os.makedirs(build_dir, exist_ok=True)
+    jobs = max(1, options.jobs)
+    tokens = Tokens(jobs)
+    # the largest designs are built first, with two cores each when cores are
+    # short, so the longest builds do not end up last
+    weights = {name: list_weight(os.path.join(ROOT, benches[name]["file_list"]))
+               for name in {test["bench"] for test in selected if test["bench"] in benches}}
+    needed = sorted(weights, key=lambda name: (-weights[name], name))
+    share = max(1, jobs // max(1, min(len(needed), jobs)))
+    heaviest = max(weights.values()) if weights else 0
+    build_jobs = {name: max(share, 2 if weights[name] * 4 > heaviest * 3 else 1) for name in needed}
+
+    print_lock = threading.Lock()
+    results = {}
+
+    def report(line):
+        with print_lock:
+            print(line, flush=True)
+
+    def finish(test, passed, detail):
+        name = test["name"]
+        if name in known:
+            if passed:
+                state, line = "xpass", "PASS  %s (%s, listed in known issues)" % (name, detail)
+            else:
+                state, line = "xfail", "KNOWN %s (%s: %s)" % (name, known[name], detail)
+        else:
+            state = "pass" if passed else "fail"
+            line = "%s  %s (%s)" % ("PASS" if passed else "FAIL", name, detail)
+        results[name] = state
+        report(line)
+
+    def run_one(test, binary):
+        taken = tokens.take(1)
+        try:
+            limit = options.timeout if test["timeout"] is None else test["timeout"]
+            passed, detail = run_test(test, binary, build_dir, limit)
+        finally:
+            tokens.give(taken)
+        finish(test, passed, detail)
+
+    with ThreadPoolExecutor(max_workers=jobs) as runners:
+
+        def build_one(name, wanted, ticket=None):
+            taken = tokens.take(wanted, ticket)
+            try:
+                binary, detail = build_bench(name, benches[name], verilator, build_dir, taken,
+                                             options.opt, options.build_timeout)
+            finally:
+                tokens.give(taken)
+            report("%s %s (%s)" % ("BUILD" if binary else "NOBUILD", name, detail))
+            for test in selected:
+                if test["bench"] != name:
+                    continue
+                if binary:
+                    runners.submit(run_one, test, binary)
+                else:
+                    finish(test, False, "bench %s did not build" % name)
+
+        for test in selected:
+            if test["bench"] not in benches:
+                finish(test, False, "bench %s is not in benches.txt" % test["bench"])
+
+        # with a compiler cache, one bench is built first with every core so the
+        # others find the shared objects in the cache
+        if shutil.which("ccache") and len(needed) > 1:
+            first = needed[-1]
+            build_one(first, jobs)
+            needed.remove(first)
+        builders = []
+        for name in needed:
+            builder = threading.Thread(target=build_one,
+                                       args=(name, build_jobs[name], tokens.reserve()))
+            builder.start()
+            builders.append(builder)
+        for builder in builders:
+            builder.join()
+
+    passed = sum(1 for state in results.values() if state in ("pass", "xpass"))
+    failed = sum(1 for state in results.values() if state == "fail")
+    known_failures = sum(1 for state in results.values() if state == "xfail")
+    if known_failures:
+        print("%d known failures, listed in %s" % (known_failures,
+                                                   os.path.relpath(options.known_issues, ROOT)))
+    print("%d passed, %d failed" % (passed, failed))
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
