@@ -290,9 +290,5 @@ localparam IRQ_FRAME_DONE = 0;
 localparam IRQ_FAULT = 1;
 localparam IRQ_RING_EMPTY = 2;
 
-// fixed latencies of the shared fp32 blocks, in enabled cycles
-localparam FP_MUL_LATENCY = 3;
-localparam FP_ADD_LATENCY = 4;
-localparam FP_I2F_LATENCY = 3;
-localparam FP_F2I_LATENCY = 2;
-localparam FP_RECIP_LATENCY = 1 + 2 * (2 * FP_MUL_LATENCY + FP_ADD_LATENCY) + 1;
+// latencies of the fp32 and fp16 blocks
+`include "chd_fp.vh"

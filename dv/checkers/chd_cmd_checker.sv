@@ -1,0 +1,117 @@
+module chd_cmd_checker #(
+    parameter TILE_SIZE = 32,
+    parameter PASS_PRIMS = 2048,
+    parameter SAMPLES = 4,
+    parameter QUADS_PER_CLOCK = 2
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_axil_awready,
+    input logic        s_axil_wready,
+    input logic        s_axil_arready,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic        cmd_arvalid,
+    input logic        cmd_arready,
+    input logic [31:0] cmd_araddr,
+    input logic [ 7:0] cmd_arlen,
+    input logic        cmd_rready,
+    input logic        cmd_tok_valid,
+    input logic        cmd_tok_ready,
+    input logic [38:0] cmd_tok_data,
+    input logic        cmd_abort
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "chd_params.vh"
+  `include "chd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // nothing is accepted or offered in reset
+  reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+      !s_axil_bvalid && !s_axil_rvalid && !cmd_arvalid && !cmd_rready && !cmd_tok_valid);
+
+  // register slave responses hold until taken
+  b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+  r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ));
+
+  // ring read bursts
+  ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_arvalid && !cmd_arready |=> cmd_arvalid && $stable(
+      cmd_araddr
+  ) && $stable(
+      cmd_arlen
+  ));
+  ar_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_arvalid |-> cmd_araddr[4:0] == 5'd0);
+  ar_length :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_arvalid |-> cmd_arlen < AXI_MAX_BEATS);
+  ar_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_arvalid |-> ({1'b0, cmd_araddr[11:5]} + {1'b0, cmd_arlen[6:0]}) < 8'd128);
+
+  // token handshake
+  token_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_tok_valid && !cmd_tok_ready |=> cmd_tok_valid && $stable(
+      cmd_tok_data
+  ));
+  token_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_tok_valid |-> cmd_tok_data[CTOK_KIND_LSB+:2] != 2'd3);
+  draw_token_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_tok_valid && cmd_tok_data[CTOK_KIND_LSB+:2] == CTOK_DRAW |->
+      cmd_tok_data[CTOK_INDEX_LSB+:5] <= {2'd0, TOPO_LINE_STRIP} &&
+      cmd_tok_data[CTOK_VALUE_LSB+:32] != 32'd0 && cmd_tok_data[CTOK_VALUE_LSB+24+:8] == 8'd0);
+  state_token_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_tok_valid && cmd_tok_data[CTOK_KIND_LSB+:2] == CTOK_STATE |->
+      cmd_tok_data[CTOK_INDEX_LSB+:5] < STATE_WORDS);
+
+  cover_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(cmd_abort));
+
+endmodule
+
+bind chd_cmd chd_cmd_checker #(
+    .TILE_SIZE      (TILE_SIZE),
+    .PASS_PRIMS     (PASS_PRIMS),
+    .SAMPLES        (SAMPLES),
+    .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+) cmd_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .s_axil_rdata  (s_axil_rdata),
+    .cmd_arvalid   (cmd_arvalid),
+    .cmd_arready   (cmd_arready),
+    .cmd_araddr    (cmd_araddr),
+    .cmd_arlen     (cmd_arlen),
+    .cmd_rready    (cmd_rready),
+    .cmd_tok_valid (cmd_tok_valid),
+    .cmd_tok_ready (cmd_tok_ready),
+    .cmd_tok_data  (cmd_tok_data),
+    .cmd_abort     (cmd_abort)
+);

@@ -1,0 +1,11 @@
++incdir+../../rtl/include
+../../rtl/common/chd_skid.v
+../../rtl/fp/chd_fp_recip_seed.v
+../../rtl/fp/chd_fp_mul.v
+../../rtl/fp/chd_fp_add.v
+../../rtl/fp/chd_fp_i2f.v
+../../rtl/fp/chd_fp_f2i.v
+../../rtl/fp/chd_fp_recip.v
+../../rtl/fe/chd_clip_vertex.v
+../../rtl/fe/chd_clip_assemble.v
+../../rtl/fe/chd_clip.v

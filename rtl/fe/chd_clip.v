@@ -1,0 +1,324 @@
+module chd_clip (
+    clk,
+    rst_n,
+    cmd_tok_valid,
+    cmd_tok_ready,
+    cmd_tok_data,
+    vs_tvalid,
+    vs_tready,
+    vs_tdata,
+    vs_tuser,
+    vs_tlast,
+    clip_tok_valid,
+    clip_tok_ready,
+    clip_tok_data,
+    cmd_abort,
+    clip_count_nan,
+    clip_count_culled,
+    clip_count_clipped,
+    clip_fault_valid,
+    clip_fault_code,
+    clip_fault_pass,
+    clip_fault_prim,
+    clip_fault_addr,
+    clip_quiet,
+    clip_progress,
+    clip_draining
+);
+
+  parameter TILE_SIZE = 32;
+  parameter PASS_PRIMS = 2048;
+  parameter SAMPLES = 4;
+  parameter QUADS_PER_CLOCK = 2;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "chd_params.vh"
+  `include "chd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [1:0] ITEM_VERTEX = 2'd0;
+  localparam [1:0] ITEM_RESTART = 2'd1;
+  localparam [1:0] ITEM_TOKEN = 2'd2;
+  localparam OUTCODE_W = 7;
+  localparam SIDE_W = 2 + 2 + 5 + 32 + 1 + OUTCODE_W;
+  localparam BEATS_W = 24;
+  localparam VS_BEAT_W = VS_DATA_W + 2;
+  localparam [FP32_W-1:0] W_PLANE = 32'h35800000;
+
+  input wire clk;
+  input wire rst_n;
+  input wire cmd_tok_valid;
+  output wire cmd_tok_ready;
+  input wire [CTOK_W-1:0] cmd_tok_data;
+  input wire vs_tvalid;
+  output wire vs_tready;
+  input wire [VS_DATA_W-1:0] vs_tdata;
+  input wire [0:0] vs_tuser;
+  input wire vs_tlast;
+  output wire clip_tok_valid;
+  input wire clip_tok_ready;
+  output wire [STOK_W-1:0] clip_tok_data;
+  input wire cmd_abort;
+  output wire clip_count_nan;
+  output wire clip_count_culled;
+  output wire clip_count_clipped;
+  output reg clip_fault_valid;
+  output wire [FAULT_CODE_W-1:0] clip_fault_code;
+  output wire [7:0] clip_fault_pass;
+  output wire [15:0] clip_fault_prim;
+  output wire [31:0] clip_fault_addr;
+  output reg clip_quiet;
+  output reg clip_progress;
+  output reg clip_draining;
+
+  // input skids; the stream port opens only for the beats of taken draws, or
+  // for every beat while they are being discarded
+  wire beat_room;
+  wire port_open;
+
+  assign vs_tready = beat_room & port_open;
+
+  wire                 token_valid;
+  wire                 token_ready;
+  wire [   CTOK_W-1:0] token_data;
+  wire                 beat_valid;
+  wire                 beat_ready;
+  wire [VS_BEAT_W-1:0] beat_data;
+
+  chd_skid #(
+      .WIDTH(CTOK_W)
+  ) token_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cmd_tok_valid),
+      .in_ready (cmd_tok_ready),
+      .in_data  (cmd_tok_data),
+      .out_valid(token_valid),
+      .out_ready(token_ready),
+      .out_data (token_data)
+  );
+
+  chd_skid #(
+      .WIDTH(VS_BEAT_W)
+  ) beat_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (vs_tvalid & port_open),
+      .in_ready (beat_room),
+      .in_data  ({vs_tlast, vs_tuser[0], vs_tdata}),
+      .out_valid(beat_valid),
+      .out_ready(beat_ready),
+      .out_data (beat_data)
+  );
+
+  // exact comparison a < b after the denormal flush, -0 equal to +0
+  function fp_less;
+    input [FP32_W-1:0] a;
+    input [FP32_W-1:0] b;
+    reg a_zero;
+    reg b_zero;
+    reg a_negative;
+    reg b_negative;
+    begin
+      a_zero     = (a[30:23] == 8'd0);
+      b_zero     = (b[30:23] == 8'd0);
+      a_negative = a[31] & ~a_zero;
+      b_negative = b[31] & ~b_zero;
+      if (a_negative != b_negative) begin
+        fp_less = a_negative;
+      end else if (a_zero & b_zero) begin
+        fp_less = 1'b0;
+      end else if (a_negative) begin
+        fp_less = (b_zero ? 31'd0 : b[30:0]) < a[30:0];
+      end else begin
+        fp_less = (a_zero ? 31'd0 : a[30:0]) < b[30:0];
+      end
+    end
+  endfunction
+
+  // per-vertex flags from the stream beat
+  wire [FP32_W-1:0] x = beat_data[0+:FP32_W];
+  wire [FP32_W-1:0] y = beat_data[FP32_W+:FP32_W];
+  wire [FP32_W-1:0] z = beat_data[2*FP32_W+:FP32_W];
+  wire [FP32_W-1:0] w = beat_data[3*FP32_W+:FP32_W];
+  wire beat_restart = beat_data[VS_DATA_W];
+  wire beat_last = beat_data[VS_DATA_W+1];
+  wire [FP32_W-1:0] w_negated = {~w[31], w[30:0]};
+  wire [FP32_W-1:0] w_flushed = (w[30:23] == 8'd0) ? {w[31], 31'd0} : w;
+  wire bad = (x[30:23] == 8'hFF) | (y[30:23] == 8'hFF) | (z[30:23] == 8'hFF) | (w[30:23] == 8'hFF);
+  wire [OUTCODE_W-1:0] outcode = {
+    fp_less(w, W_PLANE),
+    fp_less(w, z),
+    fp_less(z, {FP32_W{1'b0}}),
+    fp_less(w, y),
+    fp_less(y, w_negated),
+    fp_less(w, x),
+    fp_less(x, w_negated)
+  };
+
+  // draw framing and input choice
+  wire advance;
+  reg [BEATS_W-1:0] beats_left;
+  reg framing_hold;
+  wire draw_open = (beats_left != 0);
+  wire discard_beats = cmd_abort | framing_hold;
+  wire take_beat = beat_valid & draw_open & advance & ~discard_beats;
+  wire take_token = token_valid & ~draw_open & advance & ~discard_beats;
+  wire counted_last = (beats_left == 1);
+  wire framing_error = take_beat & (beat_last != counted_last);
+  wire token_is_draw = (token_data[CTOK_KIND_LSB+:2] == CTOK_DRAW);
+
+  assign beat_ready = take_beat | (beat_valid & discard_beats);
+
+  // stream beats still to be accepted at the port for the open draw
+  reg [BEATS_W-1:0] port_left;
+  reg               port_discard;
+
+  assign port_open = (port_left != 0) | (port_discard & discard_beats);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_left    <= {BEATS_W{1'b0}};
+      port_discard <= 1'b0;
+    end else begin
+      port_discard <= discard_beats;
+      if (discard_beats) begin
+        port_left <= {BEATS_W{1'b0}};
+      end else if (take_token && token_is_draw) begin
+        port_left <= token_data[CTOK_VALUE_LSB+:BEATS_W];
+      end else if (vs_tvalid && vs_tready && !port_discard) begin
+        port_left <= port_left - 1'b1;
+      end
+    end
+  end
+  assign token_ready = take_token | (token_valid & cmd_abort);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_left       <= {BEATS_W{1'b0}};
+      framing_hold     <= 1'b0;
+      clip_fault_valid <= 1'b0;
+    end else begin
+      clip_fault_valid <= framing_error;
+      if (cmd_abort) begin
+        beats_left   <= {BEATS_W{1'b0}};
+        framing_hold <= 1'b0;
+      end else if (framing_error) begin
+        beats_left   <= {BEATS_W{1'b0}};
+        framing_hold <= 1'b1;
+      end else if (take_beat) begin
+        beats_left <= beats_left - 1'b1;
+      end else if (take_token && token_is_draw) begin
+        beats_left <= token_data[CTOK_VALUE_LSB+:BEATS_W];
+      end
+    end
+  end
+
+  // clip knows no pass number; cmd logs the current one with the record
+  assign clip_fault_code = FAULT_STREAM_FRAMING;
+  assign clip_fault_pass = 8'd0;
+  assign clip_fault_prim = 16'hFFFF;
+  assign clip_fault_addr = 32'd0;
+
+  // into the vertex pipeline; the beat that breaks the framing is not used
+  wire pipe_in_valid = (take_beat & ~framing_error) | take_token;
+  wire [1:0] pipe_item = take_token ? ITEM_TOKEN : (beat_restart ? ITEM_RESTART : ITEM_VERTEX);
+  wire [SIDE_W-1:0] pipe_side = take_token ?
+      {{(OUTCODE_W + 1) {1'b0}}, token_data[CTOK_VALUE_LSB+:32], token_data[CTOK_INDEX_LSB+:5],
+       token_data[CTOK_KIND_LSB+:2], pipe_item} :
+      {outcode, bad, w_flushed, 5'd0, 2'd0, pipe_item};
+
+  wire pipe_out_valid;
+  wire [SIDE_W-1:0] pipe_out_side;
+  wire [FIX_W-1:0] pipe_out_x;
+  wire [FIX_W-1:0] pipe_out_y;
+  wire [DEPTH_W-1:0] pipe_out_z;
+  wire pipe_out_band;
+  wire pipe_occupied;
+
+  chd_clip_vertex #(
+      .TILE_SIZE      (TILE_SIZE),
+      .PASS_PRIMS     (PASS_PRIMS),
+      .SAMPLES        (SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK),
+      .SIDE_W         (SIDE_W)
+  ) vertex (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .advance         (advance),
+      .flush           (cmd_abort),
+      .in_valid        (pipe_in_valid),
+      .in_side         (pipe_side),
+      .in_x            (x),
+      .in_y            (y),
+      .in_z            (z),
+      .in_w            (w),
+      .out_valid       (pipe_out_valid),
+      .out_side        (pipe_out_side),
+      .out_x           (pipe_out_x),
+      .out_y           (pipe_out_y),
+      .out_z           (pipe_out_z),
+      .out_outside_band(pipe_out_band),
+      .occupied        (pipe_occupied)
+  );
+
+  // assembly and decisions
+  wire assembled_valid;
+  wire [STOK_W-1:0] assembled_data;
+  wire output_ready;
+
+  chd_clip_assemble #(
+      .TILE_SIZE      (TILE_SIZE),
+      .PASS_PRIMS     (PASS_PRIMS),
+      .SAMPLES        (SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK),
+      .SIDE_W         (SIDE_W)
+  ) assemble (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .advance           (advance),
+      .flush             (cmd_abort),
+      .in_valid          (pipe_out_valid),
+      .in_side           (pipe_out_side),
+      .in_x              (pipe_out_x),
+      .in_y              (pipe_out_y),
+      .in_z              (pipe_out_z),
+      .in_outside_band   (pipe_out_band),
+      .out_valid         (assembled_valid),
+      .out_data          (assembled_data),
+      .clip_count_nan    (clip_count_nan),
+      .clip_count_culled (clip_count_culled),
+      .clip_count_clipped(clip_count_clipped)
+  );
+
+  // the whole pipeline moves when the output skid has room, so the enable
+  // comes straight from a register
+  assign advance = output_ready;
+
+  chd_skid #(
+      .WIDTH(STOK_W)
+  ) output_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (assembled_valid & ~cmd_abort),
+      .in_ready (output_ready),
+      .in_data  (assembled_data),
+      .out_valid(clip_tok_valid),
+      .out_ready(clip_tok_ready),
+      .out_data (clip_tok_data)
+  );
+
+  // status
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clip_quiet    <= 1'b1;
+      clip_progress <= 1'b0;
+      clip_draining <= 1'b0;
+    end else begin
+      clip_quiet <= ~draw_open & ~pipe_occupied & ~assembled_valid & ~clip_tok_valid & ~token_valid;
+      clip_progress <= take_beat | take_token | (clip_tok_valid & clip_tok_ready);
+      clip_draining <= discard_beats;
+    end
+  end
+
+endmodule
