@@ -871,8 +871,10 @@ A quad is the aligned 2x2 pixel group whose top-left pixel has even
 coordinates. A quad of a primitive is sent to the shader when at least one of
 its samples is covered and, for a draw tested early, survives the tests.
 Its request carries the coverage that remains and the barycentrics of all
-four pixels. A quad of an early draw that meets a late quad still
-outstanding at its position is tested at retire instead, and its request
+four pixels. Every covered quad of a late draw is sent, so the hierarchical
+depth reject never skips a block of a late draw. A quad of an early draw
+that meets a late quad still outstanding at its position is tested at
+retire instead, and its request
 then carries its raster coverage.
 
 A draw with shader discard or shader depth is tested late, after shading: the

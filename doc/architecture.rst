@@ -1,0 +1,549 @@
+Architecture
+============
+
+Chinde-TBR bins and renders in zones. The front end turns clip-space
+vertices into setup records and records, for every tile, which primitives of
+the current pass may touch it. The back end visits the tiles one after
+another, rasterizes the primitives recorded for each tile in primitive order,
+tests depth and stencil, has the quads shaded, restores primitive order where
+shaded quads overlap, blends them into an on-chip tile buffer and writes the
+finished tile to memory. Two pass buffers let the back end render one pass
+while the front end bins the next.
+
+The whole block runs on one clock, ``clk``, at 575 MHz and has one
+active-low asynchronous reset, ``rst_n``.
+
+.. code-block:: text
+
+                         AXI4-Lite (registers)
+                                 |
+   ring, via FE master ------> [cmd] ------> irq
+                                 |  state and draw tokens
+                                 v
+   vertex stream ----------> [clip] --> [setup] --> [bin] --> [mask] <--> coarse SRAM x2
+   (AXI4-Stream, 128 bit)                   |                    |              |
+                                            | records            | fine         |
+                                            v                    v segments     |
+                           ========== FE AXI master (256 bit) ==========        |
+                                                                                | coarse
+                                                                                v rows
+   BE AXI master <-----> [pfetch] <------------- fine-word requests ---------- [walk]
+   (256 bit)       ^         |
+                   |         | primitive IDs and records, in order
+                   |         v
+                   |      [rast] ---> [zs] (early) ---> [order] <-----> shader
+                   |                                       |
+                   |                                       | retire
+                   |                                       v
+                   |                    [zs] (late) ---> [blend] ---> [wb]
+                   |                                                    |
+                   +------------------ tile store and load -------------+
+
+Build parameters
+----------------
+
+Four parameters size the block. The render target is at most 2048x2048
+pixels in every build and need not be a multiple of the tile size. Pixels
+outside the render-target width and height are never rasterized, loaded or
+stored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Default
+   * - ``TILE_SIZE``
+     - 16, 32
+     - 32
+   * - ``PASS_PRIMS``
+     - 512, 1024, 2048
+     - 2048
+   * - ``SAMPLES``
+     - 1, 4
+     - 4
+   * - ``QUADS_PER_CLOCK``
+     - 1, 2
+     - 2
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - Unit
+     - Function
+     - Rate
+   * - cmd
+     - Ring fetch, packet decode, opcode and range checks, state vector,
+       registers, fault log, abort control, watchdog, interrupt
+     - one packet dword per clock
+   * - clip
+     - Primitive assembly (lists, strips, fans, restart), NaN and infinity
+       drop, frustum cull, guard-band test, clipper, perspective divide,
+       viewport transform to 8 fraction bits, point and line expansion
+     - one vertex per clock, clipped primitives slower
+   * - setup
+     - Edge equations, face and zero-area rejection, bounding box, depth
+       plane, reciprocal area, primitive ID and state index, record writer
+     - one triangle per clock
+   * - bin
+     - Pass allocation and flush, tile coverage
+     - one aligned 2x2 tile group per clock
+   * - mask
+     - Coarse SRAMs, write-combining buffer (WCB) of fine segments, fills,
+       evictions, coarse row updates, fast clear
+     - one block record per clock
+   * - walk
+     - Tile walker, 32-bit coarse iterator, 64-bit fine iterator
+     - two primitive IDs per clock, ascending
+   * - pfetch
+     - Fine-word and record reads (32 outstanding), record and state
+       caches, in-order return
+     - two lookups per clock
+   * - rast
+     - Per-tile edge setup, 8x8 block reject and accept, hierarchical
+       depth reject, sample coverage under the top-left rule, sample depth,
+       barycentrics
+     - two quads per clock of one primitive
+   * - zs
+     - Two depth and stencil tile buffers, early test, per-block depth
+       bounds, late test at retire
+     - two quads per clock each way
+   * - order
+     - 512 quad tags, shader request and response, per-position ordering,
+       retire
+     - two quads per clock each way
+   * - blend
+     - Two color tile buffers, format conversion, blend equations, write
+       masks
+     - two opaque quads or eight blended samples per clock
+   * - wb
+     - Tile store (box resolve or samples), tile load, 256-bit bursts,
+       window checks
+     - one beat per clock
+
+Front end
+---------
+
+Command fetch
+~~~~~~~~~~~~~
+
+cmd reads the ring in 256-bit beats between the head and tail registers and
+decodes packets made of 32-bit dwords. The packets are NOP, SET_STATE, DRAW
+and END_FRAME. cmd holds the current state vector and sends state and draw
+tokens to clip on one in-order stream, so a state change applies to every
+draw after it. A DRAW packet gives a topology and the number of stream beats
+that the draw takes.
+
+Vertex processing
+~~~~~~~~~~~~~~~~~
+
+Vertices arrive on the 128-bit AXI4-Stream as FP32 x, y, z and w. A beat with
+``TUSER[0]`` set is a restart and carries no vertex. ``TLAST`` marks the last
+beat of a draw, and a draw whose ``TLAST`` is not on its counted last beat is
+a fault.
+
+clip drops a primitive when any coordinate is NaN or infinite. It classifies
+each vertex against the view volume with the distances that the clipper also
+uses for interpolation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plane
+     - Inside when
+   * - near
+     - z >= 0
+   * - far
+     - z <= w
+   * - minimum w
+     - w >= W_MIN, with W_MIN = 2^-20
+   * - guard band (four planes)
+     - x and y within [-4096, 4096) pixels after the viewport transform
+
+The minimum-w plane keeps the perspective divide finite without treating
+w <= 0 as outside the near plane, so geometry drawn with reversed depth is
+kept. A primitive wholly outside one plane of the view frustum is culled.
+A primitive that
+crosses the near, far or minimum-w plane, or has a vertex outside the guard
+band, is clipped against all seven planes and leaves the clipper as a
+triangle fan. The divide uses a reciprocal seed table and Newton-Raphson
+steps. The viewport transform produces signed fixed point with 8 fraction
+bits. A primitive that holds a NaN or infinite value after clipping or
+after the divide is dropped, so the fixed-point conversion never receives
+one. Points become squares of the point size and lines become parallelograms
+one pixel wide across their minor axis, each as two triangles that setup
+never face-culls. Every FP32 operation rounds to nearest even and flushes
+denormals to zero, so the reference model can match it bit for bit.
+
+Triangle setup
+~~~~~~~~~~~~~~
+
+setup computes the edge equations (44-bit products over three stages), the
+signed area, the bounding box and the depth plane. It rejects back or front
+faces as the cull state selects and triangles of zero area, and culls a
+triangle whose box misses the render target. Only a triangle that survives
+receives the next primitive ID of the pass. The reciprocal of the area comes
+from a pipelined table and Newton-Raphson unit and feeds the depth plane and
+the barycentrics.
+
+Each primitive is written as a setup record of two 256-bit beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Beat
+     - Contents
+   * - 0
+     - Three vertex positions (21-bit signed, 8 fraction bits), the depth
+       plane (24-bit depth at the first vertex and two FP32 gradients), the
+       reciprocal area (FP32, its sign is the face flag) and the 8-bit state
+       index, 254 bits in all
+   * - 1
+     - Source record: the source primitive number and, for each corner, its
+       clip w and its barycentric weights in the source primitive
+
+The block reads only beat 0. The shader reads the source record by pass and
+primitive ID, which every quad carries, because culling and clipping change
+the primitive IDs and a clipped corner is a new vertex. When the draw state
+has changed since the last record of the pass, setup first writes a 256-bit
+state record (depth, stencil, blend, write masks, late-depth flag) and takes
+the next state index.
+
+A pass ends when its primitive IDs run out, when its 256 state indexes run
+out, or at END_FRAME. setup then sends a flush token and waits until bin
+grants it the other pass buffer. A strip or fan in progress continues in the
+next pass with its assembly state intact. A frame has at least one pass,
+which may be empty. The render-target state is latched at the first draw of
+a frame, and a change takes effect at the next frame.
+
+Binning
+~~~~~~~
+
+bin clamps the bounding box to the render target. A box of at most 2x2 tiles
+is binned from the box alone. A larger primitive is stepped over its box in
+aligned 2x2 tile groups, and each tile is tested conservatively at its
+corners against the edges, so a tile that holds any covered sample is always
+marked. Each step sends one block record (primitive ID, block index, tile
+mask) to mask.
+
+Masks
+-----
+
+Tiles are grouped into blocks of 4x2 tiles. Each pass buffer has a coarse
+SRAM with one row per block. A row holds the coarse words of the eight
+tiles, ``PASS_PRIMS``/64 bits each, so one buffer holds
+(2048/``TILE_SIZE``)² × ``PASS_PRIMS``/64 bits: 512 rows of 256 bits
+(128 Kbit) in the default build and 2,048 rows (512 Kbit) with 16-pixel tiles
+and 2,048 primitives. Coarse bit g of a tile is set exactly when the fine word
+of that tile for primitive IDs 64g to 64g+63 is nonzero in memory.
+
+A fine segment holds the eight 64-bit fine words of one block for one group
+of 64 IDs. The segment of group g and block b is stored at fine base +
+(g × blocks + b) × 64. Primitive IDs arrive in ascending order, so only the
+current group is open and entries of older groups are closed.
+
+The WCB has 64 entries of 512 bits, fully associative on the block index of
+the open group. A hit ORs the ID bit into the words of the tiles in the
+record mask. A miss takes a free entry, or else a closed entry that is not
+waiting for a fill, or else an open entry that is not waiting for a fill.
+Taking an open entry spills it and marks its block spilled for the current
+group. When every entry is waiting for a fill, the record waits.
+
+An eviction writes the segment with byte strobes on its nonzero words only
+(a single beat when one half is empty). After the write response it updates
+the coarse row with a read-modify-write that sets the bits of the written
+words. A miss on a spilled block allocates an entry, reads the segment back
+once the coarse row update of every eviction of that segment has been
+written, and ORs in only the words whose coarse bit for the open group is
+set. Every other word belongs to an older pass and must not be merged. An
+entry is never evicted before its fill has been merged, so at most one write
+of a segment is outstanding. Spilled flags clear when the group advances.
+
+A flush evicts every entry and waits for every write response of the pass,
+records included, and for the coarse updates, before bin hands the buffer to
+the back end. Each coarse SRAM has a valid flag per row, and a row whose flag
+is clear reads as zero, so a released buffer is cleared in one clock.
+
+Pass buffers
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Owner
+     - Left when
+   * - free
+     - none
+     - setup is granted the buffer at the start of a pass
+   * - binning
+     - front end
+     - the flush has every write response and coarse update
+   * - ready
+     - none
+     - the back end has finished the previous pass
+   * - rendering
+     - back end
+     - every tile of the pass is stored
+
+The two buffers are used alternately, starting with buffer 0 after reset and
+after an abort, and passes are rendered in the order in which they were
+binned. Each pass has a memory region for records, state records and fine
+segments at a base from registers, and the region is checked against the
+bin window register before the pass starts. A pass descriptor travels with
+the buffer and holds the pass number, the first-pass and last-pass flags of
+the frame, the primitive count and the render-target state.
+
+Back end
+--------
+
+Tile walk and fetch
+~~~~~~~~~~~~~~~~~~~
+
+walk visits every tile of the render target in block order. For each tile it
+opens a tile buffer set, reads the tile coarse word, runs the 32-bit iterator
+over the set groups and asks pfetch for each fine word. The 64-bit iterator
+yields up to two IDs per clock, lowest first. Tile begin and end tokens travel
+in order with the IDs. walk and pfetch run at least one tile ahead of rast to
+hide memory latency.
+
+pfetch issues the fine-word and record reads with up to 32 reads outstanding
+on the back-end master and returns data in request order. A record cache
+indexed by primitive ID and a small state cache serve primitives that span
+several tiles. Both caches are tagged with the pass, so an entry never hits
+in a later pass.
+
+Rasterization
+~~~~~~~~~~~~~
+
+rast evaluates each edge at the tile origin with multipliers and then steps
+by additions. It clamps the box to the tile and walks 8x8 blocks. A block
+wholly outside an edge is skipped. A block is also skipped when its nearest
+depth fails against the block bounds held by zs, unless the hierarchical
+reject is disabled for the state. It is disabled when the state has shader
+depth, and when stencil is enabled with a stencil-fail or depth-fail
+operation other than KEEP and a nonzero stencil write mask, because such
+blocks must still update stencil or may pass by the depth the shader writes.
+
+Before any quad of a primitive leaves rast, the bounds of its blocks are
+widened by the depth range that the primitive may write (the full range for
+shader depth). zs narrows the bounds of a block only while no quad of that
+block is in flight, so the bounds always contain every depth the block will
+hold. A block wholly inside every edge is emitted without sample tests.
+Other blocks are tested per sample under the top-left rule with the standard
+4x rotated-grid pattern. rast emits up to two quads of one primitive per
+clock, always one in an even and one in an odd quad column, so the two never
+meet in one bank. A quad carries its position, pass and primitive ID, 16
+coverage bits, the depth of each covered sample and the barycentrics of each
+pixel center relative to the triangle as rasterized.
+
+Depth and stencil
+~~~~~~~~~~~~~~~~~
+
+zs tests depth and stencil early when the state has neither discard nor
+shader depth and no late quad is outstanding at the quad position. Otherwise
+the quad is marked late and tested when it retires. zs counts the late quads
+outstanding at each position itself, because they come back through it.
+Early tests update the tile buffer and the block bounds (kept conservative)
+and drop quads whose coverage becomes empty. The depth and stencil buffers
+are double-buffered so that the late quads of one tile can finish while the
+next tile starts.
+
+Ordered retire
+~~~~~~~~~~~~~~
+
+order gives each quad one of 512 tags and sends it to the shader. Responses
+carry the tag and return in any order. The quad context (position,
+coverage, sample depths, state) is written at issue into a context array and
+the shaded colors at response into a color array. Each array is banked by tag
+parity with one read and one write port per bank, and each bank has a short
+response queue.
+
+The quads at one position of one tile buffer set form a list in issue order.
+A quad retires when its response has returned and every older quad at its
+position has retired. Quads at different positions retire freely, two per
+clock, taken from ready queues split by color bank. The lists are held as a
+head and tail per position, a next pointer per tag and a returned flag per
+tag, updated over two stages with forwarding. A tag is outstanding from the
+clock after its issue until its first response. A response with a tag that is
+not outstanding is a fault and is dropped, and a tag returns to the pool when
+its quad has retired and its response has arrived.
+
+Blend and writeback
+~~~~~~~~~~~~~~~~~~~
+
+At retire, late quads pass through zs first. blend converts the FP16 colors
+of the shader to the target format, applies the blend equation per sample
+and writes the covered samples under the write mask. One FP16 datapath serves
+every format, with rounding as the interface specification defines it.
+
+Tile buffer sets are released block by block. Once rast has passed the end
+token of a tile, wb stores each 8x8 block of that tile as soon as every quad
+of the block has retired. The next tile may enter that block of the buffer
+set once the block is stored and its clear flags are set or, in a later pass
+of the frame, once it is loaded. A tile does not wait for the whole previous
+tile of its set to drain, which lets two sets hide the shader latency and the
+store. In a pass that loads, the store of a tile starts only after the whole
+tile has been loaded.
+
+In the last pass of a frame wb box-resolves the samples and writes pixels to
+the color surface. In every other pass it stores the color and depth and
+stencil samples to scratch multisample surfaces, even at one sample, and the
+next pass of the frame loads them back. The first pass starts from the clear
+values. Every load and store is clipped to the render-target rectangle, and
+the clipped range of a tile is checked against the render-target window
+before its first burst. A tile that fails the check is never started.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Organization
+     - Ports
+   * - coarse mask
+     - 2 × (2048/``TILE_SIZE``)² × ``PASS_PRIMS``/64 bits, one row per block
+     - one port
+   * - WCB data
+     - 64 × 512 bits
+     - one read, one write
+   * - record cache
+     - at least 64 × 256 bits
+     - one read, one write
+   * - depth and stencil tile
+     - 2 × 32x32 pixels × 4 samples × 32 bits
+     - one read, one write, per-sample mask
+   * - color tile
+     - 2 × 32x32 pixels × 4 samples × 64 bits
+     - one read, one write, per-sample mask
+   * - order context
+     - 512 quad contexts in two banks
+     - one read, one write per bank
+   * - order color
+     - 512 shaded quads in two banks
+     - one read, one write per bank
+
+Every array is instantiated through the RAM wrappers. On ASAP7 a wrapper maps
+one-port arrays to fakeram7 macros and arrays that need a read and a write in
+one clock to fakeregfile macros, banked by quad position parity so that the
+two quads of a clock never meet in one bank.
+
+Flow control and ordering
+-------------------------
+
+Every unit boundary is a valid/ready handshake with a skid buffer, so no
+ready signal passes combinationally from one unit to another. Order is kept
+in three places:
+
+* primitive IDs are assigned in submission order;
+* the iterators yield the IDs of each tile in ascending order, so rast, the
+  early zs test and the issue in order see the primitives of a tile in ID
+  order;
+* order retires overlapping quads in issue order.
+
+The AXI masters route responses to the requesting unit by ID, and the memory
+may reorder responses between IDs. A read of an address with a write
+outstanding waits for the write response.
+
+Faults and abort
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Detected by
+   * - illegal opcode, packet past the tail, state out of range
+     - cmd
+   * - stream framing (``TLAST`` off the counted beat)
+     - clip
+   * - address outside the bin or render-target window
+     - setup, mask, pfetch, wb
+   * - SLVERR or DECERR on a read or write
+     - FE and BE masters
+   * - shader response with a tag that is not outstanding
+     - order
+   * - no progress in any unit for the watchdog period
+     - cmd
+
+NaN and infinite vertices, zero-area triangles and primitives that are
+culled or clipped away are counted and are not faults.
+
+A unit that detects a fault reports the code, pass, primitive ID and address
+to cmd. cmd adds the context register, logs the record in a fault FIFO of
+eight records with a count of records lost, and asserts abort. On abort every
+unit stops starting work and discards queued work. Issued AXI bursts
+complete, and outstanding reads and writes are waited for. Both pass buffers
+are freed once no burst is outstanding on either master.
+
+In the last pass of a frame, a tile whose resolve store has started retires
+its quads and completes the store, so no render-target tile is left
+half-written. Every other tile is dropped unwritten, and its quads are waited
+for and discarded. A store to a scratch multisample surface stops at a burst
+boundary, because the aborted frame is abandoned. Loads keep few enough
+bursts outstanding to drain quickly.
+
+order waits for the responses of the quads it has issued for at most the
+shader time limit of 256 cycles after abort. After that, each quad without a
+response is retired with no coverage, so the lists drain. Its tag stays out
+of use until its response arrives, which is then dropped without a fault, or
+until reset.
+
+From abort until software clears the fault, clip accepts and discards every
+vertex beat. Software must stop and drain the vertex source before it clears
+the fault. When every unit reports quiet, cmd sets the fault status, raises
+the interrupt and goes idle. Software restarts the block by clearing the
+fault and writing the ring pointers, and the first draw after a restart opens
+a new frame. An abort never writes outside a window.
+
+The block is idle within 2,000 cycles of the fault. The longest path is a
+dead shader in the last pass of a frame:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - shader time limit
+     - 256
+   * - retire with no coverage, up to 512 quads at two per clock
+     - 256
+   * - resolve stores already started, two RGBA16F tiles of 256 beats at
+       75% write acceptance
+     - 683
+   * - total, before pipeline latency
+     - 1,195
+
+The interrupt is a level output of the enabled status bits: frame done,
+fault and ring empty.
+
+Reset
+-----
+
+The single reset clears all control state. While it is asserted every valid
+and ready output is low and no port accepts a transfer. The first access
+after reset is accepted normally.
+
+Timing budget
+-------------
+
+At 575 MHz the cycle is 1.74 ns. At the ASAP7 slow corner a 32-bit add takes
+1.1 ns and a 16x16 multiply 1.5 ns, and a pipeline stage holds at most one
+of them. Products wider than 16 bits and FP32 operations are split over
+stages. The following functions are each split over at least two stages with
+forwarding between them:
+
+* the WCB lookup;
+* the 64-bit priority encoder;
+* the tag allocation of order;
+* the list update of order.
+
+The forwarding paths that the list update needs are given in Protocol
+models, together with the model that checks them.

@@ -1,0 +1,189 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before design work began,
+and each finding below was shown with a concrete failing case. The
+architecture was changed as the Fix column states. A second review of the
+changed architecture found the cases R2-1 to R2-6. The last column gives the
+state of the test or run that covers each finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 20 7
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - DR-01
+     - A spilled block is filled from a fine region that an older pass left
+       behind. Old words are merged and written back, their coarse bits are
+       set, and walk yields IDs that have no record in this pass.
+     - high
+     - The fill merges only the words whose coarse bit for the open group is
+       set.
+     - Pass-buffer model. Test with the fine region pre-filled with random
+       bits, a full-screen triangle, then small triangles in the same group
+       of 64 IDs.
+     - model passes, test not yet run
+   * - DR-02
+     - The hierarchical depth reject of rast reads block bounds that quads
+       still at the shader will change (a late ALWAYS draw followed by a
+       LESS draw), so a visible block is skipped.
+     - high
+     - rast widens the bounds by the depth range a primitive may write
+       before any of its quads leaves. zs narrows them only while no quad of
+       the block is in flight.
+     - Top-level test of that sequence, also with an early ALWAYS draw and
+       with LESS followed by GREATER.
+     - not yet run
+   * - DR-03
+     - A record or state cache line of one pass hits for the same ID in the
+       next pass.
+     - high
+     - Cache entries are tagged with the pass.
+     - Two consecutive passes in which every ID is another triangle with
+       another state.
+     - not yet run
+   * - DR-04
+     - With a tile buffer set freed only after its whole tile has retired
+       and been stored, two layers of opaque geometry reach about 6.4 pixels
+       per clock (5.3 for RGBA16F).
+     - high
+     - Tile buffer sets are released block by block after each 8x8 block
+       is stored.
+     - Back-end rate measurement, two layers in RGBA8 and RGBA16F.
+     - not yet run
+   * - DR-05
+     - A render target that is not a multiple of the tile size (1920x720,
+       width 1000) either fails the window check on every frame or writes
+       past the surface.
+     - high
+     - Rasterization, loads and stores are clipped to the render-target
+       rectangle, and the window check applies to the clipped range.
+     - 1920x720 and 1000x600 targets with the window set exactly to the
+       surface.
+     - not yet run
+   * - DR-06
+     - A fault at the start of a 1,536-beat RGBA16F multisample store with
+       75% write acceptance keeps the block busy for over 2,100 cycles.
+     - high
+     - Scratch stores stop at a burst boundary on abort, resolve stores of
+       finished tiles complete, loads keep few bursts outstanding. Which
+       tiles complete is refined by R2-6.
+     - Fault injected at the start of an RGBA16F 4x sample store and of a
+       resolve store, 75% write acceptance.
+     - not yet run
+   * - DR-07
+     - With 16-pixel tiles and 2,048 primitives the coarse SRAM needs
+       512 Kbit per buffer, not 128 Kbit, and block indexes alias.
+     - high
+     - Each buffer holds (2048/``TILE_SIZE``)² × ``PASS_PRIMS``/64 bits.
+     - ``TILE_SIZE`` 16 build with triangles in the bottom half of a
+       2048x2048 target.
+     - not yet run
+   * - DR-08
+     - Context written at issue and color written at response share one
+       write port per bank, so the order unit needs 3.5 writes per clock
+       against 2.
+     - high
+     - Separate context and color arrays, each banked by tag parity, a
+       response queue per bank, and rast pairs even and odd quad columns.
+     - Back-end rate measurement, and an assertion that no bank takes two
+       writes in one clock.
+     - not yet run
+   * - DR-09
+     - After an abort in mid-draw, the next draw takes the rest of the
+       aborted draw's vertices, and the restarted pass loads half-written
+       scratch samples.
+     - medium
+     - The first draw after a restart opens a new frame. Vertex handling is
+       replaced by R2-3.
+     - Abort in mid-draw, restart with a new frame, compare with the model.
+     - not yet run
+   * - DR-10
+     - A vertex with zero or denormal w passes every test and the divide
+       returns NaN. Coordinates near the FP32 maximum overflow in the
+       clipper.
+     - medium
+     - A primitive with a NaN or infinite value after clipping or the
+       divide is dropped. The near-plane rule is replaced by R2-4.
+     - Softfloat vectors with zero, denormal and negative w and with
+       coordinates near the FP32 maximum.
+     - not yet run
+   * - DR-11
+     - Six 22-bit coordinates, a three-word depth plane, the reciprocal
+       area, the state index and the face flag need 269 bits, more than a
+       256-bit record.
+     - medium
+     - Half-open guard band with 21-bit coordinates, a 24-bit depth and two
+       FP32 gradients, and the face flag in the sign of the reciprocal
+       area, 254 bits in all.
+     - Record packing check, vertices at -4096 and just below 4096 on both
+       axes.
+     - not yet run
+   * - R2-1
+     - A shaded quad never returns (its response is lost or carries another
+       tag). Abort waits for it and the block hangs.
+     - high
+     - After the shader time limit of 256 cycles from abort, each quad
+       without a response is retired with no coverage. Its tag stays out of
+       use until its response arrives or reset.
+     - Order-list model. Top-level test with a response dropped and one
+       mislabelled during abort.
+     - model passes, test not yet run
+   * - R2-2
+     - The shader cannot find the source primitive of a quad, because
+       culling and clipping shift the IDs of a pass and a clipped corner is
+       a new vertex.
+     - high
+     - The setup record is two 256-bit beats. The second (the source
+       record, never read by the block) holds the source primitive number
+       and, per corner, its clip w and barycentric weights in the source
+       primitive. The shader reads it by pass and primitive ID, which every
+       quad carries.
+     - Record packing check, and a clipped and a culled primitive whose
+       source records are compared with the model.
+     - not yet run
+   * - R2-3
+     - After an abort, vertices still queued for discarded draws are taken
+       by the next frame.
+     - medium
+     - From abort until software clears the fault, clip accepts and
+       discards every vertex beat. Software stops and drains the vertex
+       source before it clears the fault.
+     - Abort with beats of several draws queued, drain, clear, restart, and
+       compare the next frame with the model.
+     - not yet run
+   * - R2-4
+     - Classifying w <= 0 as outside the near plane removes geometry drawn
+       with reversed depth.
+     - high
+     - Near is z >= 0 and far is z <= w, with a separate plane
+       w >= W_MIN (2^-20) that keeps the divide finite. The clipper
+       interpolates with the same distances.
+     - Softfloat vectors at each plane and at W_MIN, and a reversed-depth
+       scene at the top level.
+     - not yet run
+   * - R2-5
+     - The hierarchical depth reject skips blocks that must still update
+       stencil, or that may pass by the depth the shader writes.
+     - high
+     - The reject is disabled for any state with shader depth, and when
+       stencil is enabled with a stencil-fail or depth-fail operation other
+       than KEEP and a nonzero write mask.
+     - Top-level tests with a depth-fail INCR draw behind an occluder and
+       with a shader-depth draw.
+     - not yet run
+   * - R2-6
+     - Finishing tiles that are still loading when an abort arrives takes
+       the block past 2,000 cycles.
+     - high
+     - In a pass that loads, a tile's resolve store starts only after the
+       whole tile is loaded. On abort only tiles whose store has started
+       are completed, and the others are dropped unwritten.
+     - Fault injected during a tile load in the last pass of a frame, 75%
+       write acceptance. Idle within 2,000 cycles and no half-written tile.
+     - not yet run

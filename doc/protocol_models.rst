@@ -1,0 +1,277 @@
+Protocol models
+===============
+
+Two protocols of the block are checked with Murphi models before their RTL
+is written. The first is the per-position list of order, with the list
+update pipelined over two stages. The second is the ownership of the pass
+buffers together with the write-combining buffer (WCB) of mask and the
+front-end AXI master. Both models are explored exhaustively by Rumur at the
+smallest sizes at which requests collide. A message that a state does not
+expect stops the run with an error.
+
+``make model`` translates each model with ``rumur``, compiles the verifier
+with ``cc -O2 -mcx16 -pthread`` and runs it in ``build/protocol/``. A model
+passes when the verifier reports no error. The target is not part of CI.
+
+Order list
+----------
+
+The model (``dv/protocol/order_list.m``) describes order clock by clock. One
+rule is one clock, in which at most one quad is issued, one response is
+received and one ready quad is retired, in any combination and at any
+positions. Each of the three operations reads its tables in stage 0 and
+writes them in stage 1, one clock later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Contents
+   * - head, tail, busy
+     - per position: first and last tag of the list, list not empty
+   * - next
+     - per tag: the next younger tag at its position
+   * - position
+     - per tag: the position of its quad
+   * - in list, outstanding, returned, no coverage
+     - per tag
+   * - ready
+     - the ready queues, as a set of tags
+
+The shader answers every request once and in any order. It can also lose a
+response, return a response under the tag of another quad, or send a
+response with a tag that it does not hold. Abort can be raised at any time,
+and a response with a tag that is not outstanding raises it. The shader time
+limit is an event that can occur at any time after abort. After it, order
+generates a time-limit response for each quad in a list that has no
+response, one per clock on the response path. When the lists have drained,
+abort ends, and software may then clear the fault.
+
+The model checks these properties:
+
+* the tables always describe the lists in issue order, and every retire takes
+  the oldest quad of its position;
+* every issued quad retires exactly once, and no tag is twice in the lists;
+* a tag is never issued while the shader may still answer it;
+* a returned quad at the head of its list is always queued or retiring, so
+  no wake-up is lost;
+* a quad retires with coverage only after its own response, and with no
+  coverage only after the time limit;
+* a real response is always accepted and a response with a tag that is not
+  outstanding is always rejected;
+* from every state abort completes, and no state is a deadlock.
+
+The ownership check of the shader is not applied after a mislabelled
+response has been accepted for an outstanding tag, because the block cannot
+tell such a response from a real one. Order, exactly-once retire, queueing
+and abort completion are still checked in those states.
+
+Forwarding
+~~~~~~~~~~
+
+The list update needs the following forwarding paths and no others. The last
+column names the failure that the model shows when a path is removed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 25 25
+
+   * - Reader
+     - Value
+     - Forwarded from
+     - Failure without it
+   * - issue, stage 0
+     - tail and busy of its position
+     - issue in stage 1 at the same position
+     - second quad not linked
+   * - issue, stage 0
+     - busy of its position
+     - retire in stage 1 that empties the list
+     - quad linked behind a retired quad and lost
+   * - retire, stage 0
+     - whether the quad is the tail
+     - issue in stage 1 at the same position
+     - successor lost
+   * - retire, stage 0
+     - next pointer of the quad
+     - issue in stage 1 linking after it
+     - next pointer read before it is written
+   * - retire, stage 1
+     - new head when the list empties
+     - issue in stage 1 linked onto the retiring quad
+     - new quad lost (issue and retire in one clock)
+   * - retire, stage 1
+     - returned flag of the new head
+     - response in stage 1
+     - lost wake-up, the position hangs
+   * - response, stage 0
+     - head of the position
+     - retire in stage 1 at the same position
+     - lost wake-up, the position hangs
+   * - response, stage 0
+     - tag outstanding
+     - accepted response in stage 1 with the same tag
+     - duplicate response accepted
+   * - tag allocation
+     - tag free
+     - issue in stage 1
+     - tag issued twice
+   * - time-limit generator
+     - quad without a response
+     - accepted response in stage 1 with the same tag
+     - quad queued twice
+
+The head check of a response needs no forwarding from an issue in stage 1,
+because a response for that tag is not outstanding and is rejected.
+
+What the order model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The block issues and retires two quads per clock. The two issues of a
+  clock are at different positions (one even and one odd quad column) and
+  the two retires are at different positions, so the model keeps one of
+  each. Two responses in one clock are not modeled.
+* The ready queues are modeled as a set from which any quad may retire, which
+  covers every queue order.
+* Quad contents, colors, banks and the late depth path are not modeled.
+* Reset is not modeled. A tag held after the time limit is released only by
+  its response in the model.
+* Tags are modeled at 3, where a list of two quads at one position meets a
+  third quad at another. The size of 4 was cut (see Results).
+* The time limit is an event after abort, not a count of 256 cycles.
+  Responses can arrive in the clock after issue, which covers every latency.
+
+Pass buffers
+------------
+
+The model (``dv/protocol/pass_buffers.m``) describes the two pass buffers,
+the binner, the WCB, the coarse rows, the fine segments in memory, the
+front-end master and the back end as messages and unit steps, one per rule.
+
+The binner sends block records of ascending primitive IDs, each with one
+tile of the block, ends a pass between primitives, and waits for the next
+buffer in turn. The WCB follows the rules of the architecture: hit, miss on a
+free, closed or open entry, spill, fill, merge, eviction, coarse update and
+flush. Write bursts complete in any order. Each fine word of a new pass is
+stale, which stands for any bits left by an older pass, and merging a stale
+word is an error. The back end takes the ready buffers in turn, reads from
+its buffer and releases it. Abort can be raised at any time. It discards the
+WCB and the queued coarse updates, lets issued bursts complete and frees
+both buffers when no burst is outstanding.
+
+The model checks these properties:
+
+* when a pass becomes ready, every coarse bit is set exactly when its tile
+  holds an ID of that group, and every fine word equals the IDs binned for
+  its tile;
+* a coarse bit is set only over a current fine word, and WCB entries hold
+  only binned IDs;
+* no stale word is merged, and no segment is read with a write outstanding
+  or written twice at once;
+* the front end and the back end never hold one buffer, writes go only to the
+  buffer being binned, and a buffer is freed only with no burst outstanding;
+* passes are rendered in binning order;
+* from every state, in the runs without abort, every pass is binned and
+  rendered, and in the runs with abort, abort completes.
+
+The model starts four times: with one and with two WCB entries, each with
+and without abort. One entry with two blocks is the smallest size at which a
+spilled block is filled again. Two entries exercise the choice of victim.
+
+What the pass-buffer model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A record carries one tile. A primitive that covers both tiles of a block
+  sends one record per tile.
+* Record and state-record writes, read errors, window checks and the pass
+  descriptor are not modeled. The back end is one read per pass.
+* A spilled block is filled again only in the runs with one entry. Two
+  entries with three blocks, where two fills can be outstanding at once,
+  were cut (see Results).
+* Burst beats, strobes inside a word and the WCB pipeline are not modeled.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Size
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - order list
+     - 3 tags, 2 positions
+     - 73,277
+     - 579,190
+     - 23 s
+     - no error
+   * - pass buffers
+     - 2 blocks of 2 tiles, 1 and 2 WCB entries, 2 groups, 3 primitive IDs,
+       3 write IDs, 2 buffers
+     - 1,224,760
+     - 3,434,154
+     - 89 s
+     - no error
+
+The times are wall-clock times on a shared 8-core machine. Most of each run
+is the liveness proof, which uses one thread. Symmetry reduction is on for
+tags, positions, blocks, tiles, WCB entries and write IDs.
+
+Two larger sizes were tried and cut because they did not finish within five
+minutes. The order model with 4 tags had explored more than 830,000 states
+after four minutes. The pass-buffer model with two entries and three blocks
+had explored more than 11 million states after eight minutes.
+
+Rules that the models fixed
+---------------------------
+
+Each rule below was needed for a model to pass, or is a choice the model had
+to make. The RTL and the tests must follow them.
+
+Order:
+
+#. When an issue and the retire of the last quad of the list meet at one
+   position in one clock, the issued quad becomes the head, and the list
+   never appears empty.
+#. A tag is outstanding from the clock after its issue until its first
+   accepted response. A response with a tag that was never issued, was
+   freed, has already been answered or is being issued in that clock is a
+   fault and is dropped.
+#. A tag returns to the pool when its quad has retired and its response has
+   arrived, whichever is later.
+#. A quad enters a ready queue exactly once, by its own response if it is
+   the head by then, otherwise by the retire of its predecessor.
+#. On abort the issue input closes. A quad that already has its tag completes
+   its issue. Retire continues in list order.
+#. After the time limit, a quad in a list without a response gets a
+   time-limit response on the response path and retires with no coverage.
+   Its real response, if it arrives later, is accepted without a fault and
+   releases the tag. A quad keeps no coverage even when its real response
+   arrives before it retires.
+#. Abort ends when the lists and pipelines are empty. It does not wait for
+   tags held after the time limit.
+
+Pass buffers:
+
+#. The fill of a spilled block waits until every eviction of its segment has
+   its write response and its coarse row update. Waiting for the write
+   response alone lets the merge miss the words of the eviction.
+#. The merge mask is the coarse row of the open group read at merge time.
+#. A WCB entry waiting for its fill is not a victim. A miss takes a free
+   entry, else a closed entry that is not waiting for a fill, else an open
+   entry that is not waiting for a fill, and otherwise waits.
+#. At most one write of a fine segment is outstanding.
+#. A buffer becomes ready only after every write response and coarse update
+   of its pass.
+#. On abort the WCB and the queued coarse updates are discarded, issued
+   bursts complete, and an entry whose fill read is outstanding is not
+   reused until the data returns. Both buffers are freed when no burst is
+   outstanding on either master, and both units restart with buffer 0.
+#. Spilled flags clear when the group advances. Keeping them is safe and
+   costs an extra read.
+
+The pass-buffer model fails when rule 1, 3, 5 or 6 is removed, when the fill
+merges every word, and when a spill does not mark its block.
