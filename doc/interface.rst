@@ -169,8 +169,12 @@ Shader interface
 The block sends each quad that needs shading as one request on a lane.
 Requests and responses are independent valid/ready channels per lane. The
 shader must answer every request exactly once, on any lane, in any order,
-with the request's tag. A response whose tag is not outstanding is a fault
-and is dropped.
+with the request's tag. A tag is outstanding from the cycle after its request
+is accepted until its first accepted response. A response whose tag is not
+outstanding (never issued, already answered, or freed) is a fault and is
+dropped. A tag is reused only after its quad has retired and its response
+has arrived. The shader is reset with the block, so no response to a
+request made before a reset arrives after it.
 
 .. list-table::
    :header-rows: 1
@@ -1020,13 +1024,14 @@ taking the surfaces in the order scratch color load, scratch depth load,
 color or scratch color store, depth store. Code 11 is logged once per
 abort, with the tag of the first quad retired without a response. Further faults while it is full are counted as lost. The
 first fault starts an abort: every unit stops starting work and discards its
-queued work, issued bursts complete and every outstanding response is
+queued work, issued bursts complete and every outstanding AXI response is
 received, and both pass buffers are freed. A render-target tile whose resolve
 store has started is completed, so no render-target tile is half-written.
 Other tiles are dropped unwritten. Stores to scratch surfaces stop at a burst
 boundary. A quad whose shader response has not arrived 256 cycles into the
 abort is retired with no coverage, and its tag stays out of use until its
-response arrives or the block is reset. When the abort has finished, STATUS
+response arrives or the block is reset. Such a late response is accepted
+without a fault and only frees the tag. When the abort has finished, STATUS
 has ``fault`` set, IRQ_STATUS ``fault`` is set and the block is idle, within
 2,000 cycles of the fault. No write falls outside the windows during an
 abort.
