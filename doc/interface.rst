@@ -1014,27 +1014,27 @@ Faults and abort
      - the tag
 
 A fault logs a record (code, context, pass, primitive ID, address) in a FIFO
-of eight records. Faults of cmd and clip carry the number of the open pass,
-or of the next pass when none is open, and primitive 0xFFFF. A pass that is
-aborted, or fails its bin-window check, has used its number. A stream
-framing fault is raised at the counted last beat when it lacks
-``vs_tlast``, or at an earlier beat that has it. The address of a
-render-target window fault is the first byte of the first failing row,
-taking the surfaces in the order scratch color load, scratch depth load,
-color or scratch color store, depth store. Code 11 is logged once per
-abort, with the tag of the first quad retired without a response. Further faults while it is full are counted as lost. The
-first fault starts an abort: every unit stops starting work and discards its
-queued work, issued bursts complete and every outstanding AXI response is
-received, and both pass buffers are freed. A render-target tile whose resolve
-store has started is completed, so no render-target tile is half-written.
-Other tiles are dropped unwritten. Stores to scratch surfaces stop at a burst
-boundary. A quad whose shader response has not arrived 256 cycles into the
-abort is retired with no coverage, and its tag stays out of use until its
-response arrives or the block is reset. Such a late response is accepted
-without a fault and only frees the tag. When the abort has finished, STATUS
-has ``fault`` set, IRQ_STATUS ``fault`` is set and the block is idle, within
-2,000 cycles of the fault. No write falls outside the windows during an
-abort.
+of eight records. Further faults while it is full are counted as lost. Faults
+of cmd and clip carry the number of the open pass, or of the next pass when
+none is open, and primitive 0xFFFF. A pass that is aborted, or fails its
+bin-window check, has used its number. A stream framing fault is raised at
+the counted last beat when it lacks ``vs_tlast``, or at an earlier beat that
+has it. The address of a render-target window fault is the first byte of the
+first failing row, taking the surfaces in the order scratch color load,
+scratch depth load, color or scratch color store, depth store. Code 11 is
+logged once per abort, with the tag of the first quad retired without a
+response. The first fault starts an abort: every unit stops starting work and
+discards its queued work, issued bursts complete and every outstanding AXI
+response is received, and both pass buffers are freed. A render-target tile
+whose resolve store has started is completed, so no render-target tile is
+half-written. Other tiles are dropped unwritten. Stores to scratch surfaces
+stop at a burst boundary. A quad whose shader response has not arrived 256
+cycles into the abort is retired with no coverage, and its tag stays out of
+use until its response arrives or the block is reset. Such a late response is
+accepted without a fault and only frees the tag. When the abort has finished,
+STATUS has ``fault`` set, IRQ_STATUS ``fault`` is set and the block is idle,
+within 2,000 cycles of the fault. No write falls outside the windows during
+an abort.
 
 From the abort until software clears the fault, clip accepts and discards
 every vertex beat. Software must stop and drain its vertex source before it
