@@ -1,0 +1,106 @@
+// the unit's whole parameter set is bound, whether used here or not
+/* verilator lint_off UNUSEDPARAM */
+module chd_bin_checker #(
+    parameter TILE_SIZE = 32,
+    parameter PASS_PRIMS = 2048,
+    parameter SAMPLES = 4,
+    parameter QUADS_PER_CLOCK = 2
+) (
+    /* verilator lint_on UNUSEDPARAM */
+    input logic clk,
+    input logic rst_n,
+    input logic fe_abort,
+    input logic btok_ready,
+    input logic setup_grant_valid,
+    input logic bin_grant_ready,
+    input logic bin_grant_buffer,
+    input logic mrec_valid,
+    input logic mrec_ready,
+    input logic mrec_kind,
+    input logic mrec_buffer,
+    input logic [$clog2(PASS_PRIMS)-1:0] mrec_id,
+    input logic [$clog2((2048 / TILE_SIZE) * (2048 / TILE_SIZE) / 8)-1:0] mrec_block,
+    input logic [7:0] mrec_tiles,
+    input logic fe_pass_valid,
+    input logic fe_pass_ready,
+    input logic fe_pass_buffer,
+    input logic [7:0] fe_pass_number,
+    input logic be_release_valid,
+    input logic be_release_buffer,
+    input logic [1:0] bin_free,
+    input logic [1:0] state[0:1]
+);
+
+  localparam [1:0] BUF_RENDERING = 2'd3;
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !btok_ready && !mrec_valid && !fe_pass_valid &&
+      !bin_grant_ready && bin_free == 2'b00);
+
+  a_mrec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || fe_abort)
+      mrec_valid && !mrec_ready |=> mrec_valid &&
+      $stable(
+      {mrec_kind, mrec_buffer, mrec_id, mrec_block, mrec_tiles}
+  ));
+  a_pass_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || fe_abort)
+      fe_pass_valid && !fe_pass_ready |=> fe_pass_valid && $stable(
+      {fe_pass_buffer, fe_pass_number}
+  ));
+  a_block_marks :
+  assert property (@(posedge clk) disable iff (!rst_n) mrec_valid && !mrec_kind |-> mrec_tiles != 0);
+
+  // the back end releases only a buffer it renders
+  a_release_rendering :
+  assert property (@(posedge clk) disable iff (!rst_n || fe_abort)
+      be_release_valid |-> state[be_release_buffer] == BUF_RENDERING);
+
+  // grants and hand-overs alternate between the buffers, from buffer 0
+  logic next_grant;
+  logic next_pass;
+  int last_id[2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_grant <= 1'b0;
+      next_pass  <= 1'b0;
+      last_id[0] <= -1;
+      last_id[1] <= -1;
+    end else if (fe_abort) begin
+      next_grant <= 1'b0;
+      next_pass  <= 1'b0;
+      last_id[0] <= -1;
+      last_id[1] <= -1;
+    end else begin
+      if (setup_grant_valid && bin_grant_ready) begin
+        a_grant_order : assert (bin_grant_buffer == next_grant);
+        next_grant <= ~next_grant;
+      end
+      if (fe_pass_valid && fe_pass_ready) begin
+        a_pass_order : assert (fe_pass_buffer == next_pass);
+        next_pass <= ~next_pass;
+      end
+      // block records of a pass come in ascending id order
+      if (mrec_valid && mrec_ready) begin
+        if (mrec_kind) begin
+          last_id[mrec_buffer] <= -1;
+        end else begin
+          a_id_ascending : assert (int'(mrec_id) >= last_id[mrec_buffer]);
+          last_id[mrec_buffer] <= int'(mrec_id);
+        end
+      end
+    end
+  end
+
+  c_two_ready :
+  cover property (@(posedge clk) fe_pass_valid && !fe_pass_ready && state[~fe_pass_buffer] == 2'd1);
+
+endmodule
+
+bind chd_bin chd_bin_checker #(
+    .TILE_SIZE      (TILE_SIZE),
+    .PASS_PRIMS     (PASS_PRIMS),
+    .SAMPLES        (SAMPLES),
+    .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+) u_chd_bin_checker (.*);
