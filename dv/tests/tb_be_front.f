@@ -1,0 +1,19 @@
++incdir+../../rtl/include
+../../rtl/common/chd_skid.v
+../../rtl/common/chd_fifo.v
+../../rtl/common/chd_ram_1r1w.v
+../../rtl/fp/chd_fp_add.v
+../../rtl/fp/chd_fp_mul.v
+../../rtl/fp/chd_fp_i2f.v
+../../rtl/fp/chd_fp_f2i.v
+../../rtl/be/chd_walk_iter.v
+../../rtl/be/chd_walk.v
+../../rtl/be/chd_pfetch_cache.v
+../../rtl/be/chd_pfetch.v
+../../rtl/be/chd_rast_delay.v
+../../rtl/be/chd_rast_mul.v
+../../rtl/be/chd_rast_setup.v
+../../rtl/be/chd_rast_block.v
+../../rtl/be/chd_rast_quad.v
+../../rtl/be/chd_rast.v
+chd_be_front_bench.v
