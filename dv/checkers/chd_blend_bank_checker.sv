@@ -1,0 +1,74 @@
+/* verilator lint_off UNUSEDPARAM */
+module chd_blend_bank_checker #(
+    parameter TILE_SIZE = 32,
+    parameter PASS_PRIMS = 2048,
+    parameter SAMPLES = 4,
+    parameter QUADS_PER_CLOCK = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic in_valid,
+    input logic in_ready,
+    input logic issue,
+    input logic need_read,
+    input logic hazard,
+    input logic blend_read_grant,
+    input logic wb_read_grant,
+    input logic wb_write_grant,
+    input logic write_valid,
+    input logic wb_rd_valid,
+    input logic wb_wr_valid,
+    input logic rd_valid,
+    input logic guard_stall,
+    input logic quiet
+);
+  /* verilator lint_on UNUSEDPARAM */
+
+  // the bank's ram takes one read and one write per clock
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(blend_read_grant && wb_read_grant));
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_valid && wb_write_grant));
+
+  // a blended quad reads only once every older write of its word is done
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) blend_read_grant |-> !hazard);
+  a_read_issues :
+  assert property (@(posedge clk) disable iff (!rst_n) blend_read_grant |-> issue && need_read);
+  a_issue_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> in_valid);
+  a_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> in_valid);
+
+  // grants only for requests, and a store read answers two cycles later
+  a_read_request :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_read_grant |-> wb_rd_valid);
+  a_write_request :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_write_grant |-> wb_wr_valid);
+  a_read_response :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_read_grant |-> ##2 rd_valid);
+  a_response_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> $past(wb_read_grant, 2));
+
+  // a load write waits for a free write slot for a bounded time
+  a_write_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) guard_stall |-> ##[0:32] wb_write_grant);
+
+  a_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !write_valid && !rd_valid);
+
+  c_hazard :
+  cover property (@(posedge clk) disable iff (!rst_n) in_valid && need_read && hazard);
+  c_read_conflict :
+  cover property (@(posedge clk) disable iff (!rst_n) wb_rd_valid && in_valid && need_read && !hazard);
+  c_guard :
+  cover property (@(posedge clk) disable iff (!rst_n) guard_stall);
+
+endmodule
+
+bind chd_blend_bank chd_blend_bank_checker #(
+    .TILE_SIZE(TILE_SIZE),
+    .PASS_PRIMS(PASS_PRIMS),
+    .SAMPLES(SAMPLES),
+    .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+) u_chd_blend_bank_checker (.*);

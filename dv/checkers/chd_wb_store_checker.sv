@@ -1,0 +1,51 @@
+/* verilator lint_off UNUSEDPARAM */
+module chd_wb_store_checker #(
+    parameter TILE_SIZE = 32,
+    parameter PASS_PRIMS = 2048,
+    parameter SAMPLES = 4,
+    parameter QUADS_PER_CLOCK = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic fe_abort,
+    input logic [3:0] tag_valid,
+    input logic [3:0] response,
+    input logic row_start,
+    input logic alloc_next,
+    input logic [1:0] allocated,
+    input logic [1:0] full,
+    input logic drop,
+    input logic emit,
+    input logic beat_valid,
+    input logic beat_ready,
+    input logic beat_first
+);
+  /* verilator lint_on UNUSEDPARAM */
+
+  // every read response has its tag, and tags never overflow
+  a_response_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) (response & ~tag_valid) == 0);
+
+  // a staging buffer is refilled only after it was sequenced
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) row_start |-> !allocated[alloc_next]);
+  a_full_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) (full & ~allocated) == 0);
+
+  // bursts are dropped only in an abort and only at their start
+  a_drop_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) drop |-> fe_abort && beat_first);
+  a_emit :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> beat_valid && beat_ready);
+
+  c_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) drop);
+
+endmodule
+
+bind chd_wb_store chd_wb_store_checker #(
+    .TILE_SIZE(TILE_SIZE),
+    .PASS_PRIMS(PASS_PRIMS),
+    .SAMPLES(SAMPLES),
+    .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+) u_chd_wb_store_checker (.*);

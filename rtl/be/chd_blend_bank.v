@@ -1,0 +1,505 @@
+module chd_blend_bank (
+    clk,
+    rst_n,
+    in_valid,
+    in_ready,
+    in_set,
+    in_quad_x,
+    in_quad_y,
+    in_coverage,
+    in_color,
+    in_state,
+    in_constant,
+    ctx_format,
+    ctx_clear,
+    block_slot,
+    clear_valid,
+    clear_set,
+    clear_block,
+    clear_load,
+    wb_rd_valid,
+    wb_rd_ready,
+    wb_rd_set,
+    wb_rd_quad_x,
+    wb_rd_quad_y,
+    rd_valid,
+    rd_data,
+    wb_wr_valid,
+    wb_wr_ready,
+    wb_wr_set,
+    wb_wr_quad_x,
+    wb_wr_quad_y,
+    wb_wr_data,
+    wb_wr_mask,
+    busy_blocks,
+    quiet,
+    progress
+);
+
+  parameter TILE_SIZE = 32;
+  parameter PASS_PRIMS = 2048;
+  parameter SAMPLES = 4;
+  parameter QUADS_PER_CLOCK = 2;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "chd_params.vh"
+  `include "chd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam COLOR_SAMPLE_W = 64;
+  localparam WORD_W = QUAD_SAMPLES * COLOR_SAMPLE_W;
+  localparam WORDS = TILE_QUADS;
+  localparam ADDR_W = $clog2(WORDS);
+  localparam SET_BLOCKS = 2 * PIXEL_BLOCKS;
+  localparam SET_BLOCK_W = PIXEL_BLOCK_W + 1;
+  localparam UNITS = 4;
+  localparam UNIT_LATENCY = HP_FROM_UNORM_LATENCY + 2 * HP_ADD_LATENCY + HP_MINMAX_LATENCY +
+      HP_MUL_LATENCY + HP_TO_UNORM_LATENCY + 1;
+  localparam STAGES = 2 + UNIT_LATENCY;
+  localparam WRITE_STAGE = STAGES - 1;
+  localparam SLICE_W = (SAMPLES > 1) ? $clog2(SAMPLES) : 1;
+  localparam [SLICE_W-1:0] LAST_SLICE = SAMPLES[SLICE_W-1:0] - 1'b1;
+  localparam GUARD_W = 4;
+  localparam [GUARD_W-1:0] GUARD_LIMIT = 4'd8;
+  localparam STATE_W = SR_USED_W;
+  localparam CONSTANT_W = 64;
+
+  input wire clk;
+  input wire rst_n;
+
+  // retired quads of this bank
+  input wire in_valid;
+  output wire in_ready;
+  input wire in_set;
+  input wire [QUAD_COORD_W-1:0] in_quad_x;
+  input wire [QUAD_COORD_W-1:0] in_quad_y;
+  input wire [QUAD_COVERAGE_W-1:0] in_coverage;
+  input wire [QUAD_COLOR_W-1:0] in_color;
+  input wire [STATE_W-1:0] in_state;
+  input wire [CONSTANT_W-1:0] in_constant;
+
+  // tile contexts and the context slot of every block
+  input wire [4*2-1:0] ctx_format;
+  input wire [4*COLOR_SAMPLE_W-1:0] ctx_clear;
+  input wire [SET_BLOCKS-1:0] block_slot;
+
+  // block preparation from wb
+  input wire clear_valid;
+  input wire clear_set;
+  input wire [PIXEL_BLOCK_W-1:0] clear_block;
+  input wire clear_load;
+
+  // store reads
+  input wire wb_rd_valid;
+  output wire wb_rd_ready;
+  input wire wb_rd_set;
+  input wire [QUAD_COORD_W-1:0] wb_rd_quad_x;
+  input wire [QUAD_COORD_W-1:0] wb_rd_quad_y;
+  output reg rd_valid;
+  output reg [WORD_W-1:0] rd_data;
+
+  // load writes
+  input wire wb_wr_valid;
+  output wire wb_wr_ready;
+  input wire wb_wr_set;
+  input wire [QUAD_COORD_W-1:0] wb_wr_quad_x;
+  input wire [QUAD_COORD_W-1:0] wb_wr_quad_y;
+  input wire [WORD_W-1:0] wb_wr_data;
+  input wire [QUAD_SAMPLES-1:0] wb_wr_mask;
+
+  output reg [SET_BLOCKS-1:0] busy_blocks;
+  output wire quiet;
+  output wire progress;
+
+  genvar g;
+  integer i;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [ADDR_W-1:0] word_of;
+    input set;
+    input [QUAD_COORD_W-1:0] quad_x;
+    input [QUAD_COORD_W-1:0] quad_y;
+    begin
+      word_of = {set, quad_y, quad_x[QUAD_COORD_W-1:1]};
+    end
+  endfunction
+
+  function [SET_BLOCK_W-1:0] block_of;
+    input set;
+    input [QUAD_COORD_W-1:0] quad_x;
+    input [QUAD_COORD_W-1:0] quad_y;
+    begin
+      block_of = {set, quad_y[QUAD_COORD_W-1:2], quad_x[QUAD_COORD_W-1:2]};
+    end
+  endfunction
+
+  // the block of a tile-buffer word of this bank
+  function [SET_BLOCK_W-1:0] block_of_word;
+    input [ADDR_W-1:0] word;
+    begin
+      block_of_word = {
+        word[ADDR_W-1], word[ADDR_W-2:ADDR_W-1-(QUAD_COORD_W-2)], word[QUAD_COORD_W-2:1]
+      };
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function [1:0] format_of;
+    input [SET_BLOCK_W-1:0] set_block;
+    input [SET_BLOCKS-1:0] slots;
+    input [4*2-1:0] formats;
+    begin
+      format_of = formats[2*{set_block[SET_BLOCK_W-1], slots[set_block]}+:2];
+    end
+  endfunction
+
+  function [COLOR_SAMPLE_W-1:0] clear_of;
+    input [SET_BLOCK_W-1:0] set_block;
+    input [SET_BLOCKS-1:0] slots;
+    input [4*COLOR_SAMPLE_W-1:0] clears;
+    begin
+      clear_of = clears[COLOR_SAMPLE_W*{set_block[SET_BLOCK_W-1], slots[set_block]}+:COLOR_SAMPLE_W];
+    end
+  endfunction
+
+  // bits of a sample written under the channel write mask
+  function [COLOR_SAMPLE_W-1:0] channel_bits;
+    input [1:0] format;
+    input [3:0] write_mask;
+    begin
+      case (format)
+        FMT_RGBA8:
+        channel_bits = {
+          32'd0, {8{write_mask[3]}}, {8{write_mask[2]}}, {8{write_mask[1]}}, {8{write_mask[0]}}
+        };
+        FMT_RGB565:
+        channel_bits = {48'd0, {5{write_mask[0]}}, {6{write_mask[1]}}, {5{write_mask[2]}}};
+        default:
+        channel_bits = {
+          {16{write_mask[3]}}, {16{write_mask[2]}}, {16{write_mask[1]}}, {16{write_mask[0]}}
+        };
+      endcase
+    end
+  endfunction
+
+  // slice control carried from issue to the write
+  reg [STAGES-1:0] stage_valid;
+  reg [STAGES-1:0] stage_sample_slice;
+  reg first_r0;
+  reg [ADDR_W-1:0] stage_word[0:STAGES-1];
+  reg [QUAD_SAMPLES-1:0] stage_mask[0:STAGES-1];
+  reg [3:0] stage_channels[0:STAGES-1];
+  reg [1:0] stage_pixel[0:STAGES-1];
+
+  // clear flag per word, and the ram's read port
+  reg [WORDS-1:0] clear_flag;
+  wire [WORD_W-1:0] ram_rd_data;
+
+  // issue
+  wire [ADDR_W-1:0] in_word = word_of(in_set, in_quad_x, in_quad_y);
+  wire [SET_BLOCK_W-1:0] in_block = block_of(in_set, in_quad_x, in_quad_y);
+  wire in_blend = in_state[SR_BLEND_EN];
+  wire in_empty = (in_coverage == 0);
+  reg [SLICE_W-1:0] slice;
+  wire slice_last = ~in_blend | (slice == LAST_SLICE);
+  wire need_read = in_blend & (slice == 0);
+  reg hazard;
+  reg [GUARD_W-1:0] guard_count;
+  wire guard_stall = (guard_count >= GUARD_LIMIT);
+  reg favor_wb;
+
+  always @(*) begin
+    hazard = 1'b0;
+    for (i = 0; i < STAGES; i = i + 1) begin
+      if (stage_valid[i] && stage_word[i] == in_word) begin
+        hazard = 1'b1;
+      end
+    end
+  end
+
+  // read port: blend reads for the first slice of a blended quad, store reads
+  wire [ADDR_W-1:0] wb_rd_word = word_of(wb_rd_set, wb_rd_quad_x, wb_rd_quad_y);
+  wire blend_read_want = in_valid & ~in_empty & need_read & ~hazard & ~guard_stall;
+  wire wb_read_grant = wb_rd_valid & (~blend_read_want | favor_wb);
+  wire blend_read_grant = blend_read_want & ~wb_read_grant;
+  wire issue = in_valid & ~in_empty & ~guard_stall & (~need_read | blend_read_grant);
+
+  assign in_ready = (in_valid & in_empty) | (issue & slice_last);
+  assign wb_rd_ready = wb_read_grant;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice    <= {SLICE_W{1'b0}};
+      favor_wb <= 1'b0;
+    end else begin
+      if (issue) begin
+        slice <= slice_last ? {SLICE_W{1'b0}} : slice + 1'b1;
+      end
+      if (blend_read_want && wb_rd_valid) begin
+        favor_wb <= ~favor_wb;
+      end
+    end
+  end
+
+  // write mask of the slice and the operands of each unit
+  reg [QUAD_SAMPLES-1:0] issue_mask;
+  reg [UNITS*COLOR_SAMPLE_W-1:0] issue_src;
+  wire issue_sample_slice = in_blend & (SAMPLES > 1);
+  wire [1:0] issue_pixel;
+
+  generate
+    if (SAMPLES > 1) begin : g_pixel
+      assign issue_pixel = slice;
+    end else begin : g_no_pixel
+      assign issue_pixel = 2'd0;
+    end
+  endgenerate
+
+  always @(*) begin
+    issue_mask = {QUAD_SAMPLES{1'b0}};
+    for (i = 0; i < QUAD_SAMPLES; i = i + 1) begin
+      if (SAMPLES == 1) begin
+        issue_mask[i] = in_coverage[4*i];
+      end else if (!issue_sample_slice || (i / 4) == {30'd0, issue_pixel}) begin
+        issue_mask[i] = in_coverage[i];
+      end
+    end
+    for (i = 0; i < UNITS; i = i + 1) begin
+      issue_src[i*COLOR_SAMPLE_W+:COLOR_SAMPLE_W] = issue_sample_slice ?
+          in_color[issue_pixel*COLOR_SAMPLE_W+:COLOR_SAMPLE_W] :
+          in_color[i*COLOR_SAMPLE_W+:COLOR_SAMPLE_W];
+    end
+  end
+
+  // operands held from issue to the units
+  reg [UNITS*COLOR_SAMPLE_W-1:0] src_r0;
+  reg [UNITS*COLOR_SAMPLE_W-1:0] src_r1;
+  reg [STATE_W-1:0] state_r0;
+  reg [STATE_W-1:0] state_r1;
+  reg [CONSTANT_W-1:0] constant_r0;
+  reg [CONSTANT_W-1:0] constant_r1;
+  reg [1:0] format_r0;
+  reg [1:0] format_r1;
+  reg clear_read_r0;
+  reg [COLOR_SAMPLE_W-1:0] clear_value_r0;
+  reg [WORD_W-1:0] dst_quad_r1;
+
+  always @(posedge clk) begin
+    if (issue) begin
+      src_r0         <= issue_src;
+      state_r0       <= in_state;
+      constant_r0    <= in_constant;
+      format_r0      <= format_of(in_block, block_slot, ctx_format);
+      clear_read_r0  <= clear_flag[in_word];
+      clear_value_r0 <= clear_of(in_block, block_slot, ctx_clear);
+    end
+    if (stage_valid[0]) begin
+      src_r1      <= src_r0;
+      state_r1    <= state_r0;
+      constant_r1 <= constant_r0;
+      format_r1   <= format_r0;
+    end
+    if (stage_valid[0] && first_r0) begin
+      dst_quad_r1 <= clear_read_r0 ? {QUAD_SAMPLES{clear_value_r0}} : ram_rd_data;
+    end
+  end
+
+  // slice control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= {STAGES{1'b0}};
+    end else begin
+      stage_valid <= {stage_valid[STAGES-2:0], issue};
+    end
+  end
+
+  always @(posedge clk) begin
+    stage_sample_slice <= {stage_sample_slice[STAGES-2:0], issue_sample_slice};
+    first_r0 <= need_read;
+    stage_word[0] <= in_word;
+    stage_mask[0] <= issue_mask;
+    stage_channels[0] <= in_state[SR_WRITE_MASK_LSB+:4];
+    stage_pixel[0] <= issue_pixel;
+    for (i = 1; i < STAGES; i = i + 1) begin
+      stage_word[i]     <= stage_word[i-1];
+      stage_mask[i]     <= stage_mask[i-1];
+      stage_channels[i] <= stage_channels[i-1];
+      stage_pixel[i]    <= stage_pixel[i-1];
+    end
+  end
+
+  // sample units: a pixel slice gives unit u pixel u, a sample slice gives
+  // unit u sample u of one pixel
+  wire [UNITS*COLOR_SAMPLE_W-1:0] unit_result;
+
+  generate
+    for (g = 0; g < UNITS; g = g + 1) begin : g_unit
+      wire [COLOR_SAMPLE_W-1:0] dst_sample = stage_sample_slice[1] ?
+          dst_quad_r1[(4*stage_pixel[1]+g)*COLOR_SAMPLE_W+:COLOR_SAMPLE_W] :
+          dst_quad_r1[g*SAMPLES*COLOR_SAMPLE_W+:COLOR_SAMPLE_W];
+
+      chd_blend_sample #(
+          .TILE_SIZE(TILE_SIZE),
+          .PASS_PRIMS(PASS_PRIMS),
+          .SAMPLES(SAMPLES),
+          .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+      ) u_sample (
+          .clk(clk),
+          .en(1'b1),
+          .format(format_r1),
+          .blend_enable(state_r1[SR_BLEND_EN]),
+          .color_equation(state_r1[SR_COLOR_EQ_LSB+:3]),
+          .alpha_equation(state_r1[SR_ALPHA_EQ_LSB+:3]),
+          .src_color_factor(state_r1[SR_SRC_COLOR_LSB+:4]),
+          .dst_color_factor(state_r1[SR_DST_COLOR_LSB+:4]),
+          .src_alpha_factor(state_r1[SR_SRC_ALPHA_LSB+:4]),
+          .dst_alpha_factor(state_r1[SR_DST_ALPHA_LSB+:4]),
+          .constant(constant_r1),
+          .src(src_r1[g*COLOR_SAMPLE_W+:COLOR_SAMPLE_W]),
+          .dst(dst_sample),
+          .result(unit_result[g*COLOR_SAMPLE_W+:COLOR_SAMPLE_W])
+      );
+    end
+  endgenerate
+
+  // write: the covered samples under the channel mask; the first write of a
+  // cleared word fills the rest of it with the clear value
+  wire write_valid = stage_valid[WRITE_STAGE];
+  wire [ADDR_W-1:0] write_word = stage_word[WRITE_STAGE];
+  wire [SET_BLOCK_W-1:0] write_block = block_of_word(write_word);
+  wire [1:0] write_format = format_of(write_block, block_slot, ctx_format);
+  wire [COLOR_SAMPLE_W-1:0] write_clear = clear_of(write_block, block_slot, ctx_clear);
+  wire [COLOR_SAMPLE_W-1:0] write_channels = channel_bits(
+      write_format, stage_channels[WRITE_STAGE]
+  );
+  wire write_cleared = clear_flag[write_word];
+  reg [WORD_W-1:0] write_data;
+  reg [WORD_W-1:0] write_bits;
+
+  always @(*) begin
+    for (i = 0; i < QUAD_SAMPLES; i = i + 1) begin
+      if (stage_sample_slice[WRITE_STAGE]) begin
+        write_data[i*COLOR_SAMPLE_W+:COLOR_SAMPLE_W] =
+            unit_result[(i%UNITS)*COLOR_SAMPLE_W+:COLOR_SAMPLE_W];
+      end else begin
+        write_data[i*COLOR_SAMPLE_W+:COLOR_SAMPLE_W] =
+            unit_result[(i/SAMPLES)*COLOR_SAMPLE_W+:COLOR_SAMPLE_W];
+      end
+      write_bits[i*COLOR_SAMPLE_W+:COLOR_SAMPLE_W] =
+          stage_mask[WRITE_STAGE][i] ? write_channels : {COLOR_SAMPLE_W{1'b0}};
+    end
+  end
+
+  wire [WORD_W-1:0] fill_data = (write_data & write_bits) |
+      ({QUAD_SAMPLES{write_clear}} & ~write_bits);
+
+  // load writes take the write port when no slice writes
+  wire wb_write_grant = wb_wr_valid & ~write_valid;
+  wire [ADDR_W-1:0] wb_wr_word = word_of(wb_wr_set, wb_wr_quad_x, wb_wr_quad_y);
+  reg [WORD_W-1:0] wb_wr_bits;
+
+  always @(*) begin
+    for (i = 0; i < QUAD_SAMPLES; i = i + 1) begin
+      wb_wr_bits[i*COLOR_SAMPLE_W+:COLOR_SAMPLE_W] = {COLOR_SAMPLE_W{wb_wr_mask[i]}};
+    end
+  end
+
+  assign wb_wr_ready = wb_write_grant;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_count <= {GUARD_W{1'b0}};
+    end else if (!wb_wr_valid || wb_write_grant) begin
+      guard_count <= {GUARD_W{1'b0}};
+    end else if (!guard_stall) begin
+      guard_count <= guard_count + 1'b1;
+    end
+  end
+
+  // tile buffer bank
+  wire ram_wr_en = write_valid | wb_write_grant;
+  wire [ADDR_W-1:0] ram_wr_addr = write_valid ? write_word : wb_wr_word;
+  wire [WORD_W-1:0] ram_wr_data = write_valid ? (write_cleared ? fill_data : write_data) :
+      wb_wr_data;
+  wire [WORD_W-1:0] ram_wr_mask = write_valid ? (write_cleared ? {WORD_W{1'b1}} : write_bits) :
+      wb_wr_bits;
+  wire ram_rd_en = blend_read_grant | wb_read_grant;
+  wire [ADDR_W-1:0] ram_rd_addr = wb_read_grant ? wb_rd_word : in_word;
+
+  chd_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(WORDS),
+      .LANE_WIDTH(1)
+  ) u_ram (
+      .clk(clk),
+      .wr_en(ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data),
+      .wr_mask(ram_wr_mask),
+      .rd_en(ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
+  );
+
+  // clear flags
+  generate
+    for (g = 0; g < WORDS; g = g + 1) begin : g_flag
+      localparam [ADDR_W-1:0] WORD = g;
+      wire [SET_BLOCK_W-1:0] set_block = block_of_word(WORD);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          clear_flag[g] <= 1'b0;
+        end else if (clear_valid && {clear_set, clear_block} == set_block) begin
+          clear_flag[g] <= ~clear_load;
+        end else if (write_valid && write_word == WORD) begin
+          clear_flag[g] <= 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  // store read responses, two cycles after the read
+  reg rd_s1_valid;
+  reg rd_s1_clear;
+  reg [COLOR_SAMPLE_W-1:0] rd_s1_clear_value;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_s1_valid <= 1'b0;
+      rd_valid    <= 1'b0;
+    end else begin
+      rd_s1_valid <= wb_read_grant;
+      rd_valid    <= rd_s1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wb_read_grant) begin
+      rd_s1_clear <= clear_flag[wb_rd_word];
+      rd_s1_clear_value <= clear_of(
+          block_of(wb_rd_set, wb_rd_quad_x, wb_rd_quad_y), block_slot, ctx_clear
+      );
+    end
+    if (rd_s1_valid) begin
+      rd_data <= rd_s1_clear ? {QUAD_SAMPLES{rd_s1_clear_value}} : ram_rd_data;
+    end
+  end
+
+  // blocks with a slice in flight
+  always @(*) begin
+    busy_blocks = {SET_BLOCKS{1'b0}};
+    for (i = 0; i < STAGES; i = i + 1) begin
+      if (stage_valid[i]) begin
+        busy_blocks[block_of_word(stage_word[i])] = 1'b1;
+      end
+    end
+    if (in_valid) begin
+      busy_blocks[in_block] = 1'b1;
+    end
+  end
+
+  assign quiet = ~|stage_valid & ~rd_s1_valid & ~rd_valid & (slice == 0);
+  assign progress = issue | wb_read_grant | wb_write_grant;
+
+endmodule

@@ -1,0 +1,397 @@
+module chd_blend_sample (
+    clk,
+    en,
+    format,
+    blend_enable,
+    color_equation,
+    alpha_equation,
+    src_color_factor,
+    dst_color_factor,
+    src_alpha_factor,
+    dst_alpha_factor,
+    constant,
+    src,
+    dst,
+    result
+);
+
+  parameter TILE_SIZE = 32;
+  parameter PASS_PRIMS = 2048;
+  parameter SAMPLES = 4;
+  parameter QUADS_PER_CLOCK = 2;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "chd_params.vh"
+  `include "chd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam COLOR_SAMPLE_W = 64;
+  localparam CHANNELS = 4;
+  localparam FACTORS = 2 * CHANNELS;
+
+  // stage indexes relative to the inputs
+  localparam FACTOR_STAGE = HP_FROM_UNORM_LATENCY + HP_ADD_LATENCY;
+  localparam PRODUCT_STAGE = FACTOR_STAGE + HP_MINMAX_LATENCY;
+  localparam SUM_STAGE = PRODUCT_STAGE + HP_MUL_LATENCY;
+  localparam RESULT_STAGE = SUM_STAGE + HP_ADD_LATENCY;
+  localparam PACK_STAGE = RESULT_STAGE + HP_TO_UNORM_LATENCY;
+  localparam STATE_W = 2 + 1 + 3 + 3 + 4 * 4;
+  localparam [15:0] HALF_ONE = 16'h3C00;
+
+  input wire clk;
+  input wire en;
+  input wire [1:0] format;
+  input wire blend_enable;
+  input wire [2:0] color_equation;
+  input wire [2:0] alpha_equation;
+  input wire [3:0] src_color_factor;
+  input wire [3:0] dst_color_factor;
+  input wire [3:0] src_alpha_factor;
+  input wire [3:0] dst_alpha_factor;
+  input wire [COLOR_SAMPLE_W-1:0] constant;
+  input wire [COLOR_SAMPLE_W-1:0] src;
+  input wire [COLOR_SAMPLE_W-1:0] dst;
+  output reg [COLOR_SAMPLE_W-1:0] result;
+
+  genvar c;
+  genvar f;
+  integer s;
+
+  // stage 0: destination to fp16
+  wire [COLOR_SAMPLE_W-1:0] dst_rgba8;
+  wire [COLOR_SAMPLE_W-1:0] dst_rgb565;
+  reg [COLOR_SAMPLE_W-1:0] dst_raw_s1;
+  reg [COLOR_SAMPLE_W-1:0] src_s1;
+  reg [COLOR_SAMPLE_W-1:0] constant_s1;
+  reg [STATE_W-1:0] state_s1;
+
+  generate
+    for (c = 0; c < CHANNELS; c = c + 1) begin : g_rgba8
+      chd_hp_from_unorm #(
+          .BITS(8)
+      ) u_unorm8 (
+          .clk  (clk),
+          .en   (en),
+          .value(dst[8*c+:8]),
+          .y    (dst_rgba8[16*c+:16])
+      );
+    end
+  endgenerate
+
+  chd_hp_from_unorm #(
+      .BITS(5)
+  ) u_red5 (
+      .clk  (clk),
+      .en   (en),
+      .value(dst[15:11]),
+      .y    (dst_rgb565[15:0])
+  );
+
+  chd_hp_from_unorm #(
+      .BITS(6)
+  ) u_green6 (
+      .clk  (clk),
+      .en   (en),
+      .value(dst[10:5]),
+      .y    (dst_rgb565[31:16])
+  );
+
+  chd_hp_from_unorm #(
+      .BITS(5)
+  ) u_blue5 (
+      .clk  (clk),
+      .en   (en),
+      .value(dst[4:0]),
+      .y    (dst_rgb565[47:32])
+  );
+
+  assign dst_rgb565[63:48] = HALF_ONE;
+
+  always @(posedge clk) begin
+    if (en) begin
+      dst_raw_s1 <= dst;
+      src_s1 <= src;
+      constant_s1 <= constant;
+      state_s1 <= {
+        format,
+        blend_enable,
+        color_equation,
+        alpha_equation,
+        src_color_factor,
+        dst_color_factor,
+        src_alpha_factor,
+        dst_alpha_factor
+      };
+    end
+  end
+
+  wire [1:0] format_s1 = state_s1[STATE_W-1-:2];
+  wire [COLOR_SAMPLE_W-1:0] dst_s1 = (format_s1 == FMT_RGBA8) ? dst_rgba8 :
+      (format_s1 == FMT_RGB565) ? dst_rgb565 : dst_raw_s1;
+
+  // state and operands carried down the pipeline
+  reg [STATE_W-1:0] state_pipe[1:PACK_STAGE];
+  reg [COLOR_SAMPLE_W-1:0] src_pipe[1:RESULT_STAGE];
+  reg [COLOR_SAMPLE_W-1:0] dst_pipe[1:PRODUCT_STAGE];
+
+  always @(*) begin
+    state_pipe[1] = state_s1;
+    src_pipe[1]   = src_s1;
+    dst_pipe[1]   = dst_s1;
+  end
+
+  always @(posedge clk) begin
+    if (en) begin
+      for (s = 2; s <= PACK_STAGE; s = s + 1) begin
+        state_pipe[s] <= state_pipe[s-1];
+      end
+      for (s = 2; s <= RESULT_STAGE; s = s + 1) begin
+        src_pipe[s] <= src_pipe[s-1];
+      end
+      for (s = 2; s <= PRODUCT_STAGE; s = s + 1) begin
+        dst_pipe[s] <= dst_pipe[s-1];
+      end
+    end
+  end
+
+  wire [COLOR_SAMPLE_W-1:0] src_product = src_pipe[PRODUCT_STAGE];
+  wire [COLOR_SAMPLE_W-1:0] dst_product = dst_pipe[PRODUCT_STAGE];
+  wire [15:0] src_alpha_factor_stage = src_pipe[FACTOR_STAGE][63:48];
+
+  // factors: sf of channel c at index c, df at index 4 + c
+  wire [FACTORS*16-1:0] factor_value;
+
+  generate
+    for (f = 0; f < FACTORS; f = f + 1) begin : g_factor
+      localparam CHANNEL = f % CHANNELS;
+      localparam DESTINATION = f / CHANNELS;
+      localparam ALPHA = (CHANNEL == 3) ? 1 : 0;
+
+      localparam CODE_LSB = (ALPHA ? 0 : 8) + ((DESTINATION == 0) ? 4 : 0);
+
+      wire [3:0] code_s1 = state_s1[CODE_LSB+:4];
+      wire [3:0] code_factor = state_pipe[FACTOR_STAGE][CODE_LSB+:4];
+      reg [15:0] base_s1;
+      reg [15:0] base_pipe[2:FACTOR_STAGE];
+      wire [15:0] one_minus;
+      reg [15:0] pick;
+      reg [15:0] pick_s5;
+      reg saturate_s5;
+      wire [15:0] saturated;
+      integer k;
+
+      // operand of the factor, or of its one-minus form
+      always @(*) begin
+        case (code_s1)
+          BF_SRC_COLOR, BF_ONE_MINUS_SRC_COLOR: base_s1 = src_s1[16*CHANNEL+:16];
+          BF_DST_COLOR, BF_ONE_MINUS_DST_COLOR: base_s1 = dst_s1[16*CHANNEL+:16];
+          BF_SRC_ALPHA, BF_ONE_MINUS_SRC_ALPHA: base_s1 = src_s1[63:48];
+          BF_CONSTANT_COLOR, BF_ONE_MINUS_CONSTANT_COLOR: base_s1 = constant_s1[16*CHANNEL+:16];
+          BF_CONSTANT_ALPHA, BF_ONE_MINUS_CONSTANT_ALPHA: base_s1 = constant_s1[63:48];
+          default: base_s1 = dst_s1[63:48];
+        endcase
+      end
+
+      chd_hp_add u_one_minus (
+          .clk(clk),
+          .en (en),
+          .a  (HALF_ONE),
+          .b  ({~base_s1[15], base_s1[14:0]}),
+          .y  (one_minus)
+      );
+
+      always @(posedge clk) begin
+        if (en) begin
+          base_pipe[2] <= base_s1;
+          for (k = 3; k <= FACTOR_STAGE; k = k + 1) begin
+            base_pipe[k] <= base_pipe[k-1];
+          end
+        end
+      end
+
+      always @(*) begin
+        case (code_factor)
+          BF_ZERO: pick = 16'h0000;
+          BF_ONE: pick = HALF_ONE;
+          BF_SRC_COLOR, BF_DST_COLOR, BF_SRC_ALPHA, BF_DST_ALPHA, BF_CONSTANT_COLOR,
+              BF_CONSTANT_ALPHA:
+          pick = base_pipe[FACTOR_STAGE];
+          BF_SRC_ALPHA_SATURATE: pick = ALPHA ? HALF_ONE : one_minus;
+          default: pick = one_minus;
+        endcase
+      end
+
+      // saturate: min(src alpha, 1 - dst alpha) for r, g and b
+      chd_hp_minmax u_saturate (
+          .clk(clk),
+          .en (en),
+          .max(1'b0),
+          .a  (src_alpha_factor_stage),
+          .b  (one_minus),
+          .y  (saturated)
+      );
+
+      always @(posedge clk) begin
+        if (en) begin
+          pick_s5     <= pick;
+          saturate_s5 <= ~ALPHA & (code_factor == BF_SRC_ALPHA_SATURATE);
+        end
+      end
+
+      assign factor_value[16*f+:16] = saturate_s5 ? saturated : pick_s5;
+    end
+  endgenerate
+
+  // per channel: products, equation and conversion
+  wire [COLOR_SAMPLE_W-1:0] blended;
+
+  generate
+    for (c = 0; c < CHANNELS; c = c + 1) begin : g_channel
+      localparam ALPHA = (c == 3);
+
+      localparam EQUATION_LSB = ALPHA ? 16 : 19;
+
+      wire [2:0] equation_sum = state_pipe[SUM_STAGE][EQUATION_LSB+:3];
+      wire [2:0] equation_s1 = state_s1[EQUATION_LSB+:3];
+      wire [2:0] equation_result = state_pipe[RESULT_STAGE][EQUATION_LSB+:3];
+      wire [15:0] src_term;
+      wire [15:0] dst_term;
+      wire [15:0] sum;
+      wire [15:0] extreme;
+      reg [15:0] extreme_pipe[3:RESULT_STAGE];
+      integer k;
+
+      chd_hp_mul u_src_product (
+          .clk(clk),
+          .en (en),
+          .a  (src_product[16*c+:16]),
+          .b  (factor_value[16*c+:16]),
+          .y  (src_term)
+      );
+
+      chd_hp_mul u_dst_product (
+          .clk(clk),
+          .en (en),
+          .a  (dst_product[16*c+:16]),
+          .b  (factor_value[16*(CHANNELS+c)+:16]),
+          .y  (dst_term)
+      );
+
+      chd_hp_add u_sum (
+          .clk(clk),
+          .en (en),
+          .a  ({src_term[15] ^ (equation_sum == BEQ_REV_SUBTRACT), src_term[14:0]}),
+          .b  ({dst_term[15] ^ (equation_sum == BEQ_SUBTRACT), dst_term[14:0]}),
+          .y  (sum)
+      );
+
+      chd_hp_minmax u_extreme (
+          .clk(clk),
+          .en (en),
+          .max(equation_s1 == BEQ_MAX),
+          .a  (src_s1[16*c+:16]),
+          .b  (dst_s1[16*c+:16]),
+          .y  (extreme)
+      );
+
+      always @(posedge clk) begin
+        if (en) begin
+          extreme_pipe[3] <= extreme;
+          for (k = 4; k <= RESULT_STAGE; k = k + 1) begin
+            extreme_pipe[k] <= extreme_pipe[k-1];
+          end
+        end
+      end
+
+      assign blended[16*c+:16] = ~state_pipe[RESULT_STAGE][22] ? src_pipe[RESULT_STAGE][16*c+:16] :
+          (equation_result == BEQ_MIN || equation_result == BEQ_MAX) ?
+          extreme_pipe[RESULT_STAGE] : sum;
+    end
+  endgenerate
+
+  // conversion to the target format
+  wire [31:0] unorm8;
+  wire [15:0] unorm565;
+  reg [COLOR_SAMPLE_W-1:0] half_pipe[RESULT_STAGE+1:PACK_STAGE];
+
+  generate
+    for (c = 0; c < CHANNELS; c = c + 1) begin : g_to_rgba8
+      chd_hp_to_unorm #(
+          .BITS(8)
+      ) u_unorm8 (
+          .clk(clk),
+          .en (en),
+          .a  (blended[16*c+:16]),
+          .y  (unorm8[8*c+:8])
+      );
+    end
+  endgenerate
+
+  chd_hp_to_unorm #(
+      .BITS(5)
+  ) u_red5_out (
+      .clk(clk),
+      .en (en),
+      .a  (blended[15:0]),
+      .y  (unorm565[15:11])
+  );
+
+  chd_hp_to_unorm #(
+      .BITS(6)
+  ) u_green6_out (
+      .clk(clk),
+      .en (en),
+      .a  (blended[31:16]),
+      .y  (unorm565[10:5])
+  );
+
+  chd_hp_to_unorm #(
+      .BITS(5)
+  ) u_blue5_out (
+      .clk(clk),
+      .en (en),
+      .a  (blended[47:32]),
+      .y  (unorm565[4:0])
+  );
+
+  // rgba16f keeps the value with denormals flushed and one quiet nan
+  function [15:0] half_store;
+    input [15:0] value;
+    begin
+      if (value[14:10] == 5'h1F && value[9:0] != 0) begin
+        half_store = 16'h7E00;
+      end else if (value[14:10] == 0) begin
+        half_store = {value[15], 15'd0};
+      end else begin
+        half_store = value;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (en) begin
+      half_pipe[RESULT_STAGE+1] <= {
+        half_store(blended[63:48]),
+        half_store(blended[47:32]),
+        half_store(blended[31:16]),
+        half_store(blended[15:0])
+      };
+      for (s = RESULT_STAGE + 2; s <= PACK_STAGE; s = s + 1) begin
+        half_pipe[s] <= half_pipe[s-1];
+      end
+    end
+  end
+
+  wire [1:0] format_pack = state_pipe[PACK_STAGE][STATE_W-1-:2];
+
+  always @(posedge clk) begin
+    if (en) begin
+      case (format_pack)
+        FMT_RGBA8: result <= {32'd0, unorm8};
+        FMT_RGB565: result <= {48'd0, unorm565};
+        default: result <= half_pipe[PACK_STAGE];
+      endcase
+    end
+  end
+
+endmodule

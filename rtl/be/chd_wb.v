@@ -1,0 +1,772 @@
+module chd_wb (
+    clk,
+    rst_n,
+    fe_abort,
+    zs_tile_valid,
+    zs_tile_kind,
+    zs_tile_set,
+    zs_tile_x,
+    zs_tile_y,
+    zs_tile_pass,
+    zs_tile_first,
+    zs_tile_last,
+    zs_tile_buffer,
+    zs_tile_final,
+    zs_tile_rt,
+    rast_tile_done_valid,
+    rast_tile_done_set,
+    wb_block_ready,
+    wb_tile_credit_valid,
+    wb_tile_credit_set,
+    zs_block_idle,
+    blend_block_idle,
+    wb_zs_rd_valid,
+    zs_wb_rd_ready,
+    wb_zs_rd_set,
+    wb_zs_rd_quad_x,
+    wb_zs_rd_quad_y,
+    zs_wb_rd_valid,
+    zs_wb_rd_data,
+    wb_zs_wr_valid,
+    zs_wb_wr_ready,
+    wb_zs_wr_set,
+    wb_zs_wr_quad_x,
+    wb_zs_wr_quad_y,
+    wb_zs_wr_data,
+    wb_zs_wr_mask,
+    wb_zs_clear_valid,
+    wb_zs_clear_set,
+    wb_zs_clear_block,
+    wb_zs_clear_load,
+    wb_zs_clear_value,
+    wb_blend_ctx_valid,
+    wb_blend_ctx_set,
+    wb_blend_ctx_slot,
+    wb_blend_ctx_format,
+    wb_blend_ctx_clear,
+    wb_blend_rd_valid,
+    blend_wb_rd_ready,
+    wb_blend_rd_set,
+    wb_blend_rd_quad_x,
+    wb_blend_rd_quad_y,
+    blend_wb_rd_valid,
+    blend_wb_rd_data,
+    wb_blend_wr_valid,
+    blend_wb_wr_ready,
+    wb_blend_wr_set,
+    wb_blend_wr_quad_x,
+    wb_blend_wr_quad_y,
+    wb_blend_wr_data,
+    wb_blend_wr_mask,
+    wb_blend_clear_valid,
+    wb_blend_clear_set,
+    wb_blend_clear_block,
+    wb_blend_clear_load,
+    wb_blend_clear_slot,
+    fe_rt_win_base,
+    fe_rt_win_limit,
+    wb_awvalid,
+    wb_awready,
+    wb_awid,
+    wb_awaddr,
+    wb_awlen,
+    wb_awsize,
+    wb_awburst,
+    wb_wvalid,
+    wb_wready,
+    wb_wdata,
+    wb_wstrb,
+    wb_wlast,
+    wb_bvalid,
+    wb_bready,
+    wb_bid,
+    wb_bresp,
+    wb_arvalid,
+    wb_arready,
+    wb_arid,
+    wb_araddr,
+    wb_arlen,
+    wb_arsize,
+    wb_arburst,
+    wb_rvalid,
+    wb_rready,
+    wb_rid,
+    wb_rdata,
+    wb_rresp,
+    wb_rlast,
+    be_release_valid,
+    be_release_buffer,
+    wb_fault_valid,
+    wb_fault_code,
+    wb_fault_pass,
+    wb_fault_prim,
+    wb_fault_addr,
+    wb_quiet,
+    wb_progress
+);
+
+  parameter TILE_SIZE = 32;
+  parameter PASS_PRIMS = 2048;
+  parameter SAMPLES = 4;
+  parameter QUADS_PER_CLOCK = 2;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "chd_params.vh"
+  `include "chd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam BANKS = 2;
+  localparam SET_BLOCKS = 2 * PIXEL_BLOCKS;
+  localparam RT_STATE_W = 10 * 32;
+  localparam COLOR_QUAD_W = QUAD_SAMPLES * 64;
+  localparam DEPTH_QUAD_W = QUAD_SAMPLES * 32;
+  localparam STAGING = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire fe_abort;
+
+  // tile tokens and rast
+  input wire zs_tile_valid;
+  input wire [1:0] zs_tile_kind;
+  input wire zs_tile_set;
+  input wire [TILE_COORD_W-1:0] zs_tile_x;
+  input wire [TILE_COORD_W-1:0] zs_tile_y;
+  input wire [7:0] zs_tile_pass;
+  input wire zs_tile_first;
+  input wire zs_tile_last;
+  input wire zs_tile_buffer;
+  input wire zs_tile_final;
+  input wire [RT_STATE_W-1:0] zs_tile_rt;
+  input wire rast_tile_done_valid;
+  input wire rast_tile_done_set;
+  output wire [SET_BLOCKS-1:0] wb_block_ready;
+  output wire wb_tile_credit_valid;
+  output wire wb_tile_credit_set;
+  input wire [SET_BLOCKS-1:0] zs_block_idle;
+  input wire [SET_BLOCKS-1:0] blend_block_idle;
+
+  // depth/stencil tile buffers
+  output wire [BANKS-1:0] wb_zs_rd_valid;
+  input wire [BANKS-1:0] zs_wb_rd_ready;
+  output wire [BANKS-1:0] wb_zs_rd_set;
+  output wire [BANKS*QUAD_COORD_W-1:0] wb_zs_rd_quad_x;
+  output wire [BANKS*QUAD_COORD_W-1:0] wb_zs_rd_quad_y;
+  input wire [BANKS-1:0] zs_wb_rd_valid;
+  input wire [BANKS*DEPTH_QUAD_W-1:0] zs_wb_rd_data;
+  output wire [BANKS-1:0] wb_zs_wr_valid;
+  input wire [BANKS-1:0] zs_wb_wr_ready;
+  output wire [BANKS-1:0] wb_zs_wr_set;
+  output wire [BANKS*QUAD_COORD_W-1:0] wb_zs_wr_quad_x;
+  output wire [BANKS*QUAD_COORD_W-1:0] wb_zs_wr_quad_y;
+  output wire [BANKS*DEPTH_QUAD_W-1:0] wb_zs_wr_data;
+  output wire [BANKS*QUAD_SAMPLES-1:0] wb_zs_wr_mask;
+  output wire wb_zs_clear_valid;
+  output wire wb_zs_clear_set;
+  output wire [PIXEL_BLOCK_W-1:0] wb_zs_clear_block;
+  output wire wb_zs_clear_load;
+  output wire [31:0] wb_zs_clear_value;
+
+  // colour tile buffers
+  output wire wb_blend_ctx_valid;
+  output wire wb_blend_ctx_set;
+  output wire wb_blend_ctx_slot;
+  output wire [1:0] wb_blend_ctx_format;
+  output wire [63:0] wb_blend_ctx_clear;
+  output wire [BANKS-1:0] wb_blend_rd_valid;
+  input wire [BANKS-1:0] blend_wb_rd_ready;
+  output wire [BANKS-1:0] wb_blend_rd_set;
+  output wire [BANKS*QUAD_COORD_W-1:0] wb_blend_rd_quad_x;
+  output wire [BANKS*QUAD_COORD_W-1:0] wb_blend_rd_quad_y;
+  input wire [BANKS-1:0] blend_wb_rd_valid;
+  input wire [BANKS*COLOR_QUAD_W-1:0] blend_wb_rd_data;
+  output wire [BANKS-1:0] wb_blend_wr_valid;
+  input wire [BANKS-1:0] blend_wb_wr_ready;
+  output wire [BANKS-1:0] wb_blend_wr_set;
+  output wire [BANKS*QUAD_COORD_W-1:0] wb_blend_wr_quad_x;
+  output wire [BANKS*QUAD_COORD_W-1:0] wb_blend_wr_quad_y;
+  output wire [BANKS*COLOR_QUAD_W-1:0] wb_blend_wr_data;
+  output wire [BANKS*QUAD_SAMPLES-1:0] wb_blend_wr_mask;
+  output wire wb_blend_clear_valid;
+  output wire wb_blend_clear_set;
+  output wire [PIXEL_BLOCK_W-1:0] wb_blend_clear_block;
+  output wire wb_blend_clear_load;
+  output wire wb_blend_clear_slot;
+
+  // render-target window
+  input wire [31:0] fe_rt_win_base;
+  input wire [31:0] fe_rt_win_limit;
+
+  // back-end master requester
+  output wire wb_awvalid;
+  input wire wb_awready;
+  output wire [1:0] wb_awid;
+  output wire [31:0] wb_awaddr;
+  output wire [7:0] wb_awlen;
+  output wire [2:0] wb_awsize;
+  output wire [1:0] wb_awburst;
+  output wire wb_wvalid;
+  input wire wb_wready;
+  output wire [255:0] wb_wdata;
+  output wire [31:0] wb_wstrb;
+  output wire wb_wlast;
+  input wire wb_bvalid;
+  output wire wb_bready;
+  input wire [1:0] wb_bid;
+  input wire [1:0] wb_bresp;
+  output wire wb_arvalid;
+  input wire wb_arready;
+  output wire [1:0] wb_arid;
+  output wire [31:0] wb_araddr;
+  output wire [7:0] wb_arlen;
+  output wire [2:0] wb_arsize;
+  output wire [1:0] wb_arburst;
+  input wire wb_rvalid;
+  output wire wb_rready;
+  input wire [1:0] wb_rid;
+  input wire [255:0] wb_rdata;
+  input wire [1:0] wb_rresp;
+  input wire wb_rlast;
+
+  // release, faults, status
+  output wire be_release_valid;
+  output wire be_release_buffer;
+  output reg wb_fault_valid;
+  output reg [7:0] wb_fault_code;
+  output reg [7:0] wb_fault_pass;
+  output wire [15:0] wb_fault_prim;
+  output reg [31:0] wb_fault_addr;
+  output wire wb_quiet;
+  output reg wb_progress;
+
+  // window checks
+  wire check_valid;
+  wire check_ready;
+  wire check_set;
+  wire check_slot;
+  wire [7:0] check_pass;
+  wire [TILE_COORD_W-1:0] check_x;
+  wire [TILE_COORD_W-1:0] check_y;
+  wire check_first;
+  wire check_last;
+  wire check_depth_store;
+  wire [10:0] check_width_m1;
+  wire [10:0] check_height_m1;
+  wire [1:0] check_format;
+  wire [15:0] check_pitch;
+  wire [31:0] check_color_base;
+  wire [31:0] check_depth_base;
+  wire [31:0] check_scratch_color;
+  wire [31:0] check_scratch_depth;
+  wire check_done_valid;
+  wire check_done_set;
+  wire check_done_slot;
+  wire check_done_ok;
+  wire [4*32-1:0] check_done_addr;
+  wire check_fault_valid;
+  wire [7:0] check_fault_pass;
+  wire [31:0] check_fault_addr;
+  wire check_quiet;
+
+  // jobs
+  wire load_valid;
+  wire load_ready;
+  wire load_set;
+  wire [PIXEL_BLOCK_W-1:0] load_block;
+  wire [3:0] load_nx;
+  wire [3:0] load_ny;
+  wire [7:0] load_pass;
+  wire [1:0] load_format;
+  wire [31:0] load_color_addr;
+  wire [16:0] load_color_pitch;
+  wire [2:0] load_color_log2;
+  wire [31:0] load_depth_addr;
+  wire [16:0] load_depth_pitch;
+  wire [2:0] load_depth_log2;
+  wire load_done_valid;
+  wire load_done_set;
+  wire [PIXEL_BLOCK_W-1:0] load_done_block;
+  wire store_valid;
+  wire store_ready;
+  wire store_set;
+  wire store_slot;
+  wire [PIXEL_BLOCK_W-1:0] store_block;
+  wire [3:0] store_nx;
+  wire [3:0] store_ny;
+  wire [7:0] store_pass;
+  wire store_buffer;
+  wire store_rt;
+  wire [1:0] store_format;
+  wire store_resolve;
+  wire [31:0] store_color_addr;
+  wire [16:0] store_color_pitch;
+  wire [2:0] store_color_log2;
+  wire store_depth;
+  wire [31:0] store_depth_addr;
+  wire [16:0] store_depth_pitch;
+  wire [2:0] store_depth_log2;
+  wire store_done_valid;
+  wire store_done_set;
+  wire [PIXEL_BLOCK_W-1:0] store_done_block;
+  wire store_started_valid;
+  wire store_started_set;
+  wire store_started_slot;
+  wire store_finished_valid;
+  wire store_finished_set;
+  wire store_finished_slot;
+  wire [3:0] tile_started;
+  wire [1:0] store_busy;
+  wire tiles_quiet;
+  wire tiles_progress;
+
+  // loads need neither the slot, the pass buffer nor the store choices
+  /* verilator lint_off PINCONNECTEMPTY */
+  chd_wb_tiles #(
+      .TILE_SIZE(TILE_SIZE),
+      .PASS_PRIMS(PASS_PRIMS),
+      .SAMPLES(SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) u_tiles (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fe_abort(fe_abort),
+      .zs_tile_valid(zs_tile_valid),
+      .zs_tile_kind(zs_tile_kind),
+      .zs_tile_set(zs_tile_set),
+      .zs_tile_x(zs_tile_x),
+      .zs_tile_y(zs_tile_y),
+      .zs_tile_pass(zs_tile_pass),
+      .zs_tile_first(zs_tile_first),
+      .zs_tile_last(zs_tile_last),
+      .zs_tile_buffer(zs_tile_buffer),
+      .zs_tile_final(zs_tile_final),
+      .zs_tile_rt(zs_tile_rt),
+      .rast_tile_done_valid(rast_tile_done_valid),
+      .rast_tile_done_set(rast_tile_done_set),
+      .zs_block_idle(zs_block_idle),
+      .blend_block_idle(blend_block_idle),
+      .wb_block_ready(wb_block_ready),
+      .wb_tile_credit_valid(wb_tile_credit_valid),
+      .wb_tile_credit_set(wb_tile_credit_set),
+      .wb_blend_ctx_valid(wb_blend_ctx_valid),
+      .wb_blend_ctx_set(wb_blend_ctx_set),
+      .wb_blend_ctx_slot(wb_blend_ctx_slot),
+      .wb_blend_ctx_format(wb_blend_ctx_format),
+      .wb_blend_ctx_clear(wb_blend_ctx_clear),
+      .wb_zs_clear_valid(wb_zs_clear_valid),
+      .wb_zs_clear_set(wb_zs_clear_set),
+      .wb_zs_clear_block(wb_zs_clear_block),
+      .wb_zs_clear_load(wb_zs_clear_load),
+      .wb_zs_clear_value(wb_zs_clear_value),
+      .wb_blend_clear_valid(wb_blend_clear_valid),
+      .wb_blend_clear_set(wb_blend_clear_set),
+      .wb_blend_clear_block(wb_blend_clear_block),
+      .wb_blend_clear_slot(wb_blend_clear_slot),
+      .wb_blend_clear_load(wb_blend_clear_load),
+      .check_valid(check_valid),
+      .check_ready(check_ready),
+      .check_set(check_set),
+      .check_slot(check_slot),
+      .check_pass(check_pass),
+      .check_x(check_x),
+      .check_y(check_y),
+      .check_first(check_first),
+      .check_last(check_last),
+      .check_depth_store(check_depth_store),
+      .check_width_m1(check_width_m1),
+      .check_height_m1(check_height_m1),
+      .check_format(check_format),
+      .check_pitch(check_pitch),
+      .check_color_base(check_color_base),
+      .check_depth_base(check_depth_base),
+      .check_scratch_color(check_scratch_color),
+      .check_scratch_depth(check_scratch_depth),
+      .check_done_valid(check_done_valid),
+      .check_done_set(check_done_set),
+      .check_done_slot(check_done_slot),
+      .check_done_ok(check_done_ok),
+      .check_done_addr(check_done_addr),
+      .load_valid(load_valid),
+      .load_ready(load_ready),
+      .load_set(load_set),
+      .load_slot(),
+      .load_block(load_block),
+      .load_nx(load_nx),
+      .load_ny(load_ny),
+      .load_pass(load_pass),
+      .load_buffer(),
+      .load_rt(),
+      .load_format(load_format),
+      .load_resolve(),
+      .load_color_addr(load_color_addr),
+      .load_color_pitch(load_color_pitch),
+      .load_color_log2(load_color_log2),
+      .load_depth(),
+      .load_depth_addr(load_depth_addr),
+      .load_depth_pitch(load_depth_pitch),
+      .load_depth_log2(load_depth_log2),
+      .load_done_valid(load_done_valid),
+      .load_done_set(load_done_set),
+      .load_done_block(load_done_block),
+      .store_valid(store_valid),
+      .store_ready(store_ready),
+      .store_set(store_set),
+      .store_slot(store_slot),
+      .store_block(store_block),
+      .store_nx(store_nx),
+      .store_ny(store_ny),
+      .store_pass(store_pass),
+      .store_buffer(store_buffer),
+      .store_rt(store_rt),
+      .store_format(store_format),
+      .store_resolve(store_resolve),
+      .store_color_addr(store_color_addr),
+      .store_color_pitch(store_color_pitch),
+      .store_color_log2(store_color_log2),
+      .store_depth(store_depth),
+      .store_depth_addr(store_depth_addr),
+      .store_depth_pitch(store_depth_pitch),
+      .store_depth_log2(store_depth_log2),
+      .store_done_valid(store_done_valid),
+      .store_done_set(store_done_set),
+      .store_done_block(store_done_block),
+      .store_started_valid(store_started_valid),
+      .store_started_set(store_started_set),
+      .store_started_slot(store_started_slot),
+      .store_finished_valid(store_finished_valid),
+      .store_finished_set(store_finished_set),
+      .store_finished_slot(store_finished_slot),
+      .tile_started(tile_started),
+      .store_busy(store_busy),
+      .be_release_valid(be_release_valid),
+      .be_release_buffer(be_release_buffer),
+      .tiles_quiet(tiles_quiet),
+      .tiles_progress(tiles_progress)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  chd_wb_check #(
+      .TILE_SIZE(TILE_SIZE),
+      .PASS_PRIMS(PASS_PRIMS),
+      .SAMPLES(SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) u_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fe_abort(fe_abort),
+      .fe_rt_win_base(fe_rt_win_base),
+      .fe_rt_win_limit(fe_rt_win_limit),
+      .check_valid(check_valid),
+      .check_ready(check_ready),
+      .check_set(check_set),
+      .check_slot(check_slot),
+      .check_pass(check_pass),
+      .check_x(check_x),
+      .check_y(check_y),
+      .check_first(check_first),
+      .check_last(check_last),
+      .check_depth_store(check_depth_store),
+      .check_width_m1(check_width_m1),
+      .check_height_m1(check_height_m1),
+      .check_format(check_format),
+      .check_pitch(check_pitch),
+      .check_color_base(check_color_base),
+      .check_depth_base(check_depth_base),
+      .check_scratch_color(check_scratch_color),
+      .check_scratch_depth(check_scratch_depth),
+      .check_done_valid(check_done_valid),
+      .check_done_set(check_done_set),
+      .check_done_slot(check_done_slot),
+      .check_done_ok(check_done_ok),
+      .check_done_addr(check_done_addr),
+      .check_fault_valid(check_fault_valid),
+      .check_fault_pass(check_fault_pass),
+      .check_fault_addr(check_fault_addr),
+      .check_quiet(check_quiet)
+  );
+
+  // store engine and its write pipeline
+  wire beat_valid;
+  wire beat_ready;
+  wire beat_buffer_index;
+  wire beat_row;
+  wire beat_depth;
+  wire [2:0] beat_index;
+  wire beat_half;
+  wire [8:0] beat_bytes;
+  wire [1:0] beat_mode;
+  wire [1:0] beat_format;
+  wire beat_first;
+  wire beat_last;
+  wire [31:0] beat_addr;
+  wire [3:0] beat_len;
+  wire [7:0] beat_pass;
+  wire beat_pass_buffer;
+  wire [STAGING*4*COLOR_QUAD_W-1:0] staging_color;
+  wire [STAGING*4*DEPTH_QUAD_W-1:0] staging_depth;
+  wire b_done_valid;
+  wire b_done_buffer;
+  wire beat_fault_valid;
+  wire [7:0] beat_fault_pass;
+  wire [31:0] beat_fault_addr;
+  wire beat_quiet;
+  wire store_quiet;
+  wire store_progress;
+
+  chd_wb_store #(
+      .TILE_SIZE(TILE_SIZE),
+      .PASS_PRIMS(PASS_PRIMS),
+      .SAMPLES(SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fe_abort(fe_abort),
+      .store_valid(store_valid),
+      .store_ready(store_ready),
+      .store_set(store_set),
+      .store_slot(store_slot),
+      .store_block(store_block),
+      .store_nx(store_nx),
+      .store_ny(store_ny),
+      .store_pass(store_pass),
+      .store_buffer(store_buffer),
+      .store_rt(store_rt),
+      .store_format(store_format),
+      .store_resolve(store_resolve),
+      .store_color_addr(store_color_addr),
+      .store_color_pitch(store_color_pitch),
+      .store_color_log2(store_color_log2),
+      .store_depth(store_depth),
+      .store_depth_addr(store_depth_addr),
+      .store_depth_pitch(store_depth_pitch),
+      .store_depth_log2(store_depth_log2),
+      .store_done_valid(store_done_valid),
+      .store_done_set(store_done_set),
+      .store_done_block(store_done_block),
+      .store_started_valid(store_started_valid),
+      .store_started_set(store_started_set),
+      .store_started_slot(store_started_slot),
+      .store_finished_valid(store_finished_valid),
+      .store_finished_set(store_finished_set),
+      .store_finished_slot(store_finished_slot),
+      .tile_started(tile_started),
+      .store_busy(store_busy),
+      .wb_blend_rd_valid(wb_blend_rd_valid),
+      .blend_wb_rd_ready(blend_wb_rd_ready),
+      .wb_blend_rd_set(wb_blend_rd_set),
+      .wb_blend_rd_quad_x(wb_blend_rd_quad_x),
+      .wb_blend_rd_quad_y(wb_blend_rd_quad_y),
+      .blend_wb_rd_valid(blend_wb_rd_valid),
+      .blend_wb_rd_data(blend_wb_rd_data),
+      .wb_zs_rd_valid(wb_zs_rd_valid),
+      .zs_wb_rd_ready(zs_wb_rd_ready),
+      .wb_zs_rd_set(wb_zs_rd_set),
+      .wb_zs_rd_quad_x(wb_zs_rd_quad_x),
+      .wb_zs_rd_quad_y(wb_zs_rd_quad_y),
+      .zs_wb_rd_valid(zs_wb_rd_valid),
+      .zs_wb_rd_data(zs_wb_rd_data),
+      .beat_valid(beat_valid),
+      .beat_ready(beat_ready),
+      .beat_buffer_index(beat_buffer_index),
+      .beat_row(beat_row),
+      .beat_depth(beat_depth),
+      .beat_index(beat_index),
+      .beat_half(beat_half),
+      .beat_bytes(beat_bytes),
+      .beat_mode(beat_mode),
+      .beat_format(beat_format),
+      .beat_first(beat_first),
+      .beat_last(beat_last),
+      .beat_addr(beat_addr),
+      .beat_len(beat_len),
+      .beat_pass(beat_pass),
+      .beat_pass_buffer(beat_pass_buffer),
+      .staging_color(staging_color),
+      .staging_depth(staging_depth),
+      .b_done_valid(b_done_valid),
+      .b_done_buffer(b_done_buffer),
+      .store_quiet(store_quiet),
+      .store_progress(store_progress)
+  );
+
+  chd_wb_beat #(
+      .TILE_SIZE(TILE_SIZE),
+      .PASS_PRIMS(PASS_PRIMS),
+      .SAMPLES(SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) u_beat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .beat_valid(beat_valid),
+      .beat_ready(beat_ready),
+      .beat_buffer_index(beat_buffer_index),
+      .beat_row(beat_row),
+      .beat_depth(beat_depth),
+      .beat_index(beat_index),
+      .beat_half(beat_half),
+      .beat_bytes(beat_bytes),
+      .beat_mode(beat_mode),
+      .beat_format(beat_format),
+      .beat_first(beat_first),
+      .beat_last(beat_last),
+      .beat_addr(beat_addr),
+      .beat_len(beat_len),
+      .beat_pass(beat_pass),
+      .beat_pass_buffer(beat_pass_buffer),
+      .staging_color(staging_color),
+      .staging_depth(staging_depth),
+      .wb_awvalid(wb_awvalid),
+      .wb_awready(wb_awready),
+      .wb_awid(wb_awid),
+      .wb_awaddr(wb_awaddr),
+      .wb_awlen(wb_awlen),
+      .wb_awsize(wb_awsize),
+      .wb_awburst(wb_awburst),
+      .wb_wvalid(wb_wvalid),
+      .wb_wready(wb_wready),
+      .wb_wdata(wb_wdata),
+      .wb_wstrb(wb_wstrb),
+      .wb_wlast(wb_wlast),
+      .wb_bvalid(wb_bvalid),
+      .wb_bready(wb_bready),
+      .wb_bid(wb_bid),
+      .wb_bresp(wb_bresp),
+      .b_done_valid(b_done_valid),
+      .b_done_buffer(b_done_buffer),
+      .beat_fault_valid(beat_fault_valid),
+      .beat_fault_pass(beat_fault_pass),
+      .beat_fault_addr(beat_fault_addr),
+      .beat_quiet(beat_quiet)
+  );
+
+  // load engine
+  wire load_fault_valid;
+  wire [7:0] load_fault_pass;
+  wire [31:0] load_fault_addr;
+  wire load_quiet;
+  wire load_progress;
+
+  chd_wb_load #(
+      .TILE_SIZE(TILE_SIZE),
+      .PASS_PRIMS(PASS_PRIMS),
+      .SAMPLES(SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) u_load (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fe_abort(fe_abort),
+      .load_valid(load_valid),
+      .load_ready(load_ready),
+      .load_set(load_set),
+      .load_block(load_block),
+      .load_nx(load_nx),
+      .load_ny(load_ny),
+      .load_pass(load_pass),
+      .load_format(load_format),
+      .load_color_addr(load_color_addr),
+      .load_color_pitch(load_color_pitch),
+      .load_color_log2(load_color_log2),
+      .load_depth_addr(load_depth_addr),
+      .load_depth_pitch(load_depth_pitch),
+      .load_depth_log2(load_depth_log2),
+      .load_done_valid(load_done_valid),
+      .load_done_set(load_done_set),
+      .load_done_block(load_done_block),
+      .wb_arvalid(wb_arvalid),
+      .wb_arready(wb_arready),
+      .wb_arid(wb_arid),
+      .wb_araddr(wb_araddr),
+      .wb_arlen(wb_arlen),
+      .wb_arsize(wb_arsize),
+      .wb_arburst(wb_arburst),
+      .wb_rvalid(wb_rvalid),
+      .wb_rready(wb_rready),
+      .wb_rid(wb_rid),
+      .wb_rdata(wb_rdata),
+      .wb_rresp(wb_rresp),
+      .wb_rlast(wb_rlast),
+      .wb_blend_wr_valid(wb_blend_wr_valid),
+      .blend_wb_wr_ready(blend_wb_wr_ready),
+      .wb_blend_wr_set(wb_blend_wr_set),
+      .wb_blend_wr_quad_x(wb_blend_wr_quad_x),
+      .wb_blend_wr_quad_y(wb_blend_wr_quad_y),
+      .wb_blend_wr_data(wb_blend_wr_data),
+      .wb_blend_wr_mask(wb_blend_wr_mask),
+      .wb_zs_wr_valid(wb_zs_wr_valid),
+      .zs_wb_wr_ready(zs_wb_wr_ready),
+      .wb_zs_wr_set(wb_zs_wr_set),
+      .wb_zs_wr_quad_x(wb_zs_wr_quad_x),
+      .wb_zs_wr_quad_y(wb_zs_wr_quad_y),
+      .wb_zs_wr_data(wb_zs_wr_data),
+      .wb_zs_wr_mask(wb_zs_wr_mask),
+      .load_fault_valid(load_fault_valid),
+      .load_fault_pass(load_fault_pass),
+      .load_fault_addr(load_fault_addr),
+      .load_quiet(load_quiet),
+      .load_progress(load_progress)
+  );
+
+  // faults: one record per cycle, window first; a second fault of a source
+  // that arrives while its first is still held is dropped
+  reg [2:0] pending;
+  reg [7:0] pending_code[0:2];
+  reg [7:0] pending_pass[0:2];
+  reg [31:0] pending_addr[0:2];
+  wire [2:0] raise = {load_fault_valid, beat_fault_valid, check_fault_valid};
+  wire [1:0] pick = pending[0] ? 2'd0 : pending[1] ? 2'd1 : 2'd2;
+  integer i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= 3'b000;
+      wb_fault_valid <= 1'b0;
+    end else begin
+      wb_fault_valid <= |pending;
+      for (i = 0; i < 3; i = i + 1) begin
+        if (pending[i] && pick == i[1:0]) begin
+          pending[i] <= 1'b0;
+        end
+        if (raise[i] && !pending[i]) begin
+          pending[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (check_fault_valid && !pending[0]) begin
+      pending_code[0] <= FAULT_RT_WINDOW;
+      pending_pass[0] <= check_fault_pass;
+      pending_addr[0] <= check_fault_addr;
+    end
+    if (beat_fault_valid && !pending[1]) begin
+      pending_code[1] <= FAULT_BE_BUS;
+      pending_pass[1] <= beat_fault_pass;
+      pending_addr[1] <= beat_fault_addr;
+    end
+    if (load_fault_valid && !pending[2]) begin
+      pending_code[2] <= FAULT_BE_BUS;
+      pending_pass[2] <= load_fault_pass;
+      pending_addr[2] <= load_fault_addr;
+    end
+    wb_fault_code <= pending_code[pick];
+    wb_fault_pass <= pending_pass[pick];
+    wb_fault_addr <= pending_addr[pick];
+  end
+
+  assign wb_fault_prim = 16'hFFFF;
+
+  assign wb_quiet = tiles_quiet & check_quiet & store_quiet & beat_quiet & load_quiet &
+      ~|pending & ~wb_fault_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_progress <= 1'b0;
+    end else begin
+      wb_progress <= tiles_progress | store_progress | load_progress | (wb_wvalid & wb_wready) |
+          (wb_rvalid & wb_rready);
+    end
+  end
+
+endmodule

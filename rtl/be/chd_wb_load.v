@@ -1,0 +1,563 @@
+module chd_wb_load (
+    clk,
+    rst_n,
+    fe_abort,
+    load_valid,
+    load_ready,
+    load_set,
+    load_block,
+    load_nx,
+    load_ny,
+    load_pass,
+    load_format,
+    load_color_addr,
+    load_color_pitch,
+    load_color_log2,
+    load_depth_addr,
+    load_depth_pitch,
+    load_depth_log2,
+    load_done_valid,
+    load_done_set,
+    load_done_block,
+    wb_arvalid,
+    wb_arready,
+    wb_arid,
+    wb_araddr,
+    wb_arlen,
+    wb_arsize,
+    wb_arburst,
+    wb_rvalid,
+    wb_rready,
+    wb_rid,
+    wb_rdata,
+    wb_rresp,
+    wb_rlast,
+    wb_blend_wr_valid,
+    blend_wb_wr_ready,
+    wb_blend_wr_set,
+    wb_blend_wr_quad_x,
+    wb_blend_wr_quad_y,
+    wb_blend_wr_data,
+    wb_blend_wr_mask,
+    wb_zs_wr_valid,
+    zs_wb_wr_ready,
+    wb_zs_wr_set,
+    wb_zs_wr_quad_x,
+    wb_zs_wr_quad_y,
+    wb_zs_wr_data,
+    wb_zs_wr_mask,
+    load_fault_valid,
+    load_fault_pass,
+    load_fault_addr,
+    load_quiet,
+    load_progress
+);
+
+  parameter TILE_SIZE = 32;
+  parameter PASS_PRIMS = 2048;
+  parameter SAMPLES = 4;
+  parameter QUADS_PER_CLOCK = 2;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "chd_params.vh"
+  `include "chd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam COLOR_QUAD_W = QUAD_SAMPLES * 64;
+  localparam DEPTH_QUAD_W = QUAD_SAMPLES * 32;
+  localparam BANKS = 2;
+  localparam BX_W = PIXEL_BLOCK_W / 2;
+  localparam ROW_W = 2048;
+  localparam SETTLE = 8;
+
+  // job record
+  localparam J_SET = 0;
+  localparam J_BLOCK = 1;
+  localparam J_NX = J_BLOCK + PIXEL_BLOCK_W;
+  localparam J_NY = J_NX + 4;
+  localparam J_PASS = J_NY + 4;
+  localparam J_FORMAT = J_PASS + 8;
+  localparam J_COLOR_PITCH = J_FORMAT + 2;
+  localparam J_COLOR_LOG2 = J_COLOR_PITCH + 17;
+  localparam J_DEPTH_PITCH = J_COLOR_LOG2 + 3;
+  localparam J_DEPTH_LOG2 = J_DEPTH_PITCH + 17;
+  localparam JOB_W = J_DEPTH_LOG2 + 3;
+
+  // burst record for the read data
+  localparam D_SET = 0;
+  localparam D_BLOCK = 1;
+  localparam D_ROW = D_BLOCK + PIXEL_BLOCK_W;
+  localparam D_DEPTH = D_ROW + 3;
+  localparam D_FIRST_BEAT = D_DEPTH + 1;
+  localparam D_BEATS = D_FIRST_BEAT + 3;
+  localparam D_HALF = D_BEATS + 4;
+  localparam D_NX = D_HALF + 1;
+  localparam D_FORMAT = D_NX + 4;
+  localparam D_ROW_END = D_FORMAT + 2;
+  localparam D_JOB_END = D_ROW_END + 1;
+  localparam D_PASS = D_JOB_END + 1;
+  localparam D_ADDR = D_PASS + 8;
+  localparam DESC_W = D_ADDR + 32;
+
+  input wire clk;
+  input wire rst_n;
+  input wire fe_abort;
+
+  // block load jobs
+  input wire load_valid;
+  output wire load_ready;
+  input wire load_set;
+  input wire [PIXEL_BLOCK_W-1:0] load_block;
+  input wire [3:0] load_nx;
+  input wire [3:0] load_ny;
+  input wire [7:0] load_pass;
+  input wire [1:0] load_format;
+  input wire [31:0] load_color_addr;
+  input wire [16:0] load_color_pitch;
+  input wire [2:0] load_color_log2;
+  input wire [31:0] load_depth_addr;
+  input wire [16:0] load_depth_pitch;
+  input wire [2:0] load_depth_log2;
+  output wire load_done_valid;
+  output wire load_done_set;
+  output wire [PIXEL_BLOCK_W-1:0] load_done_block;
+
+  // read requester
+  output wire wb_arvalid;
+  input wire wb_arready;
+  output wire [1:0] wb_arid;
+  output wire [31:0] wb_araddr;
+  output wire [7:0] wb_arlen;
+  output wire [2:0] wb_arsize;
+  output wire [1:0] wb_arburst;
+  input wire wb_rvalid;
+  output wire wb_rready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // one id and the burst length is known, so rid and rlast carry nothing,
+  // and bit 1 of the response marks both SLVERR and DECERR
+  input wire [1:0] wb_rid;
+  input wire wb_rlast;
+  input wire [1:0] wb_rresp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [255:0] wb_rdata;
+
+  // tile buffer writes
+  output wire [BANKS-1:0] wb_blend_wr_valid;
+  input wire [BANKS-1:0] blend_wb_wr_ready;
+  output wire [BANKS-1:0] wb_blend_wr_set;
+  output wire [BANKS*QUAD_COORD_W-1:0] wb_blend_wr_quad_x;
+  output wire [BANKS*QUAD_COORD_W-1:0] wb_blend_wr_quad_y;
+  output reg [BANKS*COLOR_QUAD_W-1:0] wb_blend_wr_data;
+  output reg [BANKS*QUAD_SAMPLES-1:0] wb_blend_wr_mask;
+  output wire [BANKS-1:0] wb_zs_wr_valid;
+  input wire [BANKS-1:0] zs_wb_wr_ready;
+  output wire [BANKS-1:0] wb_zs_wr_set;
+  output wire [BANKS*QUAD_COORD_W-1:0] wb_zs_wr_quad_x;
+  output wire [BANKS*QUAD_COORD_W-1:0] wb_zs_wr_quad_y;
+  output reg [BANKS*DEPTH_QUAD_W-1:0] wb_zs_wr_data;
+  output reg [BANKS*QUAD_SAMPLES-1:0] wb_zs_wr_mask;
+
+  output reg load_fault_valid;
+  output reg [7:0] load_fault_pass;
+  output reg [31:0] load_fault_addr;
+  output wire load_quiet;
+  output wire load_progress;
+
+  genvar g;
+  integer i;
+  integer s;
+
+  // job setup: offsets of the block, then its first row on both surfaces
+  reg s1_valid;
+  reg s2_valid;
+  reg [JOB_W-1:0] s1_job;
+  reg [JOB_W-1:0] s2_job;
+  reg [31:0] s1_color_addr;
+  reg [31:0] s1_depth_addr;
+  reg [21:0] s1_color_off;
+  reg [21:0] s1_depth_off;
+  reg [31:0] s2_color_a0;
+  reg [31:0] s2_depth_a0;
+  wire take_job;
+  wire s2_move = s2_valid & take_job;
+  wire s1_move = s1_valid & (~s2_valid | s2_move);
+  wire [BX_W-1:0] in_bx = load_block[BX_W-1:0];
+  wire [BX_W-1:0] in_by = load_block[PIXEL_BLOCK_W-1:BX_W];
+  wire [4:0] row_first;
+  wire [JOB_W-1:0] job_in;
+
+  generate
+    if (BX_W == 2) begin : g_row_wide
+      assign row_first = {in_by, 3'b000};
+    end else begin : g_row_narrow
+      assign row_first = {1'b0, in_by, 3'b000};
+    end
+  endgenerate
+
+  assign job_in[J_SET] = load_set;
+  assign job_in[J_BLOCK+:PIXEL_BLOCK_W] = load_block;
+  assign job_in[J_NX+:4] = load_nx;
+  assign job_in[J_NY+:4] = load_ny;
+  assign job_in[J_PASS+:8] = load_pass;
+  assign job_in[J_FORMAT+:2] = load_format;
+  assign job_in[J_COLOR_PITCH+:17] = load_color_pitch;
+  assign job_in[J_COLOR_LOG2+:3] = load_color_log2;
+  assign job_in[J_DEPTH_PITCH+:17] = load_depth_pitch;
+  assign job_in[J_DEPTH_LOG2+:3] = load_depth_log2;
+  assign load_ready = ~s1_valid | s1_move | fe_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+    end else if (fe_abort) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+    end else begin
+      if (load_valid && load_ready) begin
+        s1_valid <= 1'b1;
+      end else if (s1_move) begin
+        s1_valid <= 1'b0;
+      end
+      if (s1_move) begin
+        s2_valid <= 1'b1;
+      end else if (s2_move) begin
+        s2_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_valid && load_ready) begin
+      s1_job <= job_in;
+      s1_color_addr <= load_color_addr;
+      s1_depth_addr <= load_depth_addr;
+      s1_color_off <= {17'd0, row_first} * {5'd0, load_color_pitch} +
+          ({{(22 - BX_W) {1'b0}}, in_bx} << ({1'b0, load_color_log2} + 4'd3));
+      s1_depth_off <= {17'd0, row_first} * {5'd0, load_depth_pitch} +
+          ({{(22 - BX_W) {1'b0}}, in_bx} << ({1'b0, load_depth_log2} + 4'd3));
+    end
+    if (s1_move) begin
+      s2_job <= s1_job;
+      s2_color_a0 <= s1_color_addr + {10'd0, s1_color_off};
+      s2_depth_a0 <= s1_depth_addr + {10'd0, s1_depth_off};
+    end
+  end
+
+  // read bursts: each row of the block, colour then depth, split at 4 KB
+  reg cur_valid;
+  reg [JOB_W-1:0] cur_job;
+  reg [31:0] color_run;
+  reg [31:0] depth_run;
+  reg [2:0] gen_row;
+  reg gen_depth;
+  reg gen_second;
+  wire desc_push_ready;
+  // rows start on 16 bytes, so the low four address bits are zero, and a
+  // row spans nine beats at most
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] row_addr = gen_depth ? depth_run : color_run;
+  wire [2:0] row_log2 = gen_depth ? cur_job[J_DEPTH_LOG2+:3] : cur_job[J_COLOR_LOG2+:3];
+  wire [8:0] row_bytes = {5'd0, cur_job[J_NX+:4]} << row_log2;
+  wire [9:0] row_span = {5'd0, row_addr[4], 4'd0} + {1'b0, row_bytes} + 10'd31;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [3:0] row_beats = row_span[8:5];
+  wire [7:0] to_boundary = 8'd128 - {1'b0, row_addr[11:5]};
+  wire split = {4'd0, row_beats} > to_boundary;
+  wire [3:0] first_beats = split ? to_boundary[3:0] : row_beats;
+  wire [3:0] burst_beats = gen_second ? row_beats - first_beats : first_beats;
+  wire [31:0] burst_addr = gen_second ? {row_addr[31:12] + 20'd1, 12'd0} : {row_addr[31:5], 5'd0};
+  wire row_end = gen_second | ~split;
+  wire last_row = ({1'b0, gen_row} + 4'd1 == cur_job[J_NY+:4]);
+  wire job_end = row_end & gen_depth & last_row;
+  wire ar_fire = wb_arvalid & wb_arready;
+  wire [DESC_W-1:0] desc_in;
+
+  // a burst once offered stays offered through an abort until it is taken
+  reg ar_held;
+  wire ar_offer = cur_valid & desc_push_ready & (~fe_abort | ar_held);
+
+  assign take_job = ~cur_valid | (ar_fire & job_end);
+  assign wb_arvalid = ar_offer;
+  assign wb_arid = 2'd0;
+  assign wb_araddr = burst_addr;
+  assign wb_arlen = {4'd0, burst_beats - 4'd1};
+  assign wb_arsize = AXI_SIZE_32B;
+  assign wb_arburst = AXI_BURST_INCR;
+
+  assign desc_in[D_SET] = cur_job[J_SET];
+  assign desc_in[D_BLOCK+:PIXEL_BLOCK_W] = cur_job[J_BLOCK+:PIXEL_BLOCK_W];
+  assign desc_in[D_ROW+:3] = gen_row;
+  assign desc_in[D_DEPTH] = gen_depth;
+  assign desc_in[D_FIRST_BEAT+:3] = gen_second ? first_beats[2:0] : 3'd0;
+  assign desc_in[D_BEATS+:4] = burst_beats;
+  assign desc_in[D_HALF] = row_addr[4];
+  assign desc_in[D_NX+:4] = cur_job[J_NX+:4];
+  assign desc_in[D_FORMAT+:2] = cur_job[J_FORMAT+:2];
+  assign desc_in[D_ROW_END] = row_end;
+  assign desc_in[D_JOB_END] = job_end;
+  assign desc_in[D_PASS+:8] = cur_job[J_PASS+:8];
+  assign desc_in[D_ADDR+:32] = burst_addr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_held <= 1'b0;
+    end else begin
+      ar_held <= wb_arvalid & ~wb_arready;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid  <= 1'b0;
+      gen_row    <= 3'd0;
+      gen_depth  <= 1'b0;
+      gen_second <= 1'b0;
+    end else if (fe_abort && !(wb_arvalid && !wb_arready)) begin
+      cur_valid  <= 1'b0;
+      gen_row    <= 3'd0;
+      gen_depth  <= 1'b0;
+      gen_second <= 1'b0;
+    end else begin
+      if (take_job) begin
+        cur_valid <= s2_valid;
+      end
+      if (ar_fire) begin
+        if (!row_end) begin
+          gen_second <= 1'b1;
+        end else begin
+          gen_second <= 1'b0;
+          gen_depth  <= ~gen_depth;
+          if (gen_depth) begin
+            gen_row <= job_end ? 3'd0 : gen_row + 3'd1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_move) begin
+      cur_job   <= s2_job;
+      color_run <= s2_color_a0;
+      depth_run <= s2_depth_a0;
+    end else if (ar_fire && row_end && gen_depth) begin
+      color_run <= color_run + {15'd0, cur_job[J_COLOR_PITCH+:17]};
+      depth_run <= depth_run + {15'd0, cur_job[J_DEPTH_PITCH+:17]};
+    end
+  end
+
+  // bursts in flight
+  wire desc_valid;
+  wire [DESC_W-1:0] desc;
+  wire r_fire = wb_rvalid & wb_rready;
+  reg [3:0] r_beat;
+  wire r_burst_end = r_fire & ({1'b0, r_beat[2:0]} + 4'd1 == desc[D_BEATS+:4]);
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  chd_fifo #(
+      .WIDTH(DESC_W),
+      .DEPTH(8)
+  ) u_bursts (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .push_valid(ar_fire),
+      .push_ready(desc_push_ready),
+      .push_data(desc_in),
+      .pop_valid(desc_valid),
+      .pop_ready(r_burst_end),
+      .pop_data(desc),
+      .level()
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // read data into the row, then the row to the writer
+  reg [ROW_W-1:0] row;
+  reg writer_busy;
+  wire row_handover = r_burst_end & desc[D_ROW_END] & ~fe_abort;
+  wire [2:0] r_beat_in_row = desc[D_FIRST_BEAT+:3] + r_beat[2:0];
+  reg [ROW_W-1:0] row_next;
+
+  reg out_of_reset;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset <= 1'b0;
+    end else begin
+      out_of_reset <= 1'b1;
+    end
+  end
+
+  assign wb_rready = out_of_reset & ~(desc[D_ROW_END] & writer_busy & ~fe_abort &
+                                      ({1'b0, r_beat[2:0]} + 4'd1 == desc[D_BEATS+:4]));
+
+  always @(*) begin
+    row_next = row;
+    if (desc[D_HALF]) begin
+      row_next[127:0] = wb_rdata[255:128];
+    end else begin
+      row_next[256*r_beat_in_row+:256] = wb_rdata;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_beat <= 4'd0;
+      load_fault_valid <= 1'b0;
+    end else begin
+      load_fault_valid <= r_fire & wb_rresp[1];
+      if (r_fire) begin
+        r_beat <= r_burst_end ? 4'd0 : r_beat + 4'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_fire) begin
+      row <= row_next;
+      load_fault_pass <= desc[D_PASS+:8];
+      load_fault_addr <= desc[D_ADDR+:32];
+    end
+  end
+
+  // writer: the row's quads, two a cycle, one per bank
+  reg [ROW_W-1:0] w_row;
+  reg w_set;
+  reg [PIXEL_BLOCK_W-1:0] w_block;
+  reg [2:0] w_y;
+  reg w_depth;
+  reg [3:0] w_nx;
+  reg [1:0] w_format;
+  reg w_job_end;
+  reg w_pair;
+  reg [BANKS-1:0] w_sent;
+  wire [BX_W-1:0] w_bx = w_block[BX_W-1:0];
+  wire [BX_W-1:0] w_by = w_block[PIXEL_BLOCK_W-1:BX_W];
+  wire [BANKS-1:0] w_need;
+  wire [BANKS-1:0] w_port_ready = w_depth ? zs_wb_wr_ready : blend_wb_wr_ready;
+  wire [BANKS-1:0] w_valid = {BANKS{writer_busy}} & w_need & ~w_sent;
+  wire [BANKS-1:0] w_fire = w_valid & w_port_ready;
+  wire pair_done = writer_busy & ((w_sent | w_fire | ~w_need) == {BANKS{1'b1}});
+  wire last_pair = w_pair | ({1'b0, w_nx} <= 5'd4);
+  wire row_written = pair_done & last_pair;
+
+  generate
+    for (g = 0; g < BANKS; g = g + 1) begin : g_write
+      wire [3:0] first_column = {1'b0, w_pair, g[0], 1'b0};
+      assign w_need[g] = (first_column < w_nx);
+      assign wb_blend_wr_valid[g] = w_valid[g] & ~w_depth;
+      assign wb_zs_wr_valid[g] = w_valid[g] & w_depth;
+      assign wb_blend_wr_set[g] = w_set;
+      assign wb_zs_wr_set[g] = w_set;
+      assign wb_blend_wr_quad_x[g*QUAD_COORD_W+:QUAD_COORD_W] = {w_bx, w_pair, g[0]};
+      assign wb_zs_wr_quad_x[g*QUAD_COORD_W+:QUAD_COORD_W] = {w_bx, w_pair, g[0]};
+      assign wb_blend_wr_quad_y[g*QUAD_COORD_W+:QUAD_COORD_W] = {w_by, w_y[2:1]};
+      assign wb_zs_wr_quad_y[g*QUAD_COORD_W+:QUAD_COORD_W] = {w_by, w_y[2:1]};
+    end
+  endgenerate
+
+  // quad data: the two pixels of this row, each sample from its place in
+  // the row bytes; the other row of the quad is masked
+  integer column;
+  integer element;
+  integer pixel;
+
+  always @(*) begin
+    wb_blend_wr_data = {BANKS * COLOR_QUAD_W{1'b0}};
+    wb_zs_wr_data = {BANKS * DEPTH_QUAD_W{1'b0}};
+    wb_blend_wr_mask = {BANKS * QUAD_SAMPLES{1'b0}};
+    wb_zs_wr_mask = {BANKS * QUAD_SAMPLES{1'b0}};
+    for (i = 0; i < BANKS; i = i + 1) begin
+      for (column = 0; column < 2; column = column + 1) begin
+        pixel = 2 * w_y[0] + column;
+        for (s = 0; s < SAMPLES; s = s + 1) begin
+          element = (4 * w_pair + 2 * i + column) * SAMPLES + s;
+          if (4 * w_pair + 2 * i + column < w_nx) begin
+            wb_blend_wr_mask[i*QUAD_SAMPLES+pixel*SAMPLES+s] = 1'b1;
+            wb_zs_wr_mask[i*QUAD_SAMPLES+pixel*SAMPLES+s] = 1'b1;
+          end
+          wb_zs_wr_data[i*DEPTH_QUAD_W+(pixel*SAMPLES+s)*32+:32] = w_row[32*element+:32];
+          if (w_format == FMT_RGBA8) begin
+            wb_blend_wr_data[i*COLOR_QUAD_W+(pixel*SAMPLES+s)*64+:64] = {
+              32'd0, w_row[32*element+:32]
+            };
+          end else if (w_format == FMT_RGB565) begin
+            wb_blend_wr_data[i*COLOR_QUAD_W+(pixel*SAMPLES+s)*64+:64] = {
+              48'd0, w_row[16*element+:16]
+            };
+          end else begin
+            wb_blend_wr_data[i*COLOR_QUAD_W+(pixel*SAMPLES+s)*64+:64] = w_row[64*element+:64];
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writer_busy <= 1'b0;
+      w_pair <= 1'b0;
+      w_sent <= {BANKS{1'b0}};
+    end else begin
+      if (row_handover) begin
+        writer_busy <= 1'b1;
+        w_pair <= 1'b0;
+        w_sent <= {BANKS{1'b0}};
+      end else if (row_written) begin
+        writer_busy <= 1'b0;
+      end else if (pair_done) begin
+        w_pair <= 1'b1;
+        w_sent <= {BANKS{1'b0}};
+      end else begin
+        w_sent <= w_sent | w_fire;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (row_handover) begin
+      w_row <= row_next;
+      w_set <= desc[D_SET];
+      w_block <= desc[D_BLOCK+:PIXEL_BLOCK_W];
+      w_y <= desc[D_ROW+:3];
+      w_depth <= desc[D_DEPTH];
+      w_nx <= desc[D_NX+:4];
+      w_format <= desc[D_FORMAT+:2];
+      w_job_end <= desc[D_JOB_END];
+    end
+  end
+
+  // a block counts as loaded some cycles after its last write is taken, so
+  // that zs and blend have written it before rast can see the ready bit
+  reg [SETTLE-1:0] settle_valid;
+  reg settle_set[0:SETTLE-1];
+  reg [PIXEL_BLOCK_W-1:0] settle_block[0:SETTLE-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_valid <= {SETTLE{1'b0}};
+    end else begin
+      settle_valid <= {settle_valid[SETTLE-2:0], row_written & w_job_end & ~fe_abort};
+    end
+  end
+
+  always @(posedge clk) begin
+    settle_set[0]   <= w_set;
+    settle_block[0] <= w_block;
+    for (i = 1; i < SETTLE; i = i + 1) begin
+      settle_set[i]   <= settle_set[i-1];
+      settle_block[i] <= settle_block[i-1];
+    end
+  end
+
+  assign load_done_valid = settle_valid[SETTLE-1];
+  assign load_done_set = settle_set[SETTLE-1];
+  assign load_done_block = settle_block[SETTLE-1];
+
+  assign load_quiet = ~s1_valid & ~s2_valid & ~cur_valid & ~desc_valid & ~writer_busy &
+      ~|settle_valid;
+  assign load_progress = ar_fire | r_fire | (|w_fire);
+
+endmodule

@@ -1,0 +1,669 @@
+module chd_wb_store (
+    clk,
+    rst_n,
+    fe_abort,
+    store_valid,
+    store_ready,
+    store_set,
+    store_slot,
+    store_block,
+    store_nx,
+    store_ny,
+    store_pass,
+    store_buffer,
+    store_rt,
+    store_format,
+    store_resolve,
+    store_color_addr,
+    store_color_pitch,
+    store_color_log2,
+    store_depth,
+    store_depth_addr,
+    store_depth_pitch,
+    store_depth_log2,
+    store_done_valid,
+    store_done_set,
+    store_done_block,
+    store_started_valid,
+    store_started_set,
+    store_started_slot,
+    store_finished_valid,
+    store_finished_set,
+    store_finished_slot,
+    tile_started,
+    store_busy,
+    wb_blend_rd_valid,
+    blend_wb_rd_ready,
+    wb_blend_rd_set,
+    wb_blend_rd_quad_x,
+    wb_blend_rd_quad_y,
+    blend_wb_rd_valid,
+    blend_wb_rd_data,
+    wb_zs_rd_valid,
+    zs_wb_rd_ready,
+    wb_zs_rd_set,
+    wb_zs_rd_quad_x,
+    wb_zs_rd_quad_y,
+    zs_wb_rd_valid,
+    zs_wb_rd_data,
+    beat_valid,
+    beat_ready,
+    beat_buffer_index,
+    beat_row,
+    beat_depth,
+    beat_index,
+    beat_half,
+    beat_bytes,
+    beat_mode,
+    beat_format,
+    beat_first,
+    beat_last,
+    beat_addr,
+    beat_len,
+    beat_pass,
+    beat_pass_buffer,
+    staging_color,
+    staging_depth,
+    b_done_valid,
+    b_done_buffer,
+    store_quiet,
+    store_progress
+);
+
+  parameter TILE_SIZE = 32;
+  parameter PASS_PRIMS = 2048;
+  parameter SAMPLES = 4;
+  parameter QUADS_PER_CLOCK = 2;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "chd_params.vh"
+  `include "chd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam COLOR_QUAD_W = QUAD_SAMPLES * 64;
+  localparam DEPTH_QUAD_W = QUAD_SAMPLES * 32;
+  localparam BANKS = 2;
+  localparam PORTS = 4;
+  localparam STAGING = 2;
+  localparam BX_W = PIXEL_BLOCK_W / 2;
+  localparam COUNT_W = 8;
+  localparam [1:0] MODE_SAMPLES = 2'd0;
+  localparam [1:0] MODE_RESOLVE = 2'd1;
+  localparam [1:0] MODE_HALF_RESOLVE = 2'd2;
+
+  // job record
+  localparam J_SET = 0;
+  localparam J_SLOT = 1;
+  localparam J_BLOCK = 2;
+  localparam J_NX = J_BLOCK + PIXEL_BLOCK_W;
+  localparam J_NY = J_NX + 4;
+  localparam J_PASS = J_NY + 4;
+  localparam J_BUFFER = J_PASS + 8;
+  localparam J_RT = J_BUFFER + 1;
+  localparam J_FORMAT = J_RT + 1;
+  localparam J_RESOLVE = J_FORMAT + 2;
+  localparam J_COLOR_ADDR = J_RESOLVE + 1;
+  localparam J_COLOR_PITCH = J_COLOR_ADDR + 32;
+  localparam J_COLOR_LOG2 = J_COLOR_PITCH + 17;
+  localparam J_DEPTH = J_COLOR_LOG2 + 3;
+  localparam J_DEPTH_ADDR = J_DEPTH + 1;
+  localparam J_DEPTH_PITCH = J_DEPTH_ADDR + 32;
+  localparam J_DEPTH_LOG2 = J_DEPTH_PITCH + 17;
+  localparam JOB_W = J_DEPTH_LOG2 + 3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire fe_abort;
+
+  // block store jobs
+  input wire store_valid;
+  output wire store_ready;
+  input wire store_set;
+  input wire store_slot;
+  input wire [PIXEL_BLOCK_W-1:0] store_block;
+  input wire [3:0] store_nx;
+  input wire [3:0] store_ny;
+  input wire [7:0] store_pass;
+  input wire store_buffer;
+  input wire store_rt;
+  input wire [1:0] store_format;
+  input wire store_resolve;
+  input wire [31:0] store_color_addr;
+  input wire [16:0] store_color_pitch;
+  input wire [2:0] store_color_log2;
+  input wire store_depth;
+  input wire [31:0] store_depth_addr;
+  input wire [16:0] store_depth_pitch;
+  input wire [2:0] store_depth_log2;
+  output reg store_done_valid;
+  output reg store_done_set;
+  output reg [PIXEL_BLOCK_W-1:0] store_done_block;
+  output reg store_started_valid;
+  output reg store_started_set;
+  output reg store_started_slot;
+  output reg store_finished_valid;
+  output reg store_finished_set;
+  output reg store_finished_slot;
+  input wire [3:0] tile_started;
+  output wire [1:0] store_busy;
+
+  // tile buffer reads
+  output wire [BANKS-1:0] wb_blend_rd_valid;
+  input wire [BANKS-1:0] blend_wb_rd_ready;
+  output wire [BANKS-1:0] wb_blend_rd_set;
+  output wire [BANKS*QUAD_COORD_W-1:0] wb_blend_rd_quad_x;
+  output wire [BANKS*QUAD_COORD_W-1:0] wb_blend_rd_quad_y;
+  input wire [BANKS-1:0] blend_wb_rd_valid;
+  input wire [BANKS*COLOR_QUAD_W-1:0] blend_wb_rd_data;
+  output wire [BANKS-1:0] wb_zs_rd_valid;
+  input wire [BANKS-1:0] zs_wb_rd_ready;
+  output wire [BANKS-1:0] wb_zs_rd_set;
+  output wire [BANKS*QUAD_COORD_W-1:0] wb_zs_rd_quad_x;
+  output wire [BANKS*QUAD_COORD_W-1:0] wb_zs_rd_quad_y;
+  input wire [BANKS-1:0] zs_wb_rd_valid;
+  input wire [BANKS*DEPTH_QUAD_W-1:0] zs_wb_rd_data;
+
+  // beats to the write pipeline
+  output wire beat_valid;
+  input wire beat_ready;
+  output wire beat_buffer_index;
+  output wire beat_row;
+  output wire beat_depth;
+  output wire [2:0] beat_index;
+  output wire beat_half;
+  output wire [8:0] beat_bytes;
+  output wire [1:0] beat_mode;
+  output wire [1:0] beat_format;
+  output wire beat_first;
+  output wire beat_last;
+  output wire [31:0] beat_addr;
+  output wire [3:0] beat_len;
+  output wire [7:0] beat_pass;
+  output wire beat_pass_buffer;
+  output wire [STAGING*4*COLOR_QUAD_W-1:0] staging_color;
+  output wire [STAGING*4*DEPTH_QUAD_W-1:0] staging_depth;
+  input wire b_done_valid;
+  input wire b_done_buffer;
+
+  output wire store_quiet;
+  output wire store_progress;
+
+  genvar g;
+  integer i;
+
+  // job setup: block offsets, then the addresses of the block's first two rows
+  wire [JOB_W-1:0] job_in;
+
+  assign job_in[J_SET] = store_set;
+  assign job_in[J_SLOT] = store_slot;
+  assign job_in[J_BLOCK+:PIXEL_BLOCK_W] = store_block;
+  assign job_in[J_NX+:4] = store_nx;
+  assign job_in[J_NY+:4] = store_ny;
+  assign job_in[J_PASS+:8] = store_pass;
+  assign job_in[J_BUFFER] = store_buffer;
+  assign job_in[J_RT] = store_rt;
+  assign job_in[J_FORMAT+:2] = store_format;
+  assign job_in[J_RESOLVE] = store_resolve;
+  assign job_in[J_COLOR_ADDR+:32] = store_color_addr;
+  assign job_in[J_COLOR_PITCH+:17] = store_color_pitch;
+  assign job_in[J_COLOR_LOG2+:3] = store_color_log2;
+  assign job_in[J_DEPTH] = store_depth;
+  assign job_in[J_DEPTH_ADDR+:32] = store_depth_addr;
+  assign job_in[J_DEPTH_PITCH+:17] = store_depth_pitch;
+  assign job_in[J_DEPTH_LOG2+:3] = store_depth_log2;
+
+  reg s1_valid;
+  reg s2_valid;
+  reg s3_valid;
+  reg [JOB_W-1:0] s1_job;
+  reg [JOB_W-1:0] s2_job;
+  reg [JOB_W-1:0] s3_job;
+  reg [21:0] s1_color_row0;
+  reg [21:0] s1_color_row1;
+  reg [21:0] s1_depth_row0;
+  reg [21:0] s1_depth_row1;
+  reg [9:0] s1_color_x;
+  reg [9:0] s1_depth_x;
+  reg [21:0] s2_color_off0;
+  reg [21:0] s2_color_off1;
+  reg [21:0] s2_depth_off0;
+  reg [21:0] s2_depth_off1;
+  reg [31:0] s3_color_a0;
+  reg [31:0] s3_color_a1;
+  reg [31:0] s3_depth_a0;
+  reg [31:0] s3_depth_a1;
+  wire take_job;
+  wire s3_move = s3_valid & take_job;
+  wire s2_move = s2_valid & (~s3_valid | s3_move);
+  wire s1_move = s1_valid & (~s2_valid | s2_move);
+  wire [BX_W-1:0] in_bx = store_block[BX_W-1:0];
+  wire [BX_W-1:0] in_by = store_block[PIXEL_BLOCK_W-1:BX_W];
+  wire [4:0] row_first;
+
+  generate
+    if (BX_W == 2) begin : g_row_wide
+      assign row_first = {in_by, 3'b000};
+    end else begin : g_row_narrow
+      assign row_first = {1'b0, in_by, 3'b000};
+    end
+  endgenerate
+
+  assign store_ready = ~s1_valid | s1_move;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+      s3_valid <= 1'b0;
+    end else begin
+      if (store_valid && store_ready) begin
+        s1_valid <= 1'b1;
+      end else if (s1_move) begin
+        s1_valid <= 1'b0;
+      end
+      if (s1_move) begin
+        s2_valid <= 1'b1;
+      end else if (s2_move) begin
+        s2_valid <= 1'b0;
+      end
+      if (s2_move) begin
+        s3_valid <= 1'b1;
+      end else if (s3_move) begin
+        s3_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (store_valid && store_ready) begin
+      s1_job <= job_in;
+      s1_color_row0 <= {17'd0, row_first} * {5'd0, store_color_pitch};
+      s1_color_row1 <= {17'd0, row_first + 5'd1} * {5'd0, store_color_pitch};
+      s1_depth_row0 <= {17'd0, row_first} * {5'd0, store_depth_pitch};
+      s1_depth_row1 <= {17'd0, row_first + 5'd1} * {5'd0, store_depth_pitch};
+      s1_color_x <= {{(10 - BX_W) {1'b0}}, in_bx} << ({1'b0, store_color_log2} + 4'd3);
+      s1_depth_x <= {{(10 - BX_W) {1'b0}}, in_bx} << ({1'b0, store_depth_log2} + 4'd3);
+    end
+    if (s1_move) begin
+      s2_job <= s1_job;
+      s2_color_off0 <= s1_color_row0 + {12'd0, s1_color_x};
+      s2_color_off1 <= s1_color_row1 + {12'd0, s1_color_x};
+      s2_depth_off0 <= s1_depth_row0 + {12'd0, s1_depth_x};
+      s2_depth_off1 <= s1_depth_row1 + {12'd0, s1_depth_x};
+    end
+    if (s2_move) begin
+      s3_job <= s2_job;
+      s3_color_a0 <= s2_job[J_COLOR_ADDR+:32] + {10'd0, s2_color_off0};
+      s3_color_a1 <= s2_job[J_COLOR_ADDR+:32] + {10'd0, s2_color_off1};
+      s3_depth_a0 <= s2_job[J_DEPTH_ADDR+:32] + {10'd0, s2_depth_off0};
+      s3_depth_a1 <= s2_job[J_DEPTH_ADDR+:32] + {10'd0, s2_depth_off1};
+    end
+  end
+
+  // reader: per quad row of the block, two reads per bank from blend and,
+  // with a depth surface, two from zs, into a staging buffer
+  reg cur_valid;
+  reg [JOB_W-1:0] cur_job;
+  reg [1:0] cur_row;
+  reg [1:0] cur_rows_m1;
+  reg [31:0] color_run0;
+  reg [31:0] color_run1;
+  reg [31:0] depth_run0;
+  reg [31:0] depth_run1;
+  reg row_active;
+  reg phase;
+  reg [PORTS-1:0] port_done;
+  reg alloc_next;
+  reg [STAGING-1:0] allocated;
+  wire alloc_free = ~allocated[alloc_next];
+  wire [PORTS-1:0] port_need = {{2{cur_job[J_DEPTH]}}, 2'b11};
+  wire [PORTS-1:0] port_valid = {PORTS{row_active}} & port_need & ~port_done;
+  wire [PORTS-1:0] port_ready = {zs_wb_rd_ready, blend_wb_rd_ready};
+  wire [PORTS-1:0] port_fire = port_valid & port_ready;
+  wire phase_done = row_active & ((port_done | port_fire | ~port_need) == {PORTS{1'b1}});
+  wire row_done = phase_done & phase;
+  wire job_done = row_done & (cur_row == cur_rows_m1);
+  wire row_start = cur_valid & ~row_active & alloc_free;
+  wire [BX_W-1:0] cur_bx = cur_job[J_BLOCK+:BX_W];
+  wire [BX_W-1:0] cur_by = cur_job[J_BLOCK+BX_W+:BX_W];
+
+  assign take_job = ~cur_valid | job_done;
+
+  // quad rows of the block minus one, (ny - 1) / 2 for ny of 1 to 8
+  wire [1:0] rows_m1 = s3_job[J_NY+1+:2] - {1'b0, ~s3_job[J_NY]};
+
+  generate
+    for (g = 0; g < BANKS; g = g + 1) begin : g_read
+      wire [QUAD_COORD_W-1:0] quad_x = {cur_bx, phase, g[0]};
+      wire [QUAD_COORD_W-1:0] quad_y = {cur_by, cur_row};
+      assign wb_blend_rd_valid[g] = port_valid[g];
+      assign wb_blend_rd_set[g] = cur_job[J_SET];
+      assign wb_blend_rd_quad_x[g*QUAD_COORD_W+:QUAD_COORD_W] = quad_x;
+      assign wb_blend_rd_quad_y[g*QUAD_COORD_W+:QUAD_COORD_W] = quad_y;
+      assign wb_zs_rd_valid[g] = port_valid[BANKS+g];
+      assign wb_zs_rd_set[g] = cur_job[J_SET];
+      assign wb_zs_rd_quad_x[g*QUAD_COORD_W+:QUAD_COORD_W] = quad_x;
+      assign wb_zs_rd_quad_y[g*QUAD_COORD_W+:QUAD_COORD_W] = quad_y;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid  <= 1'b0;
+      row_active <= 1'b0;
+      phase      <= 1'b0;
+      port_done  <= {PORTS{1'b0}};
+      alloc_next <= 1'b0;
+      cur_row    <= 2'd0;
+    end else begin
+      if (take_job) begin
+        cur_valid <= s3_valid;
+      end
+      if (row_start) begin
+        row_active <= 1'b1;
+        phase      <= 1'b0;
+        port_done  <= {PORTS{1'b0}};
+      end else if (row_done) begin
+        row_active <= 1'b0;
+        alloc_next <= ~alloc_next;
+        cur_row    <= job_done ? 2'd0 : cur_row + 2'd1;
+      end else if (phase_done) begin
+        phase     <= 1'b1;
+        port_done <= {PORTS{1'b0}};
+      end else begin
+        port_done <= port_done | port_fire;
+      end
+      if (take_job && s3_valid) begin
+        cur_row <= 2'd0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s3_move) begin
+      cur_job <= s3_job;
+      cur_rows_m1 <= rows_m1;
+      color_run0 <= s3_color_a0;
+      color_run1 <= s3_color_a1;
+      depth_run0 <= s3_depth_a0;
+      depth_run1 <= s3_depth_a1;
+    end else if (row_done) begin
+      color_run0 <= color_run0 + {14'd0, cur_job[J_COLOR_PITCH+:17], 1'b0};
+      color_run1 <= color_run1 + {14'd0, cur_job[J_COLOR_PITCH+:17], 1'b0};
+      depth_run0 <= depth_run0 + {14'd0, cur_job[J_DEPTH_PITCH+:17], 1'b0};
+      depth_run1 <= depth_run1 + {14'd0, cur_job[J_DEPTH_PITCH+:17], 1'b0};
+    end
+  end
+
+  // staging buffers
+  reg [JOB_W-1:0] desc_job[0:STAGING-1];
+  reg [1:0] desc_row[0:STAGING-1];
+  reg [STAGING-1:0] desc_last;
+  reg [31:0] desc_color_a0[0:STAGING-1];
+  reg [31:0] desc_color_a1[0:STAGING-1];
+  reg [31:0] desc_depth_a0[0:STAGING-1];
+  reg [31:0] desc_depth_a1[0:STAGING-1];
+  reg [3:0] received[0:STAGING-1];
+  reg [STAGING-1:0] full;
+  reg [COLOR_QUAD_W-1:0] color_quad[0:STAGING*4-1];
+  reg [DEPTH_QUAD_W-1:0] depth_quad[0:STAGING*4-1];
+
+  generate
+    for (g = 0; g < STAGING * 4; g = g + 1) begin : g_staging
+      assign staging_color[g*COLOR_QUAD_W+:COLOR_QUAD_W] = color_quad[g];
+      assign staging_depth[g*DEPTH_QUAD_W+:DEPTH_QUAD_W] = depth_quad[g];
+    end
+  endgenerate
+
+  // read tags: staging buffer and phase of every read in flight per port
+  wire [  PORTS-1:0] tag_valid;
+  wire [PORTS*2-1:0] tag;
+  wire [  PORTS-1:0] response = {zs_wb_rd_valid, blend_wb_rd_valid};
+
+  // a port has at most four reads in flight, two per staging buffer, so the
+  // tag queue never fills
+  /* verilator lint_off PINCONNECTEMPTY */
+  generate
+    for (g = 0; g < PORTS; g = g + 1) begin : g_tag
+      chd_fifo #(
+          .WIDTH(2),
+          .DEPTH(4)
+      ) u_tag (
+          .clk(clk),
+          .rst_n(rst_n),
+          .flush(1'b0),
+          .push_valid(port_fire[g]),
+          .push_ready(),
+          .push_data({alloc_next, phase}),
+          .pop_valid(tag_valid[g]),
+          .pop_ready(response[g]),
+          .pop_data(tag[2*g+:2]),
+          .level()
+      );
+    end
+  endgenerate
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  reg [3:0] arrive[0:STAGING-1];
+  reg [STAGING-1:0] becomes_full;
+
+  always @(*) begin
+    for (i = 0; i < STAGING; i = i + 1) begin
+      arrive[i] = 4'd0;
+    end
+    for (i = 0; i < PORTS; i = i + 1) begin
+      if (response[i]) begin
+        arrive[tag[2*i+1]] = arrive[tag[2*i+1]] + 4'd1;
+      end
+    end
+    for (i = 0; i < STAGING; i = i + 1) begin
+      becomes_full[i] = allocated[i] & ~full[i] &
+          ((received[i] + arrive[i]) == (desc_job[i][J_DEPTH] ? 4'd8 : 4'd4));
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < BANKS; i = i + 1) begin
+      if (blend_wb_rd_valid[i]) begin
+        color_quad[{tag[2*i+1], tag[2*i], i[0]}] <= blend_wb_rd_data[i*COLOR_QUAD_W+:COLOR_QUAD_W];
+      end
+      if (zs_wb_rd_valid[i]) begin
+        depth_quad[{
+          tag[2*(BANKS+i)+1], tag[2*(BANKS+i)], i[0]
+        }] <= zs_wb_rd_data[i*DEPTH_QUAD_W+:DEPTH_QUAD_W];
+      end
+    end
+    if (row_start) begin
+      desc_job[alloc_next] <= cur_job;
+      desc_row[alloc_next] <= cur_row;
+      desc_color_a0[alloc_next] <= color_run0;
+      desc_color_a1[alloc_next] <= color_run1;
+      desc_depth_a0[alloc_next] <= depth_run0;
+      desc_depth_a1[alloc_next] <= depth_run1;
+    end
+  end
+
+  // sequencer: rows of the quad row, colour then depth, bursts split at 4 KB
+  reg seq_next;
+  reg seq_row;
+  reg seq_depth;
+  reg seq_second;
+  reg [2:0] seq_beat;
+  wire seq_have = allocated[seq_next] & full[seq_next];
+  wire [JOB_W-1:0] seq_job = desc_job[seq_next];
+  // rows start on 16 bytes, so the low four address bits are zero, and a
+  // row spans nine beats at most
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] row_addr = seq_depth ? (seq_row ? desc_depth_a1[seq_next] : desc_depth_a0[seq_next]) :
+      (seq_row ? desc_color_a1[seq_next] : desc_color_a0[seq_next]);
+  wire [2:0] row_log2 = seq_depth ? seq_job[J_DEPTH_LOG2+:3] : seq_job[J_COLOR_LOG2+:3];
+  wire [8:0] row_bytes = {5'd0, seq_job[J_NX+:4]} << row_log2;
+  wire [9:0] row_span = {5'd0, row_addr[4], 4'd0} + {1'b0, row_bytes} + 10'd31;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [3:0] row_beats = row_span[8:5];
+  wire [7:0] to_boundary = 8'd128 - {1'b0, row_addr[11:5]};
+  wire split = {4'd0, row_beats} > to_boundary;
+  wire [3:0] first_beats = split ? to_boundary[3:0] : row_beats;
+  wire [3:0] burst_beats = seq_second ? row_beats - first_beats : first_beats;
+  wire [31:0] burst_addr = seq_second ? {row_addr[31:12] + 20'd1, 12'd0} : {row_addr[31:5], 5'd0};
+  wire [2:0] beat_in_row = (seq_second ? first_beats[2:0] : 3'd0) + seq_beat;
+  wire burst_end = ({1'b0, seq_beat} == burst_beats - 4'd1);
+  wire row_end = burst_end & (seq_second | ~split);
+  wire [3:0] pixel_row = {1'b0, desc_row[seq_next], seq_row};
+  wire second_row = ~seq_row & (pixel_row + 4'd1 < seq_job[J_NY+:4]);
+  wire surface_end = row_end & (seq_depth | ~seq_job[J_DEPTH]);
+  wire buffer_end = surface_end & ~second_row;
+  wire [1:0] seq_tile = {seq_job[J_SET], seq_job[J_SLOT]};
+  wire keep = ~fe_abort | (seq_job[J_RT] & tile_started[seq_tile]);
+  wire burst_start = (seq_beat == 3'd0);
+  wire drop = seq_have & burst_start & ~keep;
+  wire emit = seq_have & ~drop & beat_ready;
+  wire seq_buffer_done = drop | (emit & buffer_end);
+
+  assign beat_valid = seq_have & ~drop;
+  assign beat_buffer_index = seq_next;
+  assign beat_row = seq_row;
+  assign beat_depth = seq_depth;
+  assign beat_index = beat_in_row;
+  assign beat_half = row_addr[4];
+  assign beat_bytes = row_bytes;
+  assign beat_mode = (seq_depth || !seq_job[J_RESOLVE]) ? MODE_SAMPLES :
+      (seq_job[J_FORMAT+:2] == FMT_RGBA16F) ? MODE_HALF_RESOLVE : MODE_RESOLVE;
+  assign beat_format = seq_job[J_FORMAT+:2];
+  assign beat_first = burst_start;
+  assign beat_last = burst_end;
+  assign beat_addr = burst_addr;
+  assign beat_len = burst_beats - 4'd1;
+  assign beat_pass = seq_job[J_PASS+:8];
+  assign beat_pass_buffer = seq_job[J_BUFFER];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_next   <= 1'b0;
+      seq_row    <= 1'b0;
+      seq_depth  <= 1'b0;
+      seq_second <= 1'b0;
+      seq_beat   <= 3'd0;
+    end else if (seq_buffer_done) begin
+      seq_next   <= ~seq_next;
+      seq_row    <= 1'b0;
+      seq_depth  <= 1'b0;
+      seq_second <= 1'b0;
+      seq_beat   <= 3'd0;
+    end else if (emit) begin
+      if (!burst_end) begin
+        seq_beat <= seq_beat + 3'd1;
+      end else begin
+        seq_beat <= 3'd0;
+        if (!row_end) begin
+          seq_second <= 1'b1;
+        end else begin
+          seq_second <= 1'b0;
+          if (!surface_end) begin
+            seq_depth <= 1'b1;
+          end else begin
+            seq_depth <= 1'b0;
+            seq_row   <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // buffer state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated <= {STAGING{1'b0}};
+      full <= {STAGING{1'b0}};
+      desc_last <= {STAGING{1'b0}};
+      for (i = 0; i < STAGING; i = i + 1) begin
+        received[i] <= 4'd0;
+      end
+    end else begin
+      for (i = 0; i < STAGING; i = i + 1) begin
+        if (row_start && alloc_next == i[0]) begin
+          allocated[i] <= 1'b1;
+          full[i] <= 1'b0;
+          received[i] <= 4'd0;
+          desc_last[i] <= (cur_row == cur_rows_m1);
+        end else begin
+          received[i] <= received[i] + arrive[i];
+          if (becomes_full[i]) begin
+            full[i] <= 1'b1;
+          end
+          if (seq_buffer_done && seq_next == i[0]) begin
+            allocated[i] <= 1'b0;
+            full[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // the block's data has left the tile buffers once its last row is staged
+  reg done_pick;
+
+  always @(*) begin
+    done_pick = becomes_full[1] & ~becomes_full[0];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_done_valid <= 1'b0;
+      store_started_valid <= 1'b0;
+    end else begin
+      store_done_valid <= |(becomes_full & desc_last);
+      store_started_valid <= emit & burst_start & seq_job[J_RT] & ~tile_started[seq_tile];
+    end
+  end
+
+  always @(posedge clk) begin
+    store_done_set <= desc_job[done_pick][J_SET];
+    store_done_block <= desc_job[done_pick][J_BLOCK+:PIXEL_BLOCK_W];
+    store_started_set <= seq_job[J_SET];
+    store_started_slot <= seq_job[J_SLOT];
+  end
+
+  // jobs and bursts outstanding per pass buffer
+  reg [COUNT_W-1:0] jobs[0:1];
+  reg [COUNT_W-1:0] bursts[0:1];
+  wire job_in_fire = store_valid & store_ready;
+  wire job_out_fire = seq_buffer_done & desc_last[seq_next];
+
+  // a tile's slot stays taken until its last job has left the sequencer,
+  // so its started flag holds while any burst of it may still be issued
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_finished_valid <= 1'b0;
+    end else begin
+      store_finished_valid <= job_out_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    store_finished_set  <= seq_job[J_SET];
+    store_finished_slot <= seq_job[J_SLOT];
+  end
+  wire burst_out = emit & burst_start;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jobs[0]   <= {COUNT_W{1'b0}};
+      jobs[1]   <= {COUNT_W{1'b0}};
+      bursts[0] <= {COUNT_W{1'b0}};
+      bursts[1] <= {COUNT_W{1'b0}};
+    end else begin
+      for (i = 0; i < 2; i = i + 1) begin
+        jobs[i] <= jobs[i] + {{(COUNT_W - 1) {1'b0}}, job_in_fire && store_buffer == i[0]} -
+            {{(COUNT_W - 1) {1'b0}}, job_out_fire && seq_job[J_BUFFER] == i[0]};
+        bursts[i] <= bursts[i] + {{(COUNT_W - 1) {1'b0}}, burst_out && seq_job[J_BUFFER] == i[0]} -
+            {{(COUNT_W - 1) {1'b0}}, b_done_valid && b_done_buffer == i[0]};
+      end
+    end
+  end
+
+  assign store_busy = {jobs[1] != 0 || bursts[1] != 0, jobs[0] != 0 || bursts[0] != 0};
+  assign store_quiet = ~s1_valid & ~s2_valid & ~s3_valid & ~cur_valid & ~|allocated & ~|tag_valid;
+  assign store_progress = row_start | emit;
+
+endmodule
