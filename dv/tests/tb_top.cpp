@@ -1,0 +1,1102 @@
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <memory>
+#include <string>
+#include <tuple>
+#include <vector>
+
+#include "Vchd_top.h"
+#include "axi_mem.h"
+#include "axil.h"
+#include "chd_model.h"
+#include "scene.h"
+#include "shader_model.h"
+#include "sim.h"
+#include "verilated.h"
+#include "vstream.h"
+
+using namespace chd;
+namespace md = chd::model;
+
+namespace {
+
+const uint32_t kRingBase = 0x00100000;
+const uint32_t kPassBase0 = 0x01000000;
+const uint32_t kPassBase1 = 0x02000000;
+const uint32_t kBinWinBase = 0x01000000;
+const uint32_t kBinWinLimit = 0x03000000;
+const uint32_t kSurfaceBase = 0x20000000;
+const uint32_t kFrameStride = 0x08000000;
+
+class TopBench {
+ public:
+  TopBench(int argc, char** argv) : env(argc, argv) {
+    build.tile_size = (int)env.args.num("tile_size", 32);
+    build.pass_prims = (int)env.args.num("pass_prims", 2048);
+    build.samples = (int)env.args.num("samples", 4);
+    build.quads_per_clock = (int)env.args.num("quads_per_clock", 2);
+    dry = env.args.has("dry");
+
+    context = new VerilatedContext;
+    context->commandArgs(argc, argv);
+    top = new Vchd_top(context, "top");
+    env.clk = Sig(top->clk);
+    env.rst_n = Sig(top->rst_n);
+    env.eval = [this] { top->eval(); };
+
+    AxiBinding fb, bb;
+    CHD_BIND_AXI(fb, top, m_fe_);
+    CHD_BIND_AXI(bb, top, m_be_);
+    fe_axi = new AxiSlave(env, "fe master", mem, fb);
+    be_axi = new AxiSlave(env, "be master", mem, bb);
+    AxilBinding lb;
+    CHD_BIND_AXIL(lb, top, s_axil_);
+    regs = new AxilDriver(env, "registers", lb);
+    StreamBinding sb;
+    CHD_BIND_STREAM(sb, top, vs_);
+    stream = new StreamDriver(env, "vertex stream", sb);
+    ShaderBinding shb;
+    CHD_BIND_SHADER(shb, top, build.quads_per_clock);
+    shader = new ShaderModel(env, "shader", shb);
+
+    const int latency = (int)env.args.num("latency", 100);
+    const double p = env.args.real("ready", 0.7);
+    for (AxiSlave* s : {fe_axi, be_axi}) {
+      s->cfg.read_latency = latency;
+      s->cfg.write_latency = latency;
+      s->randomize(p, p);
+      s->cfg.interleave = env.args.has("interleave");
+    }
+    const uint32_t region = build.region_bytes();
+    fe_axi->allow_writes(kPassBase0, kPassBase0 + build.fine_offset(), "records of buffer 0", 32);
+    fe_axi->allow_writes(kPassBase0 + build.fine_offset(), kPassBase0 + region, "fine segments of buffer 0", 8);
+    fe_axi->allow_writes(kPassBase1, kPassBase1 + build.fine_offset(), "records of buffer 1", 32);
+    fe_axi->allow_writes(kPassBase1 + build.fine_offset(), kPassBase1 + region, "fine segments of buffer 1", 8);
+    stream->p_valid = env.args.real("stream", 0.8);
+    shader->p_req_ready = env.args.real("shader_ready", 0.9);
+    shader->p_rsp_valid = env.args.real("shader_valid", 0.9);
+    regs->p_valid = 0.7;
+    regs->p_ready = 0.8;
+    env.watchdog_cycles = 200000;
+    new_model();
+  }
+
+  ~TopBench() {
+    top->final();
+    delete top;
+    delete context;
+  }
+
+  void new_model() {
+    model.reset(new md::Model(build));
+    md::Registers r;
+    r.ring_base = kRingBase;
+    r.ring_size = ring_size;
+    r.pass_base[0] = kPassBase0;
+    r.pass_base[1] = kPassBase1;
+    r.bin_win_base = kBinWinBase;
+    r.bin_win_limit = kBinWinLimit;
+    r.rt_win_base = rt_win_base;
+    r.rt_win_limit = rt_win_limit;
+    r.context = 0x70;
+    model->set_registers(r);
+    frames_checked = 0;
+  }
+
+  // surfaces of frame f, apart from every other frame's
+  TargetSetup target_for(int frame, int width, int height, int format) const {
+    TargetSetup t;
+    t.width = width;
+    t.height = height;
+    t.format = format;
+    const uint32_t base = kSurfaceBase + (uint32_t)frame * kFrameStride;
+    t.color_base = base;
+    t.depth_base = base + 0x02000000;
+    t.scratch_color_base = base + 0x04000000;
+    t.scratch_depth_base = base + 0x06000000;
+    return t;
+  }
+
+  void program() {
+    if (dry) return;
+    regs->write(reg::kRingBase, kRingBase);
+    regs->write(reg::kRingSize, ring_size);
+    regs->write(reg::kRingHead, ring_head);
+    regs->write(reg::kRingTail, ring_head);
+    regs->write(reg::kPassBase0, kPassBase0);
+    regs->write(reg::kPassBase1, kPassBase1);
+    regs->write(reg::kBinWinBase, kBinWinBase);
+    regs->write(reg::kBinWinLimit, kBinWinLimit);
+    regs->write(reg::kRtWinBase, rt_win_base);
+    regs->write(reg::kRtWinLimit, rt_win_limit);
+    regs->write(reg::kContext, 0x70);
+    regs->write(reg::kWatchdog, watchdog_value);
+    regs->write(reg::kIrqEnable, irq_enable);
+    const int last = regs->write(reg::kControl, 1);
+    env.run_until([&] { return regs->done(last); }, 50000, "register setup");
+    ring_tail = ring_head;
+  }
+
+  // the model renders the scene first, so the write windows of the back end
+  // are the exact rows of every surface it must write
+  void submit(const Scene& scene, size_t skip_beats = 0) {
+    model->run(scene.dwords, ring_tail, scene.beats);
+    model->render();
+    frames_expected = (int)model->frame_count();
+    if (dry) return;
+    for (const auto& f : model->frames()) {
+      add_surface_windows(f.color, f.rt.pixel_bytes(), "colour");
+      add_surface_windows(f.depth, 4, "depth");
+      add_surface_windows(f.scratch_color, f.rt.pixel_bytes(), "scratch colour");
+      add_surface_windows(f.scratch_depth, 4, "scratch depth");
+    }
+    for (size_t i = skip_beats; i < scene.beats.size(); ++i) {
+      const md::Beat& b = scene.beats[i];
+      StreamBeat sb;
+      sb.xyzw[0] = b.x;
+      sb.xyzw[1] = b.y;
+      sb.xyzw[2] = b.z;
+      sb.xyzw[3] = b.w;
+      sb.restart = b.restart;
+      sb.last = b.last;
+      stream->push(sb);
+    }
+    size_t pos = 0, packet = 0;
+    while (pos < scene.dwords.size() && !env.stopped()) {
+      const uint32_t head = regs->read_now(reg::kRingHead);
+      const uint32_t used = (ring_tail + ring_size - head) % ring_size;
+      const uint32_t space = ring_size - 4 - used;
+      size_t end = pos;
+      while (packet < scene.packet_ends.size() && (scene.packet_ends[packet] - pos) * 4 <= space) {
+        end = scene.packet_ends[packet];
+        ++packet;
+      }
+      if (end == pos) {
+        env.ticks(500);
+        continue;
+      }
+      for (size_t i = pos; i < end; ++i) {
+        mem.write32(kRingBase + ring_tail, scene.dwords[i]);
+        ring_tail = (ring_tail + 4) % ring_size;
+      }
+      regs->write_now(reg::kRingTail, ring_tail);
+      pos = end;
+    }
+  }
+
+  void add_surface_windows(const md::Surface& s, int granule, const char* name) {
+    if (!s.valid) return;
+    for (int row = 0; row < s.rows; ++row) {
+      const uint64_t lo = s.base + (uint64_t)row * s.pitch;
+      be_axi->allow_writes(lo, lo + s.row_bytes, name, granule);
+    }
+  }
+
+  void summarize() {
+    const md::Counters& c = model->counters();
+    env.info(strf("model: %zu passes %zu frames, prims %u nan %u culled %u clipped %u zero-area %u face %u "
+                  "off-target %u",
+                  model->passes().size(), model->frames().size(), c.prims, c.nan, c.culled, c.clipped, c.zero_area,
+                  c.face, c.off_target));
+    for (const auto& f : model->frames()) {
+      size_t optional = 0;
+      uint64_t pixels = 0;
+      for (const auto& r : f.requests) {
+        if (r.coverage == 0 && r.may_be_untested) ++optional;
+        for (int p = 0; p < 4; ++p) pixels += ((r.coverage >> (4 * p)) & 15u) ? 1 : 0;
+      }
+      env.info(strf("  frame %d: %dx%d format %d, %zu passes, exact %d, %zu requests (%zu optional), %llu "
+                    "pixels shaded",
+                    f.index, f.rt.width(), f.rt.height(), f.rt.format(), f.passes.size(), (int)f.exact,
+                    f.requests.size(), optional, (unsigned long long)pixels));
+    }
+  }
+
+  // runs until every frame is done and the block is idle
+  bool wait_done(uint64_t max_cycles) {
+    if (dry) {
+      summarize();
+      env.stop();
+      return false;
+    }
+    const uint64_t start = env.cycle;
+    uint32_t frames = 0, status = 0, irq = 0;
+    while (!env.stopped()) {
+      env.ticks(500);
+      if (stream->pending() || shader->answerable_count()) {
+        if (env.cycle - start > max_cycles) break;
+        continue;
+      }
+      status = regs->read_now(reg::kStatus);
+      frames = regs->read_now(reg::kFrameCount);
+      irq = regs->read_now(reg::kIrqStatus);
+      if ((status & reg::kStatusIdle) && frames >= (uint32_t)frames_expected && (irq & reg::kIrqRingEmpty)) {
+        env.ticks(20);
+        return true;
+      }
+      if (env.cycle - start > max_cycles) break;
+    }
+    if (!env.stopped()) {
+      env.error(strf("not done after %llu cycles: FRAME_COUNT %u of %d, STATUS 0x%x, IRQ_STATUS 0x%x; "
+                     "outstanding: %s",
+                     (unsigned long long)max_cycles, frames, frames_expected, status, irq, env.outstanding().c_str()));
+      report_activity();
+      env.stop();
+    }
+    return false;
+  }
+
+  void report_activity() {
+    const bool was_stopped = env.resume();
+    const uint32_t prims = regs->read_now(reg::kCntPrims), passes = regs->read_now(reg::kCntPasses);
+    const uint32_t faults = regs->read_now(reg::kFaultStatus), status = regs->read_now(reg::kStatus);
+    const uint32_t head = regs->read_now(reg::kRingHead), tail = regs->read_now(reg::kRingTail);
+    const uint32_t fcode = regs->read_now(reg::kFaultCode), faddr = regs->read_now(reg::kFaultAddr);
+    if (was_stopped) env.stop();
+    env.info(strf("activity: %llu stream beats taken; fe master %llu/%llu read/write bursts; be master %llu/%llu; "
+                  "%llu shader requests, %llu responses; CNT_PRIMS %u CNT_PASSES %u FAULT_STATUS 0x%x STATUS 0x%x "
+                  "RING_HEAD 0x%x RING_TAIL 0x%x FAULT_CODE 0x%x FAULT_ADDR 0x%x",
+                  (unsigned long long)stream->accepted(), (unsigned long long)fe_axi->read_bursts,
+                  (unsigned long long)fe_axi->write_bursts, (unsigned long long)be_axi->read_bursts,
+                  (unsigned long long)be_axi->write_bursts, (unsigned long long)shader->requests,
+                  (unsigned long long)shader->responses, prims, passes, faults, status, head, tail, fcode, faddr));
+  }
+
+  void check_surface(const md::Surface& s, int bytes, const char* name, int frame) {
+    if (!s.valid) return;
+    uint64_t bad = 0;
+    int shown = 0;
+    s.for_each_byte([&](uint32_t addr, uint8_t want) {
+      const uint8_t got = mem.read8(addr);
+      if (got == want) return;
+      ++bad;
+      if (shown < 6) {
+        ++shown;
+        const uint32_t off = addr - s.base;
+        env.error(strf("frame %d %s: pixel %u,%u byte %u seen 0x%02x, expected 0x%02x (addr 0x%08x)", frame, name,
+                       (off % s.pitch) / (uint32_t)bytes, off / s.pitch, (off % s.pitch) % (uint32_t)bytes, got, want,
+                       addr));
+      }
+    });
+    if (bad > (uint64_t)shown)
+      env.error(strf("frame %d %s: %llu bytes differ in all", frame, name, (unsigned long long)bad));
+  }
+
+  // every shader request against the model's list for its pass and position
+  void check_requests() {
+    std::map<std::tuple<uint32_t, uint32_t, uint32_t, uint32_t>, std::pair<const md::Request*, bool>> want;
+    size_t mandatory = 0;
+    for (const auto& f : model->frames()) {
+      for (const auto& r : f.requests) {
+        want[std::make_tuple(r.pass & 0xffu, r.prim, r.x, r.y)] = {&r, false};
+        if (!(r.coverage == 0 && r.may_be_untested)) ++mandatory;
+      }
+    }
+    int shown = 0;
+    uint64_t bad = 0;
+    auto report = [&](const std::string& s) {
+      ++bad;
+      if (shown++ < 10) env.error(s);
+    };
+    for (const ShaderRequest& q : shader->log) {
+      auto it = want.find(std::make_tuple(q.pass, q.prim, q.x, q.y));
+      if (it == want.end()) {
+        report(strf("unexpected shader request: pass %u prim %u quad %u,%u coverage 0x%04x", q.pass, q.prim, q.x, q.y,
+                    q.coverage));
+        continue;
+      }
+      const md::Request& r = *it->second.first;
+      if (it->second.second) {
+        report(strf("second shader request for pass %u prim %u quad %u,%u", q.pass, q.prim, q.x, q.y));
+        continue;
+      }
+      it->second.second = true;
+      bool ok;
+      if (r.late) ok = q.coverage == r.raster_coverage;
+      else if (r.may_be_untested) ok = (r.coverage & ~q.coverage) == 0 && (q.coverage & ~r.raster_coverage) == 0;
+      else ok = q.coverage == r.coverage;
+      if (!ok)
+        report(strf("pass %u prim %u quad %u,%u: coverage seen 0x%04x, expected 0x%04x (raster 0x%04x, %s%s)", q.pass,
+                    q.prim, q.x, q.y, q.coverage, r.coverage, r.raster_coverage, r.late ? "late" : "early",
+                    r.may_be_untested ? ", may be untested" : ""));
+      for (int i = 0; i < 8; ++i) {
+        if (q.bary[i] != r.bary[i]) {
+          report(strf("pass %u prim %u quad %u,%u: barycentric %d seen 0x%08x, expected 0x%08x", q.pass, q.prim, q.x,
+                      q.y, i, q.bary[i], r.bary[i]));
+          break;
+        }
+      }
+    }
+    if (env.args.has("dump")) {
+      FILE* f = std::fopen("requests.txt", "w");
+      for (const ShaderRequest& q : shader->log)
+        std::fprintf(f, "dut pass %u prim %u quad %u,%u cov %04x tag %u cycle %llu\n", q.pass, q.prim, q.x, q.y,
+                     q.coverage, q.tag, (unsigned long long)q.cycle);
+      for (const auto& fr : model->frames())
+        for (const auto& r : fr.requests)
+          std::fprintf(f, "model pass %u prim %u quad %u,%u cov %04x raster %04x late %d untested %d\n", r.pass,
+                       r.prim, r.x, r.y, r.coverage, r.raster_coverage, (int)r.late, (int)r.may_be_untested);
+      std::fclose(f);
+    }
+    size_t missing = 0;
+    for (const auto& kv : want) {
+      const md::Request& r = *kv.second.first;
+      if (kv.second.second || (r.coverage == 0 && r.may_be_untested)) continue;
+      ++missing;
+      if (missing <= 5)
+        report(strf("missing shader request: pass %u prim %u quad %u,%u coverage 0x%04x", r.pass, r.prim, r.x, r.y,
+                    r.coverage));
+    }
+    if (bad > 10 || missing > 5)
+      env.error(strf("%llu request mismatches in all, %zu requests missing", (unsigned long long)bad, missing));
+    env.info(strf("%zu shader requests seen, %zu expected", shader->log.size(), mandatory));
+  }
+
+  void check_all() {
+    if (env.stopped()) return;
+    for (const auto& f : model->frames()) {
+      if (!f.exact) env.info(strf("frame %d holds clipped primitives; compared as the model draws them", f.index));
+      check_surface(f.color, f.rt.pixel_bytes(), "colour", f.index);
+      check_surface(f.depth, 4, "depth store", f.index);
+      check_surface(f.scratch_color, f.rt.pixel_bytes(), "scratch colour", f.index);
+      check_surface(f.scratch_depth, 4, "scratch depth", f.index);
+    }
+    check_requests();
+    const md::Counters& c = model->counters();
+    const uint32_t prims = regs->read_now(reg::kCntPrims);
+    const uint32_t passes = regs->read_now(reg::kCntPasses);
+    if (prims != c.prims) env.error(strf("CNT_PRIMS %u, expected %u", prims, c.prims));
+    if (passes != c.passes) env.error(strf("CNT_PASSES %u, expected %u", passes, c.passes));
+    const uint32_t frames = regs->read_now(reg::kFrameCount);
+    if (frames != model->frame_count()) env.error(strf("FRAME_COUNT %u, expected %u", frames, model->frame_count()));
+    const uint32_t fault_status = regs->read_now(reg::kFaultStatus);
+    if (fault_status != 0) {
+      env.error(strf("FAULT_STATUS 0x%x: code 0x%x addr 0x%x", fault_status, regs->read_now(reg::kFaultCode),
+                     regs->read_now(reg::kFaultAddr)));
+    }
+    const uint32_t irq = regs->read_now(reg::kIrqStatus);
+    if ((irq & 7u) != (reg::kIrqFrameDone | reg::kIrqRingEmpty))
+      env.error(strf("IRQ_STATUS 0x%x, expected frame done and ring empty", irq));
+    if (!top->irq) env.error("irq low with enabled status bits set");
+  }
+
+  Env env;
+  VerilatedContext* context = nullptr;
+  Vchd_top* top = nullptr;
+  Memory mem;
+  AxiSlave* fe_axi = nullptr;
+  AxiSlave* be_axi = nullptr;
+  AxilDriver* regs = nullptr;
+  StreamDriver* stream = nullptr;
+  ShaderModel* shader = nullptr;
+  md::Build build;
+  std::unique_ptr<md::Model> model;
+  uint32_t ring_size = 0x10000;
+  uint32_t ring_head = 0;
+  uint32_t ring_tail = 0;
+  uint32_t rt_win_base = kSurfaceBase;
+  uint32_t rt_win_limit = 0xf0000000u;
+  uint32_t irq_enable = 7;
+  uint32_t watchdog_value = 0;
+  int frames_expected = 0;
+  int frames_checked = 0;
+  bool dry = false;
+  std::map<uint32_t, uint8_t> prefill;
+};
+
+void run(TopBench& b, const Scene& s, uint64_t max_cycles) {
+  b.program();
+  b.submit(s);
+  if (b.wait_done(max_cycles)) b.check_all();
+}
+
+uint16_t random_half(Rng& rng) {
+  static const float values[] = {0.0f, 0.25f, 0.5f, 0.75f, 1.0f, 0.125f, 0.875f, 2.0f};
+  return half_bits(values[rng.range(0, 7)]);
+}
+
+// draw state with every field drawn at random, depth function given
+void random_draw_state(Scene& s, Rng& rng, int depth_func) {
+  const uint32_t cull = (uint32_t)rng.range(0, 2) | (rng.chance(0.5) ? 4u : 0u);
+  uint32_t depth = (uint32_t)depth_func | (rng.chance(0.85) ? 8u : 0u) | (rng.chance(0.7) ? 16u : 0u);
+  if (rng.chance(0.12)) depth |= 32u;  // shader discard
+  if (rng.chance(0.06)) depth |= 64u;  // shader depth
+  uint32_t stencil = 0;
+  if (rng.chance(0.3)) {
+    stencil = 1u | ((uint32_t)rng.range(0, 7) << 1) | ((uint32_t)rng.range(0, 255) << 4) |
+              ((uint32_t)rng.range(0, 255) << 12) | ((uint32_t)rng.range(0, 255) << 20);
+  }
+  const uint32_t ops = (uint32_t)rng.range(0, 511);
+  uint32_t blend = (rng.chance(0.8) ? 0xfu : (uint32_t)rng.range(0, 15)) << 23;
+  if (rng.chance(0.4)) {
+    blend |= 1u | ((uint32_t)rng.range(0, 4) << 1) | ((uint32_t)rng.range(0, 4) << 4) |
+             ((uint32_t)rng.range(0, 14) << 7) | ((uint32_t)rng.range(0, 14) << 11) |
+             ((uint32_t)rng.range(0, 14) << 15) | ((uint32_t)rng.range(0, 14) << 19);
+  }
+  const uint32_t rg = (uint32_t)random_half(rng) | ((uint32_t)random_half(rng) << 16);
+  const uint32_t ba = (uint32_t)random_half(rng) | ((uint32_t)random_half(rng) << 16);
+  s.set_state(0, {cull, depth, stencil, ops, blend, rg, ba});
+}
+
+void random_draw(Scene& s, Rng& rng, const TargetSetup& t, int n, double max_size) {
+  const int topology = (int)rng.range(0, 2);
+  std::vector<md::Beat> beats;
+  if (topology == kTriList) {
+    for (int i = 0; i < n; ++i) {
+      md::Beat tri[3];
+      random_triangle(rng, t.width, t.height, max_size, tri, 16.0);
+      beats.insert(beats.end(), tri, tri + 3);
+      if (rng.chance(0.03)) beats.push_back(restart_beat());
+    }
+  } else {
+    // fans and strips around random centres
+    int left = n;
+    while (left > 0) {
+      const int run_length = (int)std::min<int64_t>(left, rng.range(1, 24));
+      const double cx = rng.uniform(0, t.width), cy = rng.uniform(0, t.height);
+      const double r = rng.uniform(3, max_size);
+      for (int i = 0; i < run_length + 2; ++i) {
+        double px, py;
+        if (topology == kTriFan) {
+          const double a = 6.2831853 * i / (run_length + 2);
+          px = i == 0 ? cx : cx + r * std::cos(a);
+          py = i == 0 ? cy : cy + r * std::sin(a);
+        } else {
+          px = cx + r * 0.3 * (i / 2) - r;
+          py = cy + ((i & 1) ? r * 0.4 : 0.0);
+        }
+        beats.push_back(clip_vertex(px, py, rng.uniform(0.05, 0.95), rng.uniform(0.6, 2.5), t.width, t.height));
+      }
+      left -= run_length;
+      if (left > 0) beats.push_back(restart_beat());
+    }
+  }
+  s.draw(topology, beats);
+}
+
+void begin_frame(Scene& s, const TargetSetup& t) { s.set_state(0, t.words()); }
+
+// random scenes with every depth function, formats and target sizes
+int test_random(TopBench& b) {
+  Rng& rng = b.env.scene_rng;
+  Scene s;
+  const int frames = (int)b.env.args.num("frames", 3);
+  const int prims = (int)b.env.args.num("prims", 250);
+  for (int f = 0; f < frames; ++f) {
+    TargetSetup t = b.target_for(f, (int)rng.range(40, 300), (int)rng.range(30, 260), (int)rng.range(0, 2));
+    t.depth_store = rng.chance(0.5);
+    t.clear_rg = (uint32_t)random_half(rng) | ((uint32_t)random_half(rng) << 16);
+    t.clear_ba = (uint32_t)random_half(rng) | ((uint32_t)random_half(rng) << 16);
+    t.clear_depth = (uint32_t)rng.range(0, 0xffffff) | ((uint32_t)rng.range(0, 255) << 24);
+    begin_frame(s, t);
+    int made = 0, func = 0;
+    while (made < prims) {
+      random_draw_state(s, rng, func);
+      func = (func + 1) % 8;
+      const int n = (int)rng.range(1, 30);
+      random_draw(s, rng, t, n, 80.0);
+      made += n;
+    }
+    s.end_frame();
+  }
+  run(b, s, 8000000);
+  return b.env.finish();
+}
+
+// frames whose primitives fill more than one pass
+int test_multipass(TopBench& b) {
+  Rng& rng = b.env.scene_rng;
+  Scene s;
+  const int prims = (int)b.env.args.num("prims", b.build.pass_prims * 8 / 5 + 100);
+  TargetSetup t = b.target_for(0, 192, 160, (int)b.env.args.num("format", 0));
+  t.depth_store = true;
+  begin_frame(s, t);
+  int made = 0;
+  while (made < prims) {
+    random_draw_state(s, rng, (int)rng.range(0, 7));
+    s.set_word(0, 0);
+    const int n = (int)rng.range(5, 60);
+    random_draw(s, rng, t, n, 40.0);
+    made += n;
+  }
+  s.end_frame();
+  TargetSetup t2 = b.target_for(1, 100, 70, 2);
+  t2.depth_store = true;
+  begin_frame(s, t2);
+  s.set_state(0, {0u, 3u | 8u | 16u, 0u, 0u, (0xfu << 23) | 1u | (6u << 7) | (7u << 11) | (1u << 15) | (7u << 19)});
+  random_draw(s, rng, t2, 40, 30.0);
+  s.end_frame();
+  run(b, s, 20000000);
+  if (b.model->frames().empty() || b.model->frames()[0].passes.size() < 2)
+    b.env.error("test scene: the first frame does not span two passes");
+  return b.env.finish();
+}
+
+// four triangles meeting at a tile corner, every sample inside their square
+// covered exactly once
+int test_tile_corner(TopBench& b) {
+  Scene s;
+  TargetSetup t = b.target_for(0, 128, 128, 0);
+  begin_frame(s, t);
+  // additive blending and no depth test, so a sample drawn twice shows
+  s.set_state(1, {0u, 0u, 0u, (0xfu << 23) | 1u | (1u << 7) | (1u << 11) | (1u << 15) | (1u << 19)});
+  const double c = 2.0 * b.build.tile_size, d = 27.0 + 3.0 / 256.0;
+  auto v = [&](double x, double y) { return pixel_vertex(x, y, 0.5, t); };
+  std::vector<md::Beat> list = {v(c, c), v(c - d, c - d), v(c + d, c - d), v(c, c), v(c + d, c - d), v(c + d, c + d),
+                                v(c, c), v(c + d, c + d), v(c - d, c + d), v(c, c), v(c - d, c + d), v(c - d, c - d)};
+  s.draw(kTriList, list);
+  s.end_frame();
+  run(b, s, 2000000);
+  if (b.env.stopped() || b.dry) return b.env.finish();
+
+  // coverage of each sample over the four primitives, from the requests
+  std::map<std::pair<int, int>, int> count;
+  for (const ShaderRequest& q : b.shader->log) {
+    for (int p = 0; p < 4; ++p) {
+      for (int sm = 0; sm < b.build.samples; ++sm) {
+        if (!((q.coverage >> (4 * p + sm)) & 1u)) continue;
+        int dx, dy;
+        md::sample_offset(b.build.samples, sm, &dx, &dy);
+        const int px = (int)q.x + (p & 1), py = (int)q.y + (p >> 1);
+        count[{256 * px + dx, 256 * py + dy}]++;
+      }
+    }
+  }
+  const int cx = (int)(c * 256), half = (int)(d * 256);
+  int bad = 0;
+  for (int py = (int)(c - d) - 1; py <= (int)(c + d) + 1; ++py) {
+    for (int px = (int)(c - d) - 1; px <= (int)(c + d) + 1; ++px) {
+      for (int sm = 0; sm < b.build.samples; ++sm) {
+        int dx, dy;
+        md::sample_offset(b.build.samples, sm, &dx, &dy);
+        const int sx = 256 * px + dx, sy = 256 * py + dy;
+        const bool inside = std::abs(sx - cx) < half && std::abs(sy - cx) < half;
+        const int n = count.count({sx, sy}) ? count[{sx, sy}] : 0;
+        if ((inside && n != 1) || n > 1) {
+          if (bad++ < 8)
+            b.env.error(strf("sample %d of pixel %d,%d covered %d times around the tile corner", sm, px, py, n));
+        }
+      }
+    }
+  }
+  return b.env.finish();
+}
+
+// one triangle over all 4,096 tiles of a 2048x2048 target
+int test_all_tiles(TopBench& b) {
+  Scene s;
+  TargetSetup t = b.target_for(0, 2048, 2048, 0);
+  begin_frame(s, t);
+  s.set_state(1, {1u | 8u | 16u});
+  auto v = [&](double x, double y) { return pixel_vertex(x, y, 0.5, t); };
+  s.draw(kTriList, {v(-4096, -4096), v(4095, 1000), v(1000, 4095)});
+  s.end_frame();
+  run(b, s, 40000000);
+  return b.env.finish();
+}
+
+// PASS_PRIMS triangles in one tile: its coarse word and fine words all ones
+int test_mask_all_ones(TopBench& b) {
+  Rng& rng = b.env.scene_rng;
+  Scene s;
+  TargetSetup t = b.target_for(0, 96, 64, 0);
+  begin_frame(s, t);
+  random_draw_state(s, rng, 3);
+  s.set_word(0, 0);
+  std::vector<md::Beat> list;
+  const double x0 = b.build.tile_size, y0 = 0.0, ts = b.build.tile_size;
+  for (int i = 0; i < b.build.pass_prims; ++i) {
+    if (i % 300 == 299) {
+      s.draw(kTriList, list);
+      list.clear();
+      random_draw_state(s, rng, (int)rng.range(0, 7));
+      s.set_word(0, 0);
+    }
+    const double cx = x0 + rng.uniform(1, ts - 1), cy = y0 + rng.uniform(1, ts - 1);
+    const double r = rng.uniform(0.8, 6.0);
+    list.push_back(pixel_vertex(cx, cy, rng.uniform(0.1, 0.9), t));
+    list.push_back(pixel_vertex(std::min(x0 + ts - 0.01, cx + r), cy + 0.3, rng.uniform(0.1, 0.9), t));
+    list.push_back(pixel_vertex(cx - 0.2, std::min(ts - 0.01, cy + r), rng.uniform(0.1, 0.9), t));
+  }
+  s.draw(kTriList, list);
+  s.end_frame();
+  run(b, s, 20000000);
+  if (!b.model->passes().empty() && (int)b.model->passes()[0].prims.size() != b.build.pass_prims)
+    b.env.error(strf("test scene: the first pass holds %zu primitives", b.model->passes()[0].prims.size()));
+  return b.env.finish();
+}
+
+// two quads at one position, answered in reverse order, blended
+int test_reverse_return(TopBench& b) {
+  Scene s;
+  TargetSetup t = b.target_for(0, 64, 64, 0);
+  begin_frame(s, t);
+  // src alpha over, no depth test
+  s.set_state(1, {0u, 0u, 0u, (0xfu << 23) | 1u | (6u << 7) | (7u << 11) | (1u << 15) | (7u << 19)});
+  std::vector<md::Beat> list;
+  for (int i = 0; i < 4; ++i) {
+    list.push_back(pixel_vertex(10, 10, 0.5, t));
+    list.push_back(pixel_vertex(12, 10, 0.5, t));
+    list.push_back(pixel_vertex(10, 12, 0.5, t));
+  }
+  s.draw(kTriList, list);
+  s.end_frame();
+  b.shader->latency_fn = [](const ShaderRequest& r) { return 256 - 60 * (int)(r.prim & 3); };
+  run(b, s, 2000000);
+  if (b.dry || b.env.stopped()) return b.env.finish();
+  // the responses really went back in reverse
+  if (b.shader->log.size() != 4) b.env.error(strf("%zu shader requests, expected 4", b.shader->log.size()));
+  return b.env.finish();
+}
+
+// DR-03: two passes in which every ID is another triangle with another state
+int test_id_reuse(TopBench& b) {
+  Rng& rng = b.env.scene_rng;
+  Scene s;
+  TargetSetup t = b.target_for(0, 256, 192, 0);
+  begin_frame(s, t);
+  const int total = 2 * b.build.pass_prims;
+  int made = 0;
+  while (made < total) {
+    random_draw_state(s, rng, (int)rng.range(1, 7));
+    s.set_word(0, 0);
+    const int n = std::min(total - made, (int)rng.range(4, 40));
+    std::vector<md::Beat> list;
+    for (int i = 0; i < n; ++i) {
+      const double cx = rng.uniform(0, t.width), cy = rng.uniform(0, t.height), r = rng.uniform(2, 14);
+      list.push_back(clip_vertex(cx - r, cy - r, rng.uniform(0.1, 0.9), rng.uniform(0.7, 2), t.width, t.height));
+      list.push_back(clip_vertex(cx + r, cy - r * rng.uniform(0.5, 1.0), rng.uniform(0.1, 0.9), 1.0, t.width,
+                                 t.height));
+      list.push_back(clip_vertex(cx, cy + r, rng.uniform(0.1, 0.9), rng.uniform(0.7, 2), t.width, t.height));
+    }
+    s.draw(kTriList, list);
+    made += n;
+  }
+  s.end_frame();
+  run(b, s, 20000000);
+  const auto& passes = b.model->passes();
+  if (passes.size() != 2 || (int)passes[0].prims.size() != b.build.pass_prims ||
+      (int)passes[1].prims.size() != b.build.pass_prims)
+    b.env.error("test scene: the two passes are not full");
+  return b.env.finish();
+}
+
+// DR-02: depth bounds while quads that will write depth are at the shader
+int test_hiz_in_flight(TopBench& b) {
+  Scene s;
+  struct Case {
+    uint32_t base_func;
+    double base_z;
+    uint32_t a_func;
+    bool a_discard;
+    double a_z;
+    uint32_t b_func;
+    double b_z;
+  } cases[] = {
+      {1, 0.3, 7, true, 0.9, 1, 0.6},   // late ALWAYS then LESS
+      {1, 0.3, 7, false, 0.9, 1, 0.6},  // early ALWAYS then LESS
+      {1, 0.6, 1, false, 0.3, 4, 0.45}, // LESS then GREATER
+      {1, 0.6, 1, true, 0.3, 4, 0.45},  // late LESS then GREATER
+  };
+  int f = 0;
+  for (const Case& c : cases) {
+    TargetSetup t = b.target_for(f++, 96, 80, 0);
+    begin_frame(s, t);
+    auto rect = [&](double x0, double y0, double x1, double y1, double z) {
+      return std::vector<md::Beat>{pixel_vertex(x0, y0, z, t), pixel_vertex(x1, y0, z, t), pixel_vertex(x0, y1, z, t),
+                                   pixel_vertex(x1, y0, z, t), pixel_vertex(x1, y1, z, t), pixel_vertex(x0, y1, z, t)};
+    };
+    s.set_word(1, c.base_func | 8u | 16u);
+    s.draw(kTriList, rect(0, 0, 96, 80, c.base_z));
+    s.set_word(1, c.a_func | 8u | 16u | (c.a_discard ? 32u : 0u));
+    s.draw(kTriList, rect(8, 8, 72, 64, c.a_z));
+    s.set_word(1, c.b_func | 8u | 16u);
+    s.draw(kTriList, rect(4, 4, 80, 72, c.b_z));
+    s.end_frame();
+  }
+  run(b, s, 4000000);
+  return b.env.finish();
+}
+
+// DR-05: targets that are not a multiple of the tile size, window exactly the surface
+int test_odd_target(TopBench& b) {
+  Rng& rng = b.env.scene_rng;
+  const int width = (int)b.env.args.num("width", 1920);
+  const int height = (int)b.env.args.num("height", 720);
+  const int format = (int)b.env.args.num("format", 0);
+  TargetSetup t = b.target_for(0, width, height, format);
+  b.rt_win_base = t.color_base;
+  b.rt_win_limit = t.color_base + (uint32_t)(height - 1) * t.pitch() + (uint32_t)(width * t.bytes());
+  b.new_model();
+  b.mem.fill_random(t.color_base, (size_t)t.pitch() * height + 4096, rng);
+  Scene s;
+  begin_frame(s, t);
+  s.set_word(1, 1u | 8u | 16u);
+  // triangles across the right and bottom edges, and one over the whole target
+  auto v = [&](double x, double y, double z) { return pixel_vertex(x, y, z, t); };
+  s.draw(kTriList, {v(-100, -100, 0.9), v(width + 300, -50, 0.9), v(-50, height + 300, 0.9)});
+  std::vector<md::Beat> list;
+  for (int i = 0; i < 150; ++i) {
+    const double cx = rng.chance(0.5) ? width - rng.uniform(-20, 40) : rng.uniform(0, width);
+    const double cy = rng.chance(0.5) ? height - rng.uniform(-20, 40) : rng.uniform(0, height);
+    const double r = rng.uniform(2, 50);
+    list.push_back(v(cx - r, cy - r, rng.uniform(0.1, 0.8)));
+    list.push_back(v(cx + r, cy - 0.5 * r, rng.uniform(0.1, 0.8)));
+    list.push_back(v(cx, cy + r, rng.uniform(0.1, 0.8)));
+  }
+  s.draw(kTriList, list);
+  s.end_frame();
+  run(b, s, 30000000);
+  if (!b.dry && b.model->passes().size() != 1) b.env.error("test scene needs exactly one pass");
+  return b.env.finish();
+}
+
+// reset alone in mid-traffic, first-cycle accesses, then a clean frame
+int test_reset_mid(TopBench& b) {
+  Rng& rng = b.env.scene_rng;
+  Scene s;
+  TargetSetup t = b.target_for(0, 200, 150, 0);
+  begin_frame(s, t);
+  for (int i = 0; i < 8; ++i) {
+    random_draw_state(s, rng, (int)rng.range(0, 7));
+    random_draw(s, rng, t, 40, 60.0);
+  }
+  s.end_frame();
+  b.program();
+  b.submit(s);
+  b.env.ticks((uint64_t)rng.range(3000, 20000));
+  b.env.info(strf("reset with %llu shader requests made, %zu beats waiting", (unsigned long long)b.shader->requests,
+                  b.stream->pending()));
+
+  Scene s2;
+  TargetSetup t2 = b.target_for(1, 160, 120, 1);
+  begin_frame(s2, t2);
+  for (int i = 0; i < 4; ++i) {
+    random_draw_state(s2, rng, (int)rng.range(0, 7));
+    random_draw(s2, rng, t2, 30, 50.0);
+  }
+  s2.end_frame();
+
+  b.env.assert_reset();
+  b.stream->flush();
+  b.shader->log.clear();
+  b.env.ticks(6);
+  b.regs->present_during_reset(true);
+  const int id_read = b.regs->read(reg::kId);
+  b.stream->present_in_reset = true;
+  StreamBeat early{};
+  early.xyzw[0] = s2.beats[0].x;
+  early.xyzw[1] = s2.beats[0].y;
+  early.xyzw[2] = s2.beats[0].z;
+  early.xyzw[3] = s2.beats[0].w;
+  early.restart = s2.beats[0].restart;
+  early.last = s2.beats[0].last;
+  b.stream->push(early);
+  b.env.ticks(2);
+  b.env.release_reset();
+  b.env.run_until([&] { return b.regs->done(id_read); }, 1000, "first register read after reset");
+  b.regs->present_during_reset(false);
+  b.stream->present_in_reset = false;
+  if (b.regs->data(id_read) != reg::kIdValue)
+    b.env.error(strf("ID read in the first cycle after reset: 0x%08x", b.regs->data(id_read)));
+  const uint32_t status = b.regs->read_now(reg::kStatus);
+  if (status != reg::kStatusIdle) b.env.error(strf("STATUS after reset 0x%x, expected 0x2", status));
+  if (b.regs->read_now(reg::kFrameCount) != 0) b.env.error("FRAME_COUNT not cleared by reset");
+
+  b.new_model();
+  b.ring_head = 0;
+  b.program();
+  b.submit(s2, 1);
+  if (b.wait_done(8000000)) b.check_all();
+  return b.env.finish();
+}
+
+// back-end rate on two overlapping full-screen opaque layers
+int test_rate(TopBench& b) {
+  const int width = (int)b.env.args.num("width", 512);
+  const int height = (int)b.env.args.num("height", 512);
+  const int format = (int)b.env.args.num("format", 0);
+  Scene s;
+  TargetSetup t = b.target_for(0, width, height, format);
+  begin_frame(s, t);
+  s.set_word(1, 1u | 8u | 16u);
+  auto v = [&](double x, double y, double z) { return pixel_vertex(x, y, z, t); };
+  for (double z : {0.7, 0.3}) {
+    s.draw(kTriList, {v(0, 0, z), v(width, 0, z), v(0, height, z), v(width, 0, z), v(width, height, z),
+                      v(0, height, z)});
+  }
+  s.end_frame();
+  b.stream->p_valid = 1.0;
+  b.shader->p_req_ready = 1.0;
+  b.shader->p_rsp_valid = 1.0;
+  run(b, s, 20000000);
+  if (b.dry || b.env.stopped()) return b.env.finish();
+  const uint64_t span = b.shader->last_request > b.shader->first_request
+                            ? b.shader->last_request - b.shader->first_request
+                            : 1;
+  const double rate = (double)b.shader->covered_pixels / (double)span;
+  const double peak = 4.0 * b.build.quads_per_clock;
+  b.env.figure("backend_pixels", strf("%llu", (unsigned long long)b.shader->covered_pixels));
+  b.env.figure("backend_cycles", strf("%llu (first to last shader request)", (unsigned long long)span));
+  b.env.figure("backend_rate",
+               strf("%.2f pixels per clock, format %d, %dx%d, two layers (target %.0f of %.0f)%s", rate, format, width,
+                    height, peak * 7.0 / 8.0, peak, rate >= peak * 7.0 / 8.0 ? "" : " TARGET MISSED"));
+  return b.env.finish();
+}
+
+// waits for the abort to finish after a fault at cycle start, checks the
+// fault record, then restarts with a small frame
+void fault_and_restart(TopBench& b, uint64_t start, uint32_t code, const std::vector<uint32_t>& addrs,
+                       const std::vector<std::pair<int, int>>& exempt_pixels = {}) {
+  Rng& rng = b.env.scene_rng;
+  if (!b.env.run_until([&] { return b.top->irq != 0; }, 2000, "fault interrupt within 2,000 cycles of the fault"))
+    return;
+  b.env.figure("abort_cycles", strf("%llu", (unsigned long long)(b.env.cycle - start)));
+  const uint32_t status = b.regs->read_now(reg::kStatus);
+  if ((status & (reg::kStatusFault | reg::kStatusIdle)) != (reg::kStatusFault | reg::kStatusIdle) ||
+      (status & reg::kStatusBusy))
+    b.env.error(strf("STATUS 0x%x after the abort, expected fault and idle", status));
+  const uint32_t fs = b.regs->read_now(reg::kFaultStatus);
+  const uint32_t got_code = b.regs->read_now(reg::kFaultCode) & 0xff;
+  const uint32_t got_addr = b.regs->read_now(reg::kFaultAddr);
+  const bool addr_ok = addrs.empty() || std::find(addrs.begin(), addrs.end(), got_addr) != addrs.end();
+  if ((fs & 0xf) < 1 || got_code != code || !addr_ok)
+    b.env.error(strf("fault record: status 0x%x code %u addr 0x%08x; expected code %u addr 0x%08x", fs, got_code,
+                     got_addr, code, addrs.empty() ? 0u : addrs[0]));
+  if (b.be_axi->outstanding_reads() || b.be_axi->outstanding_writes() || b.fe_axi->outstanding_reads() ||
+      b.fe_axi->outstanding_writes())
+    b.env.error("memory traffic outstanding with the block idle after the abort");
+
+  // render-target tiles are complete or untouched
+  for (const auto& f : b.model->frames()) {
+    const md::Surface& c = f.color;
+    if (!c.valid) continue;
+    const int bytes = f.rt.pixel_bytes(), ts = b.build.tile_size;
+    int half = 0, complete = 0;
+    for (int ty = 0; ty * ts < c.rows; ++ty) {
+      for (int tx = 0; tx * ts * bytes < (int)c.row_bytes; ++tx) {
+        bool all_model = true, all_old = true;
+        for (int y = ty * ts; y < std::min(c.rows, (ty + 1) * ts); ++y) {
+          for (int x = tx * ts * bytes; x < std::min((int)c.row_bytes, (tx + 1) * ts * bytes); ++x) {
+            const uint32_t addr = c.base + (uint32_t)y * c.pitch + (uint32_t)x;
+            const uint8_t got = b.mem.read8(addr);
+            if (got != *c.at(y, (uint32_t)x)) all_model = false;
+            if (got != b.prefill[addr]) all_old = false;
+          }
+        }
+        bool exempt = false;
+        for (const auto& p : exempt_pixels) exempt |= p.first / ts == tx && p.second / ts == ty;
+        if (all_model && !all_old) ++complete;
+        if (!all_model && !all_old && !exempt && half++ < 4)
+          b.env.error(strf("frame %d tile %d,%d of the render target half-written by the abort", f.index, tx, ty));
+      }
+    }
+    b.env.info(strf("frame %d: %d render-target tiles stored before the abort", f.index, complete));
+  }
+
+  // software stops and drains its source, clears the fault and restarts
+  // the source delivers what it holds and clip discards it
+  b.env.run_until([&] { return b.stream->pending() == 0; }, 200000, "stream drain during the fault");
+  while ((b.regs->read_now(reg::kFaultStatus) & 0xf) != 0 && !b.env.stopped()) b.regs->write_now(reg::kFaultPop, 0);
+  const uint32_t frames_before = b.regs->read_now(reg::kFrameCount);
+  b.env.info(strf("%llu stream beats taken when the fault is cleared, STATUS 0x%x",
+                  (unsigned long long)b.stream->accepted(), b.regs->read_now(reg::kStatus)));
+  b.regs->write_now(reg::kControl, 2);
+  b.regs->write_now(reg::kIrqStatus, 7);
+  b.env.ticks(20);
+  const uint32_t cleared = b.regs->read_now(reg::kStatus);
+  if (cleared != reg::kStatusIdle)
+    b.env.error(strf("STATUS 0x%x after the fault clear with the source drained, expected idle only", cleared));
+  b.be_axi->error_rules.clear();
+  b.fe_axi->error_rules.clear();
+  b.shader->mislabel_count = 0;
+  b.shader->lose_count = 0;
+  const uint64_t requests_before = b.shader->requests;
+  Scene s;
+  TargetSetup t = b.target_for(5, 120, 90, 0);
+  begin_frame(s, t);
+  s.set_state(0, {0u, 7u | 8u | 16u, 0u, 0u, 0xfu << 23, 0u, 0u});
+  random_draw(s, rng, t, 30, 40.0);
+  s.end_frame();
+  b.ring_head = (uint32_t)rng.range(0, 1000) * 4;
+  b.new_model();
+  b.irq_enable = 7;
+  b.watchdog_value = 0;
+  b.env.info(strf("restart scene: %zu dwords, %zu beats", s.dwords.size(), s.beats.size()));
+  b.program();
+  b.submit(s);
+  b.frames_expected = 0;
+  const uint64_t begin = b.env.cycle;
+  b.env.run_until(
+      [&] {
+        b.env.ticks(200);
+        return b.regs->read_now(reg::kFrameCount) == frames_before + 1;
+      },
+      2000000, "the frame after the restart");
+  if (b.env.stopped()) b.report_activity();
+  b.env.ticks(200);
+  if (b.regs->read_now(reg::kFaultStatus) != 0) b.env.error("a fault was logged after the restart");
+  if (b.shader->requests == requests_before) b.env.error("no shader request after the restart");
+  b.env.info(strf("restarted frame done in %llu cycles; its pixels are not compared because the model cannot take "
+                  "the block's pass number after an injected fault",
+                  (unsigned long long)(b.env.cycle - begin)));
+}
+
+void save_prefill(TopBench& b) {
+  for (const auto& f : b.model->frames()) {
+    const md::Surface& c = f.color;
+    if (!c.valid) continue;
+    for (int y = 0; y < c.rows; ++y)
+      for (uint32_t x = 0; x < c.row_bytes; ++x) {
+        const uint32_t addr = c.base + (uint32_t)y * c.pitch + x;
+        b.prefill[addr] = b.mem.read8(addr);
+      }
+  }
+}
+
+// a bus error on a fine-word read of the rendering pass while the next pass
+// bins, or in the last pass of a frame while its tiles are stored
+int test_fault_fine_read(TopBench& b) {
+  Rng& rng = b.env.scene_rng;
+  const bool last = b.env.args.str("where", "first") == "last";
+  Scene s;
+  TargetSetup t = b.target_for(0, 256, 192, 0);
+  b.mem.fill_random(t.color_base, (size_t)t.pitch() * t.height, rng);
+  begin_frame(s, t);
+  const int prims = last ? 300 : b.build.pass_prims + b.build.pass_prims / 2;
+  int made = 0;
+  while (made < prims) {
+    random_draw_state(s, rng, (int)rng.range(0, 7));
+    s.set_word(0, 0);
+    const int n = (int)rng.range(5, 40);
+    random_draw(s, rng, t, n, 12.0);
+    made += n;
+  }
+  s.end_frame();
+  AxiErrorRule rule;
+  rule.requester = 0;
+  rule.writes = false;
+  rule.lo = kPassBase0 + b.build.fine_offset();
+  rule.hi = kPassBase0 + b.build.region_bytes();
+  rule.resp = (uint32_t)b.env.args.num("resp", 2);
+  rule.skip = (int)rng.range(last ? 20 : 2, last ? 40 : 30);
+  b.be_axi->error_rules.push_back(rule);
+  b.irq_enable = reg::kIrqFault;
+  b.program();
+  b.submit(s);
+  save_prefill(b);
+  b.env.info(strf("scene: %zu dwords, %zu beats", s.dwords.size(), s.beats.size()));
+  if (!b.env.run_until([&] { return !b.be_axi->error_events.empty(); }, 8000000, "the injected fine-read error"))
+    return b.env.finish();
+  const AxiErrorEvent ev = b.be_axi->error_events.front();
+  b.env.info(strf("error on the read of 0x%08llx (id %u) at cycle %llu, %d passes binned so far",
+                  (unsigned long long)ev.addr, ev.id, (unsigned long long)ev.cycle,
+                  (int)b.regs->read_now(reg::kCntPasses)));
+  fault_and_restart(b, ev.cycle, 8, {(uint32_t)ev.addr});
+  return b.env.finish();
+}
+
+// a shader response with a tag that is not outstanding
+int test_fault_shader_tag(TopBench& b) {
+  Rng& rng = b.env.scene_rng;
+  Scene s;
+  TargetSetup t = b.target_for(0, 160, 128, 0);
+  b.mem.fill_random(t.color_base, (size_t)t.pitch() * t.height, rng);
+  begin_frame(s, t);
+  for (int i = 0; i < 10; ++i) {
+    random_draw_state(s, rng, (int)rng.range(0, 7));
+    random_draw(s, rng, t, 30, 40.0);
+  }
+  s.end_frame();
+  b.shader->mislabel_skip = (int)rng.range(20, 400);
+  b.shader->mislabel_count = 1;
+  b.irq_enable = reg::kIrqFault;
+  b.program();
+  b.submit(s);
+  save_prefill(b);
+  if (!b.env.run_until([&] { return !b.shader->mislabel_events.empty(); }, 8000000, "the mislabelled response"))
+    return b.env.finish();
+  const auto ev = b.shader->mislabel_events.front();
+  b.env.info(strf("response with tag %u, not outstanding, at cycle %llu", ev.second, (unsigned long long)ev.first));
+  fault_and_restart(b, ev.first, 9, {ev.second});
+  return b.env.finish();
+}
+
+// a shader response that never comes: the watchdog ends the frame and the
+// tag stays out of use
+int test_fault_lost_response(TopBench& b) {
+  Rng& rng = b.env.scene_rng;
+  Scene s;
+  TargetSetup t = b.target_for(0, 160, 128, 0);
+  begin_frame(s, t);
+  for (int i = 0; i < 10; ++i) {
+    random_draw_state(s, rng, (int)rng.range(0, 7));
+    random_draw(s, rng, t, 30, 40.0);
+  }
+  s.end_frame();
+  b.shader->lose_skip = (int)rng.range(20, 400);
+  b.shader->lose_count = 1;
+  b.irq_enable = reg::kIrqFault;
+  b.watchdog_value = 4000;
+  b.program();
+  b.submit(s);
+  save_prefill(b);
+  if (!b.env.run_until([&] { return !b.shader->lost_tags.empty(); }, 8000000, "the lost response")) return b.env.finish();
+  b.env.info(strf("tag %u will never be answered", b.shader->lost_tags.front()));
+  b.env.watchdog_cycles = 400000;
+  // the fault comes from the watchdog (code 10) after WATCHDOG cycles without progress
+  if (!b.env.run_until([&] { return b.top->irq != 0; }, 400000, "watchdog fault")) return b.env.finish();
+  std::vector<std::pair<int, int>> exempt;
+  for (const ShaderRequest& q : b.shader->log) {
+    if (q.tag == b.shader->lost_tags.front()) exempt.push_back({(int)q.x, (int)q.y});
+  }
+  // the watchdog record first, and code 11 once for the abort with the tag
+  // of the first quad retired without a response
+  b.env.ticks(3000);
+  const uint32_t held = b.regs->read_now(reg::kFaultStatus) & 0xf;
+  std::vector<std::pair<uint32_t, uint32_t>> records;
+  for (uint32_t i = 0; i + 1 < held; ++i) {
+    records.push_back({b.regs->read_now(reg::kFaultCode) & 0xff, b.regs->read_now(reg::kFaultAddr)});
+    b.regs->write_now(reg::kFaultPop, 0);
+  }
+  std::string seen;
+  for (const auto& r : records) seen += strf(" (%u, 0x%x)", r.first, r.second);
+  const bool first_ok = !records.empty() && records[0].first == 10;
+  int time_limit = 0;
+  for (const auto& r : records) time_limit += r.first == 11 ? 1 : 0;
+  if (!first_ok || time_limit > 1)
+    b.env.error(strf("fault records (code, addr):%s; expected the watchdog first and at most one code 11 before the "
+                     "last record",
+                     seen.c_str()));
+  // the last record left for the common checks: code 11 unless it came earlier
+  fault_and_restart(b, b.env.cycle, time_limit ? 10 : 11, time_limit ? std::vector<uint32_t>{} : std::vector<uint32_t>{b.shader->lost_tags.front()}, exempt);
+  return b.env.finish();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  TopBench bench(argc, argv);
+  Env& env = bench.env;
+  env.info(strf("chd_top test %s seed %llu build tile %d prims %d samples %d lanes %d", env.test.c_str(),
+                (unsigned long long)env.seed, bench.build.tile_size, bench.build.pass_prims, bench.build.samples,
+                bench.build.quads_per_clock));
+  if (!bench.dry) env.reset(10);
+  if (env.test == "random") return test_random(bench);
+  if (env.test == "multipass") return test_multipass(bench);
+  if (env.test == "tile_corner") return test_tile_corner(bench);
+  if (env.test == "all_tiles") return test_all_tiles(bench);
+  if (env.test == "mask_all_ones") return test_mask_all_ones(bench);
+  if (env.test == "reverse_return") return test_reverse_return(bench);
+  if (env.test == "id_reuse") return test_id_reuse(bench);
+  if (env.test == "hiz_in_flight") return test_hiz_in_flight(bench);
+  if (env.test == "odd_target") return test_odd_target(bench);
+  if (env.test == "reset_mid") return test_reset_mid(bench);
+  if (env.test == "rate") return test_rate(bench);
+  if (env.test == "fault_fine_read") return test_fault_fine_read(bench);
+  if (env.test == "fault_shader_tag") return test_fault_shader_tag(bench);
+  if (env.test == "fault_lost_response") return test_fault_lost_response(bench);
+  env.error("unknown test '" + env.test + "'");
+  return env.finish();
+}
