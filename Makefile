@@ -26,7 +26,7 @@ PARAMS_quads1 := QUADS_PER_CLOCK=1
 
 COMMON_MODULES := $(basename $(notdir $(filter %.v,$(shell cat $(COMMON_LIST) 2>/dev/null))))
 
-.PHONY: all lint elab test model mutants synth pnr clean
+.PHONY: all lint elab test model coverage formal mutants synth pnr clean
 all: lint elab test
 
 # summary of the status files of a check: $(call summary,check,pieces)
@@ -116,7 +116,7 @@ model:
 	    tail -20 $(BUILD)/model/$$name.cc.log; echo "FAILED model $$name: compile"; status=1; continue; \
 	  fi; \
 	  timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1; result=$$?; \
-	  if [ $$result -eq 0 ]; then \
+	  if [ $$result -eq 0 ] && grep -q 'No error found' $(BUILD)/model/$$name.log; then \
 	    echo "ok model $$name: $$(grep -E 'states' $(BUILD)/model/$$name.log | tail -1)"; \
 	  elif [ $$result -eq 124 ]; then \
 	    echo "FAILED model $$name: still running after $(MODEL_TIMEOUT) s"; status=1; \
@@ -126,14 +126,81 @@ model:
 	  fi; \
 	done; exit $$status
 
-# mutants: the mutant table run against the tests named in it
-MUTANT_SCRIPT := $(firstword $(wildcard scripts/run_mutants*))
-MUTANT_TABLE := $(firstword $(wildcard dv/mutants/*.tsv dv/mutants/*.txt dv/mutants/*.csv))
+# coverage: the selected tests on benches built with line, branch and cover
+# point coverage, merged, then checked against the minimum and the exclusions
+VERILATOR_COVERAGE ?= verilator_coverage
+COVERAGE_TESTS ?= --bench fe --bench top
+COVERAGE_MIN ?= 90
+
+coverage:
+	@rm -rf $(BUILD)/coverage/tests $(BUILD)/coverage/merged.dat $(BUILD)/coverage/annotated
+	@mkdir -p $(BUILD)/coverage
+	@$(PYTHON) scripts/run_tests.py --coverage --build-dir $(BUILD)/coverage --jobs $(JOBS) \
+	  $(COVERAGE_TESTS); tests=$$?; \
+	files=$$(find $(BUILD)/coverage/tests -name coverage.dat 2>/dev/null | sort); \
+	if [ -z "$$files" ]; then echo "FAILED coverage: no test wrote a coverage file"; exit 1; fi; \
+	$(VERILATOR_COVERAGE) -write $(BUILD)/coverage/merged.dat $$files > $(BUILD)/coverage/merge.log 2>&1 \
+	  || { cat $(BUILD)/coverage/merge.log; echo "FAILED coverage: merge"; exit 1; }; \
+	$(VERILATOR_COVERAGE) --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat \
+	  > $(BUILD)/coverage/annotate.log 2>&1; \
+	$(PYTHON) scripts/coverage.py $(BUILD)/coverage/merged.dat --min $(COVERAGE_MIN) \
+	  --exclusions dv/coverage/exclusions.txt --uncovered $(BUILD)/coverage/uncovered.txt; report=$$?; \
+	echo "missed lines and branches in $(BUILD)/coverage/uncovered.txt, annotated sources in $(BUILD)/coverage/annotated"; \
+	if [ $$tests -ne 0 ]; then echo "FAILED coverage: a selected test failed"; exit 1; fi; \
+	exit $$report
+
+# formal: every task of every dv/formal/*.sby, each in its own work folder and
+# within FORMAL_TIMEOUT seconds; a failure, error, time-out or undecided result fails
+SBY ?= sby
+FORMAL_TIMEOUT ?= 600
+FORMAL_FILES := $(sort $(wildcard dv/formal/*.sby))
+sby_tasks = $(or $(shell awk '/^\[/ { tasks = ($$0 ~ /^\[tasks\]/); next } \
+	tasks { sub(/[:#].*/, ""); for (i = 1; i <= NF; i++) print $$i }' $(1)),-)
+FORMAL_PIECES := $(foreach f,$(FORMAL_FILES),$(foreach t,$(call sby_tasks,$(f)),$(basename $(notdir $(f)))@$(t)))
+
+formal: $(addprefix formal-,$(FORMAL_PIECES))
+	@if [ -z "$(FORMAL_PIECES)" ]; then echo "FAILED formal: no .sby files in dv/formal"; exit 1; fi
+	@$(call summary,formal,$(FORMAL_PIECES))
+
+define formal_task
+.PHONY: formal-$(1)@$(2)
+formal-$(1)@$(2):
+	@mkdir -p $(BUILD)/formal
+	@work=$(abspath $(BUILD))/formal/$(1)@$(2); task=$(filter-out -,$(2)); start=$$$$(date +%s); \
+	if ! command -v $(SBY) > /dev/null; then \
+	  echo "FAILED formal $(1) $(2): $(SBY) not found" | tee $$$$work.status; exit 0; \
+	fi; \
+	(cd dv/formal && timeout -k 30 $(FORMAL_TIMEOUT) $(SBY) -f -d $$$$work $(1).sby $$$$task) \
+	  > $$$$work.log 2>&1; result=$$$$?; seconds=$$$$(( $$$$(date +%s) - start )); \
+	status=$$$$(cut -d' ' -f1 $$$$work/status 2>/dev/null); \
+	mode=$$$$(awk '$$$$1 == "mode" { print $$$$2 }' $$$$work/config.sby 2>/dev/null); \
+	depth=$$$$(awk '$$$$1 == "depth" { print $$$$2 }' $$$$work/config.sby 2>/dev/null); \
+	case "$$$$result $$$$status $$$$mode" in \
+	  "0 PASS prove") verdict="proved" ;; \
+	  "0 PASS bmc") verdict="no counterexample within depth $$$${depth:-20} (bounded)" ;; \
+	  "0 PASS cover") verdict="every cover point reached within depth $$$${depth:-20}" ;; \
+	  "0 PASS "*) verdict="passed in $$$$mode mode" ;; \
+	  124*|137*) verdict="" ; reason="time limit reached" ;; \
+	  *) verdict="" ; reason="$$$${status:-did not run} (exit $$$$result)" ;; \
+	esac; \
+	if [ -n "$$$$verdict" ]; then \
+	  echo "ok formal $(1) $(2): $$$$verdict, $$$$seconds s" | tee $$$$work.status; \
+	else \
+	  grep -E 'ERROR|Assert failed|summary:.*(FAIL|fail|UNKNOWN)' $$$$work.log | head -10; \
+	  echo "FAILED formal $(1) $(2): $$$$reason after $$$$seconds s, log $$$$work.log" | tee $$$$work.status; \
+	fi
+endef
+$(foreach p,$(FORMAL_PIECES),$(eval $(call formal_task,$(firstword $(subst @, ,$(p))),$(lastword $(subst @, ,$(p))))))
+
+# mutants: each row of the mutant table applied to a copy of the tree and run
+# against its test; MUTANT_ARGS takes --unit U (repeatable) and --no-baseline
+MUTANT_TABLE ?= dv/mutants/mutants.tsv
+MUTANT_ARGS ?=
 
 mutants:
-	@if [ -z "$(MUTANT_TABLE)" ]; then echo "FAILED mutants: no mutant table in dv/mutants"; exit 1; fi
-	@if [ -z "$(MUTANT_SCRIPT)" ]; then echo "FAILED mutants: scripts/run_mutants is missing"; exit 1; fi
-	./$(MUTANT_SCRIPT) $(MUTANT_TABLE)
+	@if [ ! -f $(MUTANT_TABLE) ]; then echo "FAILED mutants: $(MUTANT_TABLE) is missing"; exit 1; fi
+	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build-dir $(BUILD)/mutants --jobs $(JOBS) \
+	  $(MUTANT_ARGS)
 
 # synth and pnr: the OpenROAD flow on ASAP7, outside CI
 ORFS = $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

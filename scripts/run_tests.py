@@ -179,7 +179,7 @@ def checker_files():
                   if name.endswith(".sv"))
 
 
-def build_bench(name, bench, verilator, build_dir, jobs, opt, build_timeout):
+def build_bench(name, bench, verilator, build_dir, jobs, opt, build_timeout, coverage=False):
     bench_dir = os.path.join(build_dir, name)
     os.makedirs(bench_dir, exist_ok=True)
     log_path = os.path.join(bench_dir, "build.log")
@@ -217,6 +217,10 @@ def build_bench(name, bench, verilator, build_dir, jobs, opt, build_timeout):
         command.append("-G" + item)
     command += ["-F", file_list]
     command += checker_files()
+    if coverage:
+        # the bound dump module writes the coverage file when the testbench calls final()
+        command += ["--coverage-line", "--coverage-user", "+define+CHD_COVERAGE_TOP=" + bench["top"],
+                    os.path.join(ROOT, "dv", "coverage", "chd_coverage_dump.sv")]
     command.append(testbench)
     command += sources("dv/harness") + sources("dv/model")
 
@@ -245,7 +249,7 @@ def build_bench(name, bench, verilator, build_dir, jobs, opt, build_timeout):
     return binary, "built in %.0f s" % (time.time() - start)
 
 
-def run_test(test, binary, build_dir, timeout):
+def run_test(test, binary, build_dir, timeout, coverage=False):
     test_dir = os.path.join(build_dir, "tests", test["name"])
     os.makedirs(test_dir, exist_ok=True)
     log_path = os.path.join(test_dir, "run.log")
@@ -254,6 +258,11 @@ def run_test(test, binary, build_dir, timeout):
         args.append("+verilator+seed+%d" % (zlib.crc32(test["name"].encode()) % 2147483647 + 1))
     if not any(arg.startswith("+verilator+rand+reset+") for arg in args):
         args.append("+verilator+rand+reset+2")
+    if coverage:
+        coverage_path = os.path.join(test_dir, "coverage.dat")
+        if os.path.exists(coverage_path):
+            os.remove(coverage_path)
+        args.append("+verilator+coverage+file+" + coverage_path)
     command = [binary] + args
     start = time.time()
     with open(log_path, "w", encoding="utf-8", errors="replace") as log:
@@ -277,6 +286,8 @@ def run_test(test, binary, build_dir, timeout):
         return False, "exit %d after %.1f s, log %s" % (status, elapsed, relative_log)
     if not any(line.strip() == PASS_LINE for line in output.splitlines()):
         return False, "no '%s' line, log %s" % (PASS_LINE, relative_log)
+    if coverage and not os.path.exists(coverage_path):
+        return False, "no coverage file written, log %s" % relative_log
     return True, "%.1f s" % elapsed
 
 
@@ -297,6 +308,9 @@ def main():
     parser.add_argument("--tests-file", default=TESTS, help="test list instead of dv/tests/tests.txt")
     parser.add_argument("--known-issues", default=KNOWN_ISSUES,
                         help="known-issues list instead of dv/known_issues.txt")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and cover-point coverage, and have each "
+                        "test write tests/<test>/coverage.dat")
     options = parser.parse_args()
 
     benches = read_benches()
@@ -366,7 +380,9 @@ def main():
         taken = tokens.take(1)
         try:
             limit = options.timeout if test["timeout"] is None else test["timeout"]
-            passed, detail = run_test(test, binary, build_dir, limit)
+            # coverage counters slow the model about twofold
+            limit *= 2 if options.coverage else 1
+            passed, detail = run_test(test, binary, build_dir, limit, options.coverage)
         finally:
             tokens.give(taken)
         finish(test, passed, detail)
@@ -377,7 +393,7 @@ def main():
             taken = tokens.take(wanted, ticket)
             try:
                 binary, detail = build_bench(name, benches[name], verilator, build_dir, taken,
-                                             options.opt, options.build_timeout)
+                                             options.opt, options.build_timeout, options.coverage)
             finally:
                 tokens.give(taken)
             report("%s %s (%s)" % ("BUILD" if binary else "NOBUILD", name, detail))
