@@ -44,6 +44,7 @@ module chd_bin (
     bin_buffer_pass,
     bin_frame_done,
     fe_abort,
+    fe_fault_report,
     bin_quiet,
     bin_progress
 );
@@ -124,6 +125,7 @@ module chd_bin (
   output reg bin_frame_done;
 
   input wire fe_abort;
+  input wire fe_fault_report;
   output wire bin_quiet;
   output wire bin_progress;
 
@@ -334,7 +336,22 @@ module chd_bin (
   // descriptor of the oldest binned pass
   wire [DESC_W-1:0] render_desc = desc[next_render];
 
-  assign fe_pass_valid = (state[next_render] == BUF_READY) & ~fe_abort & ~abort_ending;
+  // a fault report reaches cmd's abort a few cycles later; a pass whose
+  // record or segment write failed must not be handed over in between
+  reg fault_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_held <= 1'b0;
+    end else if (fe_abort) begin
+      fault_held <= 1'b0;
+    end else if (fe_fault_report) begin
+      fault_held <= 1'b1;
+    end
+  end
+
+  assign fe_pass_valid = (state[next_render] == BUF_READY) & ~fe_abort & ~abort_ending &
+      ~fault_held & ~fe_fault_report;
   assign fe_pass_buffer = next_render;
   assign {fe_pass_number, fe_pass_first, fe_pass_last, fe_pass_prims, fe_pass_base, fe_pass_rt} =
       render_desc;

@@ -497,6 +497,8 @@ module chd_fe (
   wire bin_quiet;
   wire bin_progress;
 
+  wire fault_report;
+
   chd_bin #(
       .TILE_SIZE      (TILE_SIZE),
       .PASS_PRIMS     (PASS_PRIMS),
@@ -548,6 +550,7 @@ module chd_fe (
       .bin_buffer_pass          (bin_buffer_pass),
       .bin_frame_done           (bin_frame_done),
       .fe_abort                 (cmd_abort),
+      .fe_fault_report          (fault_report),
       .bin_quiet                (bin_quiet),
       .bin_progress             (bin_progress)
   );
@@ -628,6 +631,8 @@ module chd_fe (
       .mask_quiet            (mask_quiet),
       .mask_progress         (mask_progress)
   );
+
+  assign fault_report = clip_fault_valid | setup_fault_valid | mask_fault_valid | be_fault_valid;
 
   // ring reads on the read arbiter; cmd never writes and setup never reads
   assign req_arvalid[FE_REQ_CMD] = cmd_arvalid;

@@ -1,0 +1,79 @@
+/* verilator lint_off UNUSEDPARAM */
+module chd_order_list_checker #(
+    parameter TILE_SIZE = 32,
+    parameter PASS_PRIMS = 2048,
+    parameter SAMPLES = 4,
+    parameter QUADS_PER_CLOCK = 2,
+    parameter TAG_BITS = 0,
+    parameter POS_BITS = 0,
+    localparam TAG_BITS_USED = (TAG_BITS != 0) ? TAG_BITS : 8,
+    localparam POS_BITS_USED = (POS_BITS != 0) ? POS_BITS : 2 * $clog2(TILE_SIZE / 2)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic issue_valid,
+    input logic alloc_valid,
+    input logic claim,
+    input logic [TAG_BITS_USED-1:0] free_tag,
+    input logic retire_valid,
+    input logic [TAG_BITS_USED-1:0] ready_tag,
+    input logic [POS_BITS_USED-1:0] retire_pos,
+    input logic issue_s1_valid,
+    input logic [TAG_BITS_USED-1:0] issue_s1_tag,
+    input logic [POS_BITS_USED-1:0] issue_s1_pos,
+    input logic rsp_s1_valid,
+    input logic rsp_s1_accept,
+    input logic rsp_s1_timeout,
+    input logic [TAG_BITS_USED-1:0] rsp_s1_tag,
+    input logic [(1<<TAG_BITS_USED)-1:0] held,
+    input logic [(1<<TAG_BITS_USED)-1:0] inlist,
+    input logic [(1<<TAG_BITS_USED)-1:0] pending,
+    input logic [(1<<TAG_BITS_USED)-1:0] returned,
+    input logic [(1<<TAG_BITS_USED)-1:0] ready
+);
+  /* verilator lint_on UNUSEDPARAM */
+
+  // tags are taken free, retired ready, and never lost
+  a_issue_has_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> alloc_valid);
+  a_claim_free :
+  assert property (@(posedge clk) disable iff (!rst_n) claim |-> !held[free_tag]);
+  a_listed_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ((inlist | pending) & ~held) == 0);
+  a_ready_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) (ready & ~(inlist & returned)) == 0);
+  a_retire_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire_valid |-> ready[ready_tag] && inlist[ready_tag] && returned[ready_tag]);
+  a_timeout_missing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_s1_valid && rsp_s1_timeout |-> rsp_s1_accept && inlist[rsp_s1_tag]);
+
+  // per-position retire order: every retire is the oldest quad issued at its position
+  int order[int][$];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order.delete();
+    end else begin
+      if (retire_valid) begin
+        a_retire_in_order :
+        assert (order.exists(
+            int'(retire_pos)
+        ) && order[int'(retire_pos)].size() != 0 && order[int'(retire_pos)][0] == int'(ready_tag));
+        if (order.exists(int'(retire_pos)) && order[int'(retire_pos)].size() != 0)
+          void'(order[int'(retire_pos)].pop_front());
+      end
+      if (issue_s1_valid) order[int'(issue_s1_pos)].push_back(int'(issue_s1_tag));
+    end
+  end
+
+endmodule
+
+bind chd_order_list chd_order_list_checker #(
+    .TILE_SIZE(TILE_SIZE),
+    .PASS_PRIMS(PASS_PRIMS),
+    .SAMPLES(SAMPLES),
+    .QUADS_PER_CLOCK(QUADS_PER_CLOCK),
+    .TAG_BITS(TAG_BITS),
+    .POS_BITS(POS_BITS)
+) u_chd_order_list_checker (.*);

@@ -1,0 +1,674 @@
+module chd_order (
+    clk,
+    rst_n,
+    fe_abort,
+    zs_ord_valid,
+    zs_ord_ready,
+    zs_ord_kind,
+    zs_ord_set,
+    zs_ord_tile_x,
+    zs_ord_tile_y,
+    zs_ord_pass,
+    zs_ord_quad_valid,
+    zs_ord_quad_x,
+    zs_ord_quad_y,
+    zs_ord_coverage,
+    zs_ord_depth,
+    zs_ord_bary,
+    zs_ord_late,
+    zs_ord_prim,
+    zs_ord_state,
+    zs_ord_blend_const,
+    shreq_valid,
+    shreq_ready,
+    shreq_tag,
+    shreq_x,
+    shreq_y,
+    shreq_coverage,
+    shreq_bary,
+    shreq_prim,
+    shreq_pass,
+    shrsp_valid,
+    shrsp_ready,
+    shrsp_tag,
+    shrsp_color,
+    shrsp_kill,
+    shrsp_depth,
+    ord_ret_valid,
+    zs_ret_ready,
+    ord_ret_set,
+    ord_ret_quad_x,
+    ord_ret_quad_y,
+    ord_ret_coverage,
+    ord_ret_late,
+    ord_ret_depth,
+    ord_ret_kill,
+    ord_ret_shader_depth,
+    ord_ret_color,
+    ord_ret_state,
+    ord_ret_blend_const,
+    ord_drop_valid,
+    ord_drop_set,
+    ord_drop_quad_x,
+    ord_drop_quad_y,
+    ord_drop_late,
+    ord_fault_valid,
+    ord_fault_code,
+    ord_fault_pass,
+    ord_fault_prim,
+    ord_fault_addr,
+    ord_quiet,
+    ord_progress
+);
+
+  parameter TILE_SIZE = 32;
+  parameter PASS_PRIMS = 2048;
+  parameter SAMPLES = 4;
+  parameter QUADS_PER_CLOCK = 2;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "chd_params.vh"
+  `include "chd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam BANKS = 2;
+  localparam BANK_TAGS = TAGS / BANKS;
+  localparam BANK_TAG_W = TAG_W - 1;
+  localparam LIST_POS_W = 2 * QUAD_COORD_W;
+  localparam BLEND_CONST_W = 64;
+  localparam SHADER_PRIM_W = 11;
+  localparam SHADER_COORD_W = 11;
+  localparam QUEUE_DEPTH = 4;
+  localparam LEVEL_W = $clog2(QUEUE_DEPTH) + 1;
+  localparam [LEVEL_W-1:0] QUEUE_ROOM = QUEUE_DEPTH;
+  localparam FAULT_DEPTH = 2;
+  localparam FAULT_LEVEL_W = $clog2(FAULT_DEPTH) + 1;
+  localparam [FAULT_LEVEL_W-1:0] FAULT_ROOM = FAULT_DEPTH;
+  localparam [15:0] NO_PRIM = 16'hFFFF;
+
+  // abort cycles before missing responses are given up
+  localparam TIME_LIMIT = 256;
+  localparam TIMER_W = $clog2(TIME_LIMIT) + 1;
+
+  localparam CONTEXT_W = 1 + 2 * QUAD_COORD_W + QUAD_COVERAGE_W + 1 + QUAD_DEPTHS_W + SR_USED_W +
+      BLEND_CONST_W;
+  localparam RESULT_W = QUAD_COLOR_W + QUAD_PIXELS + QUAD_SHADER_DEPTH_W;
+  localparam RESPONSE_W = TAG_W + RESULT_W;
+  localparam REQUEST_W = TAG_W + 2 * SHADER_COORD_W + QUAD_COVERAGE_W + QUAD_BARY_W +
+      SHADER_PRIM_W + 8;
+  localparam RETIRE_W = CONTEXT_W + RESULT_W;
+  localparam FAULT_W = TAG_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire fe_abort;
+
+  // surviving quads from zs
+  input wire zs_ord_valid;
+  output wire zs_ord_ready;
+  input wire [1:0] zs_ord_kind;
+  input wire zs_ord_set;
+  input wire [TILE_COORD_W-1:0] zs_ord_tile_x;
+  input wire [TILE_COORD_W-1:0] zs_ord_tile_y;
+  input wire [7:0] zs_ord_pass;
+  input wire [LANES-1:0] zs_ord_quad_valid;
+  input wire [LANES*QUAD_COORD_W-1:0] zs_ord_quad_x;
+  input wire [LANES*QUAD_COORD_W-1:0] zs_ord_quad_y;
+  input wire [LANES*QUAD_COVERAGE_W-1:0] zs_ord_coverage;
+  input wire [LANES*QUAD_DEPTHS_W-1:0] zs_ord_depth;
+  input wire [LANES*QUAD_BARY_W-1:0] zs_ord_bary;
+  input wire [LANES-1:0] zs_ord_late;
+  input wire [PRIM_ID_W-1:0] zs_ord_prim;
+  input wire [SR_USED_W-1:0] zs_ord_state;
+  input wire [BLEND_CONST_W-1:0] zs_ord_blend_const;
+
+  // shader lanes
+  output wire [LANES-1:0] shreq_valid;
+  input wire [LANES-1:0] shreq_ready;
+  output wire [LANES*TAG_W-1:0] shreq_tag;
+  output wire [LANES*SHADER_COORD_W-1:0] shreq_x;
+  output wire [LANES*SHADER_COORD_W-1:0] shreq_y;
+  output wire [LANES*QUAD_COVERAGE_W-1:0] shreq_coverage;
+  output wire [LANES*QUAD_BARY_W-1:0] shreq_bary;
+  output wire [LANES*SHADER_PRIM_W-1:0] shreq_prim;
+  output wire [LANES*8-1:0] shreq_pass;
+  input wire [LANES-1:0] shrsp_valid;
+  output wire [LANES-1:0] shrsp_ready;
+  input wire [LANES*TAG_W-1:0] shrsp_tag;
+  input wire [LANES*QUAD_COLOR_W-1:0] shrsp_color;
+  input wire [LANES*QUAD_PIXELS-1:0] shrsp_kill;
+  input wire [LANES*QUAD_SHADER_DEPTH_W-1:0] shrsp_depth;
+
+  // retired quads to zs
+  output wire [LANES-1:0] ord_ret_valid;
+  input wire [LANES-1:0] zs_ret_ready;
+  output wire [LANES-1:0] ord_ret_set;
+  output wire [LANES*QUAD_COORD_W-1:0] ord_ret_quad_x;
+  output wire [LANES*QUAD_COORD_W-1:0] ord_ret_quad_y;
+  output wire [LANES*QUAD_COVERAGE_W-1:0] ord_ret_coverage;
+  output wire [LANES-1:0] ord_ret_late;
+  output wire [LANES*QUAD_DEPTHS_W-1:0] ord_ret_depth;
+  output wire [LANES*QUAD_PIXELS-1:0] ord_ret_kill;
+  output wire [LANES*QUAD_SHADER_DEPTH_W-1:0] ord_ret_shader_depth;
+  output wire [LANES*QUAD_COLOR_W-1:0] ord_ret_color;
+  output wire [LANES*SR_USED_W-1:0] ord_ret_state;
+  output wire [LANES*BLEND_CONST_W-1:0] ord_ret_blend_const;
+
+  // quads dropped on abort before issue
+  output reg [LANES-1:0] ord_drop_valid;
+  output reg [LANES-1:0] ord_drop_set;
+  output reg [LANES*QUAD_COORD_W-1:0] ord_drop_quad_x;
+  output reg [LANES*QUAD_COORD_W-1:0] ord_drop_quad_y;
+  output reg [LANES-1:0] ord_drop_late;
+
+  // faults, quiet and progress
+  output reg ord_fault_valid;
+  output reg [FAULT_CODE_W-1:0] ord_fault_code;
+  output reg [7:0] ord_fault_pass;
+  output reg [15:0] ord_fault_prim;
+  output reg [31:0] ord_fault_addr;
+  output wire ord_quiet;
+  output reg ord_progress;
+
+  genvar b;
+  genvar l;
+
+  // per-bank list signals
+  wire [BANKS-1:0] alloc_valid;
+  wire [BANKS*BANK_TAG_W-1:0] alloc_tag;
+  wire [BANKS-1:0] issue_valid;
+  wire [BANKS*LIST_POS_W-1:0] issue_pos;
+  wire [BANKS-1:0] rsp_valid;
+  wire [BANKS*BANK_TAG_W-1:0] rsp_tag;
+  wire [BANKS-1:0] rsp_s1_valid;
+  wire [BANKS*BANK_TAG_W-1:0] rsp_s1_tag;
+  wire [BANKS-1:0] rsp_s1_accept;
+  wire [BANKS-1:0] rsp_s1_timeout;
+  wire [BANKS-1:0] retire_enable;
+  wire [BANKS-1:0] retire_valid;
+  wire [BANKS*BANK_TAG_W-1:0] retire_tag;
+  wire [BANKS-1:0] retire_s1_valid;
+  wire [BANKS-1:0] retire_s1_nocover;
+  wire [BANKS*BANK_TAG_W-1:0] retire_s1_tag;
+  wire [BANKS-1:0] fault_room;
+  wire [BANKS-1:0] drained;
+
+  // issue: every quad of the beat needs a tag of its bank and room on its lane
+  wire beat_quads = (zs_ord_kind == TTOK_PRIM);
+  wire [LANES-1:0] lane_quad = zs_ord_quad_valid & {LANES{zs_ord_valid & beat_quads}};
+  wire [LANES-1:0] lane_bank;
+  wire [LANES-1:0] lane_room;
+  wire [LANES-1:0] lane_ok;
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane_bank
+      assign lane_bank[l] = zs_ord_quad_x[l*QUAD_COORD_W];
+      assign lane_ok[l]   = ~lane_quad[l] | (alloc_valid[lane_bank[l]] & lane_room[l]);
+    end
+  endgenerate
+
+  wire beat_fire = zs_ord_valid & (fe_abort | (&lane_ok));
+  wire beat_issue = beat_fire & ~fe_abort;
+  wire [LANES-1:0] lane_issue = lane_quad & {LANES{beat_issue}};
+
+  assign zs_ord_ready = beat_fire;
+
+  // last pass seen, for fault records
+  reg [7:0] current_pass;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_pass <= 8'd0;
+    end else if (beat_fire) begin
+      current_pass <= zs_ord_pass;
+    end
+  end
+
+  // quads discarded on abort
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ord_drop_valid <= {LANES{1'b0}};
+    end else begin
+      ord_drop_valid <= lane_quad & {LANES{beat_fire & fe_abort}};
+    end
+  end
+
+  always @(posedge clk) begin
+    ord_drop_set <= {LANES{zs_ord_set}};
+    ord_drop_quad_x <= zs_ord_quad_x;
+    ord_drop_quad_y <= zs_ord_quad_y;
+    ord_drop_late <= zs_ord_late;
+  end
+
+  // lane of each bank's issue: lane b at two lanes, the single lane otherwise
+  wire [BANKS*CONTEXT_W-1:0] bank_context;
+
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_issue
+      localparam LANE = (LANES > 1) ? b : 0;
+      wire [QUAD_COORD_W-1:0] quad_x = zs_ord_quad_x[LANE*QUAD_COORD_W+:QUAD_COORD_W];
+      wire [QUAD_COORD_W-1:0] quad_y = zs_ord_quad_y[LANE*QUAD_COORD_W+:QUAD_COORD_W];
+
+      assign issue_valid[b] = lane_issue[LANE] & (lane_bank[LANE] == b);
+      assign issue_pos[b*LIST_POS_W+:LIST_POS_W] = {zs_ord_set, quad_y, quad_x[QUAD_COORD_W-1:1]};
+      assign bank_context[b*CONTEXT_W+:CONTEXT_W] = {
+        zs_ord_set,
+        quad_x,
+        quad_y,
+        zs_ord_coverage[LANE*QUAD_COVERAGE_W+:QUAD_COVERAGE_W],
+        zs_ord_late[LANE],
+        zs_ord_depth[LANE*QUAD_DEPTHS_W+:QUAD_DEPTHS_W],
+        zs_ord_state,
+        zs_ord_blend_const
+      };
+    end
+  endgenerate
+
+  // shader requests
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_request
+      wire [QUAD_COORD_W-1:0] quad_x = zs_ord_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W];
+      wire [QUAD_COORD_W-1:0] quad_y = zs_ord_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W];
+      wire [BANK_TAG_W-1:0] local_tag = alloc_tag[lane_bank[l]*BANK_TAG_W+:BANK_TAG_W];
+      wire [SHADER_COORD_W-1:0] pixel_x = {zs_ord_tile_x, quad_x, 1'b0};
+      wire [SHADER_COORD_W-1:0] pixel_y = {zs_ord_tile_y, quad_y, 1'b0};
+      wire [SHADER_PRIM_W-1:0] prim = {{(SHADER_PRIM_W - PRIM_ID_W) {1'b0}}, zs_ord_prim};
+      /* verilator lint_off UNUSEDSIGNAL */
+      // the queue is sized by its own push_ready
+      wire [LEVEL_W-1:0] level;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      chd_fifo #(
+          .WIDTH(REQUEST_W),
+          .DEPTH(QUEUE_DEPTH)
+      ) u_request_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .flush(1'b0),
+          .push_valid(lane_issue[l]),
+          .push_ready(lane_room[l]),
+          .push_data({
+            local_tag,
+            lane_bank[l],
+            pixel_x,
+            pixel_y,
+            zs_ord_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W],
+            zs_ord_bary[l*QUAD_BARY_W+:QUAD_BARY_W],
+            prim,
+            zs_ord_pass
+          }),
+          .pop_valid(shreq_valid[l]),
+          .pop_ready(shreq_ready[l]),
+          .pop_data({
+            shreq_tag[l*TAG_W+:TAG_W],
+            shreq_x[l*SHADER_COORD_W+:SHADER_COORD_W],
+            shreq_y[l*SHADER_COORD_W+:SHADER_COORD_W],
+            shreq_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W],
+            shreq_bary[l*QUAD_BARY_W+:QUAD_BARY_W],
+            shreq_prim[l*SHADER_PRIM_W+:SHADER_PRIM_W],
+            shreq_pass[l*8+:8]
+          }),
+          .level(level)
+      );
+    end
+  endgenerate
+
+  // responses: one skid per lane, then a queue per lane and bank
+  wire [LANES-1:0] rsp_in_valid;
+  wire [LANES-1:0] rsp_in_ready;
+  wire [LANES*RESPONSE_W-1:0] rsp_in_data;
+  wire [BANKS*LANES-1:0] queue_push_ready;
+  wire [BANKS*LANES-1:0] queue_valid;
+  wire [BANKS*LANES-1:0] queue_pop;
+  wire [BANKS*LANES*RESPONSE_W-1:0] queue_data;
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_response_in
+      wire in_bank = rsp_in_data[l*RESPONSE_W+RESULT_W];
+
+      chd_skid #(
+          .WIDTH(RESPONSE_W)
+      ) u_response_skid (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(shrsp_valid[l]),
+          .in_ready(shrsp_ready[l]),
+          .in_data({
+            shrsp_tag[l*TAG_W+:TAG_W],
+            shrsp_color[l*QUAD_COLOR_W+:QUAD_COLOR_W],
+            shrsp_kill[l*QUAD_PIXELS+:QUAD_PIXELS],
+            shrsp_depth[l*QUAD_SHADER_DEPTH_W+:QUAD_SHADER_DEPTH_W]
+          }),
+          .out_valid(rsp_in_valid[l]),
+          .out_ready(rsp_in_ready[l]),
+          .out_data(rsp_in_data[l*RESPONSE_W+:RESPONSE_W])
+      );
+
+      assign rsp_in_ready[l] = queue_push_ready[in_bank*LANES+l];
+    end
+
+    for (b = 0; b < BANKS; b = b + 1) begin : g_response_queue
+      for (l = 0; l < LANES; l = l + 1) begin : g_lane
+        localparam Q = b * LANES + l;
+        /* verilator lint_off UNUSEDSIGNAL */
+        // the queue is sized by its own push_ready
+        wire [LEVEL_W-1:0] level;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        chd_fifo #(
+            .WIDTH(RESPONSE_W),
+            .DEPTH(QUEUE_DEPTH)
+        ) u_response_queue (
+            .clk(clk),
+            .rst_n(rst_n),
+            .flush(1'b0),
+            .push_valid(rsp_in_valid[l] & (rsp_in_data[l*RESPONSE_W+RESULT_W] == b)),
+            .push_ready(queue_push_ready[Q]),
+            .push_data(rsp_in_data[l*RESPONSE_W+:RESPONSE_W]),
+            .pop_valid(queue_valid[Q]),
+            .pop_ready(queue_pop[Q]),
+            .pop_data(queue_data[Q*RESPONSE_W+:RESPONSE_W]),
+            .level(level)
+        );
+      end
+    end
+  endgenerate
+
+  // abort time limit
+  reg [TIMER_W-1:0] abort_timer;
+  wire timed_out = abort_timer[TIMER_W-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_timer <= {TIMER_W{1'b0}};
+    end else if (!fe_abort) begin
+      abort_timer <= {TIMER_W{1'b0}};
+    end else if (!timed_out) begin
+      abort_timer <= abort_timer + 1'b1;
+    end
+  end
+
+  // per-bank response pick, colour array, context array and retire
+  wire [BANKS-1:0] fault_push;
+  wire [BANKS*FAULT_W-1:0] fault_push_data;
+  wire [BANKS-1:0] fault_valid;
+  wire [BANKS-1:0] fault_pop;
+  wire [BANKS*FAULT_W-1:0] fault_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // room for faults and retires is reserved ahead, so these pushes never wait
+  wire [BANKS-1:0] fault_push_ready;
+  wire [BANKS-1:0] retire_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BANKS-1:0] retire_out_valid;
+  wire [BANKS-1:0] retire_out_ready;
+  wire [BANKS*RETIRE_W-1:0] retire_out_data;
+
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      // response pick, alternating between lanes
+      wire [LANES-1:0] valid = queue_valid[b*LANES+:LANES];
+      wire [FAULT_LEVEL_W-1:0] fault_level;
+      wire pick_lane;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // the bank bit of the tag is known from the queue
+      wire [RESPONSE_W-1:0] picked;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg [RESULT_W-1:0] rsp_s1_result;
+
+      if (LANES > 1) begin : g_two
+        reg last_lane;
+        assign pick_lane = valid[1] & (~valid[0] | ~last_lane);
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            last_lane <= 1'b0;
+          end else if (rsp_valid[b]) begin
+            last_lane <= pick_lane;
+          end
+        end
+      end else begin : g_one
+        assign pick_lane = 1'b0;
+      end
+
+      assign picked = queue_data[(b*LANES+pick_lane)*RESPONSE_W+:RESPONSE_W];
+      assign fault_room[b] = (fault_level + rsp_s1_valid[b]) < FAULT_ROOM;
+      assign rsp_valid[b] = (|valid) & fault_room[b];
+      assign rsp_tag[b*BANK_TAG_W+:BANK_TAG_W] = picked[RESPONSE_W-1-:BANK_TAG_W];
+
+      for (l = 0; l < LANES; l = l + 1) begin : g_pop
+        assign queue_pop[b*LANES+l] = rsp_valid[b] & (pick_lane == l);
+      end
+
+      always @(posedge clk) begin
+        if (rsp_valid[b]) rsp_s1_result <= picked[RESULT_W-1:0];
+      end
+
+      // a response for a tag that is not outstanding
+      assign fault_push[b] = rsp_s1_valid[b] & ~rsp_s1_accept[b];
+      assign fault_push_data[b*FAULT_W+:FAULT_W] = {rsp_s1_tag[b*BANK_TAG_W+:BANK_TAG_W], b[0]};
+
+      chd_fifo #(
+          .WIDTH(FAULT_W),
+          .DEPTH(FAULT_DEPTH)
+      ) u_fault_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .flush(1'b0),
+          .push_valid(fault_push[b]),
+          .push_ready(fault_push_ready[b]),
+          .push_data(fault_push_data[b*FAULT_W+:FAULT_W]),
+          .pop_valid(fault_valid[b]),
+          .pop_ready(fault_pop[b]),
+          .pop_data(fault_data[b*FAULT_W+:FAULT_W]),
+          .level(fault_level)
+      );
+
+      // colour array, written when an accepted response leaves stage 1
+      wire [ RESULT_W-1:0] retire_result;
+      wire [CONTEXT_W-1:0] retire_context;
+
+      chd_ram_1r1w #(
+          .WIDTH(RESULT_W),
+          .DEPTH(BANK_TAGS),
+          .LANE_WIDTH(RESULT_W)
+      ) u_color (
+          .clk(clk),
+          .wr_en(rsp_s1_valid[b] & rsp_s1_accept[b] & ~rsp_s1_timeout[b]),
+          .wr_addr(rsp_s1_tag[b*BANK_TAG_W+:BANK_TAG_W]),
+          .wr_data(rsp_s1_result),
+          .wr_mask(1'b1),
+          .rd_en(retire_valid[b]),
+          .rd_addr(retire_tag[b*BANK_TAG_W+:BANK_TAG_W]),
+          .rd_data(retire_result)
+      );
+
+      // context array, written at issue
+      chd_ram_1r1w #(
+          .WIDTH(CONTEXT_W),
+          .DEPTH(BANK_TAGS),
+          .LANE_WIDTH(CONTEXT_W)
+      ) u_context (
+          .clk(clk),
+          .wr_en(issue_valid[b]),
+          .wr_addr(alloc_tag[b*BANK_TAG_W+:BANK_TAG_W]),
+          .wr_data(bank_context[b*CONTEXT_W+:CONTEXT_W]),
+          .wr_mask(1'b1),
+          .rd_en(retire_valid[b]),
+          .rd_addr(retire_tag[b*BANK_TAG_W+:BANK_TAG_W]),
+          .rd_data(retire_context)
+      );
+
+      chd_order_list #(
+          .TILE_SIZE(TILE_SIZE),
+          .PASS_PRIMS(PASS_PRIMS),
+          .SAMPLES(SAMPLES),
+          .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+      ) u_list (
+          .clk(clk),
+          .rst_n(rst_n),
+          .alloc_valid(alloc_valid[b]),
+          .alloc_tag(alloc_tag[b*BANK_TAG_W+:BANK_TAG_W]),
+          .issue_valid(issue_valid[b]),
+          .issue_pos(issue_pos[b*LIST_POS_W+:LIST_POS_W]),
+          .rsp_valid(rsp_valid[b]),
+          .rsp_tag(rsp_tag[b*BANK_TAG_W+:BANK_TAG_W]),
+          .time_limit(timed_out),
+          .rsp_s1_valid(rsp_s1_valid[b]),
+          .rsp_s1_tag(rsp_s1_tag[b*BANK_TAG_W+:BANK_TAG_W]),
+          .rsp_s1_accept(rsp_s1_accept[b]),
+          .rsp_s1_timeout(rsp_s1_timeout[b]),
+          .retire_enable(retire_enable[b]),
+          .retire_valid(retire_valid[b]),
+          .retire_tag(retire_tag[b*BANK_TAG_W+:BANK_TAG_W]),
+          .retire_s1_valid(retire_s1_valid[b]),
+          .retire_s1_nocover(retire_s1_nocover[b]),
+          .retire_s1_tag(retire_s1_tag[b*BANK_TAG_W+:BANK_TAG_W]),
+          .drained(drained[b])
+      );
+
+      // retire queue; a quad given up on leaves with no coverage
+      wire [LEVEL_W-1:0] retire_level;
+      wire [CONTEXT_W-1:0] retired = retire_s1_nocover[b] ? {
+        retire_context[CONTEXT_W-1-:1+2*QUAD_COORD_W],
+        {QUAD_COVERAGE_W{1'b0}},
+        retire_context[CONTEXT_W-2-2*QUAD_COORD_W-QUAD_COVERAGE_W:0]
+      } : retire_context;
+
+      assign retire_enable[b] = (retire_level + retire_s1_valid[b]) < QUEUE_ROOM;
+
+      chd_fifo #(
+          .WIDTH(RETIRE_W),
+          .DEPTH(QUEUE_DEPTH)
+      ) u_retire_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .flush(1'b0),
+          .push_valid(retire_s1_valid[b]),
+          .push_ready(retire_push_ready[b]),
+          .push_data({retired, retire_result}),
+          .pop_valid(retire_out_valid[b]),
+          .pop_ready(retire_out_ready[b]),
+          .pop_data(retire_out_data[b*RETIRE_W+:RETIRE_W]),
+          .level(retire_level)
+      );
+    end
+  endgenerate
+
+  // retire lanes: bank b on lane b, or both banks in turn on one lane
+  wire [LANES-1:0] lane_bank_select;
+
+  generate
+    if (LANES > 1) begin : g_retire_two
+      assign lane_bank_select = 2'b10;
+      assign retire_out_ready = zs_ret_ready & retire_out_valid;
+    end else begin : g_retire_one
+      // a bank offered and not yet taken keeps the lane
+      reg  last_retire_bank;
+      reg  held;
+      reg  held_bank;
+      wire free_pick = retire_out_valid[1] & (~retire_out_valid[0] | ~last_retire_bank);
+      assign lane_bank_select[0] = held ? held_bank : free_pick;
+      assign retire_out_ready = {
+        zs_ret_ready[0] & lane_bank_select[0], zs_ret_ready[0] & ~lane_bank_select[0]
+      } & retire_out_valid;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          last_retire_bank <= 1'b0;
+          held <= 1'b0;
+          held_bank <= 1'b0;
+        end else begin
+          if (|retire_out_ready) last_retire_bank <= retire_out_ready[1];
+          held <= ord_ret_valid[0] & ~zs_ret_ready[0];
+          held_bank <= lane_bank_select[0];
+        end
+      end
+    end
+
+    for (l = 0; l < LANES; l = l + 1) begin : g_retire_out
+      wire select = lane_bank_select[l];
+
+      assign ord_ret_valid[l] = retire_out_valid[select];
+      assign {
+        ord_ret_set[l],
+        ord_ret_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W],
+        ord_ret_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W],
+        ord_ret_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W],
+        ord_ret_late[l],
+        ord_ret_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W],
+        ord_ret_state[l*SR_USED_W+:SR_USED_W],
+        ord_ret_blend_const[l*BLEND_CONST_W+:BLEND_CONST_W],
+        ord_ret_color[l*QUAD_COLOR_W+:QUAD_COLOR_W],
+        ord_ret_kill[l*QUAD_PIXELS+:QUAD_PIXELS],
+        ord_ret_shader_depth[l*QUAD_SHADER_DEPTH_W+:QUAD_SHADER_DEPTH_W]
+      } = retire_out_data[select*RETIRE_W+:RETIRE_W];
+    end
+  endgenerate
+
+  // the first quad of an abort retired without its response is reported once
+  reg timeout_reported;
+  reg timeout_valid;
+  reg [TAG_W-1:0] timeout_tag;
+  wire [BANKS-1:0] given_up = retire_s1_valid & retire_s1_nocover;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_reported <= 1'b0;
+      timeout_valid <= 1'b0;
+    end else begin
+      if (!fe_abort) begin
+        timeout_reported <= 1'b0;
+      end else if (|given_up) begin
+        timeout_reported <= 1'b1;
+      end
+      if (fe_abort && |given_up && !timeout_reported) begin
+        timeout_valid <= 1'b1;
+      end else begin
+        timeout_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!timeout_reported) begin
+      timeout_tag <= given_up[0] ?
+          {retire_s1_tag[0+:BANK_TAG_W], 1'b0} : {retire_s1_tag[BANK_TAG_W+:BANK_TAG_W], 1'b1};
+    end
+  end
+
+  // fault reports, one per clock; the time limit record goes first
+  reg last_fault_bank;
+  wire fault_bank = fault_valid[1] & (~fault_valid[0] | ~last_fault_bank);
+  wire [FAULT_W-1:0] fault_head = fault_data[fault_bank*FAULT_W+:FAULT_W];
+
+  assign fault_pop = {fault_bank, ~fault_bank} & fault_valid & {BANKS{~timeout_valid}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_fault_bank <= 1'b0;
+      ord_fault_valid <= 1'b0;
+    end else begin
+      if (|fault_pop) last_fault_bank <= fault_bank;
+      ord_fault_valid <= timeout_valid | (|fault_valid);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (timeout_valid || |fault_valid) begin
+      ord_fault_code <= timeout_valid ? FAULT_SHADER_TIMEOUT : FAULT_SHADER_TAG;
+      ord_fault_pass <= current_pass;
+      ord_fault_prim <= NO_PRIM;
+      ord_fault_addr <= {{(32 - TAG_W) {1'b0}}, timeout_valid ? timeout_tag : fault_head};
+    end
+  end
+
+  // quiet and progress
+  assign ord_quiet = (&drained) & ~|shreq_valid & ~|rsp_in_valid & ~|queue_valid &
+      ~|retire_out_valid & ~|fault_valid & ~timeout_valid & ~ord_fault_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ord_progress <= 1'b0;
+    end else begin
+      ord_progress <= beat_fire | (|rsp_valid) | (|retire_valid);
+    end
+  end
+
+endmodule

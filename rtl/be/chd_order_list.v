@@ -1,0 +1,355 @@
+module chd_order_list (
+    clk,
+    rst_n,
+    alloc_valid,
+    alloc_tag,
+    issue_valid,
+    issue_pos,
+    rsp_valid,
+    rsp_tag,
+    time_limit,
+    rsp_s1_valid,
+    rsp_s1_tag,
+    rsp_s1_accept,
+    rsp_s1_timeout,
+    retire_enable,
+    retire_valid,
+    retire_tag,
+    retire_s1_valid,
+    retire_s1_nocover,
+    retire_s1_tag,
+    drained
+);
+
+  parameter TILE_SIZE = 32;
+  parameter PASS_PRIMS = 2048;
+  parameter SAMPLES = 4;
+  parameter QUADS_PER_CLOCK = 2;
+
+  // smaller tables for the formal proof; zero takes the build's sizes
+  parameter TAG_BITS = 0;
+  parameter POS_BITS = 0;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "chd_params.vh"
+  `include "chd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam BANK_TAG_W = (TAG_BITS != 0) ? TAG_BITS : TAG_W - 1;
+  localparam BANK_TAGS = 1 << BANK_TAG_W;
+  localparam LIST_POS_W = (POS_BITS != 0) ? POS_BITS : 2 * QUAD_COORD_W;
+  localparam LIST_POSITIONS = 1 << LIST_POS_W;
+  localparam PICK_GROUP = (BANK_TAGS > 16) ? 16 : BANK_TAGS / 2;
+  localparam [BANK_TAG_W-1:0] LAST_TAG = {BANK_TAG_W{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+
+  // next free tag, taken by an issue
+  output wire alloc_valid;
+  output wire [BANK_TAG_W-1:0] alloc_tag;
+
+  // issue stage 0
+  input wire issue_valid;
+  input wire [LIST_POS_W-1:0] issue_pos;
+
+  // response stage 0; the time limit fills idle slots with give-ups
+  input wire rsp_valid;
+  input wire [BANK_TAG_W-1:0] rsp_tag;
+  input wire time_limit;
+  output reg rsp_s1_valid;
+  output reg [BANK_TAG_W-1:0] rsp_s1_tag;
+  output reg rsp_s1_accept;
+  output reg rsp_s1_timeout;
+
+  // retire stage 0 and 1
+  input wire retire_enable;
+  output wire retire_valid;
+  output wire [BANK_TAG_W-1:0] retire_tag;
+  output reg retire_s1_valid;
+  output reg retire_s1_nocover;
+  output reg [BANK_TAG_W-1:0] retire_s1_tag;
+
+  output wire drained;
+
+  // lists per position
+  reg [LIST_POSITIONS-1:0] busy;
+  reg [BANK_TAG_W-1:0] head[0:LIST_POSITIONS-1];
+  reg [BANK_TAG_W-1:0] tail[0:LIST_POSITIONS-1];
+
+  // per tag
+  reg [BANK_TAG_W-1:0] next[0:BANK_TAGS-1];
+  reg [LIST_POS_W-1:0] where[0:BANK_TAGS-1];
+  reg [BANK_TAGS-1:0] inlist;
+  reg [BANK_TAGS-1:0] pending;
+  reg [BANK_TAGS-1:0] returned;
+  reg [BANK_TAGS-1:0] nocover;
+  reg [BANK_TAGS-1:0] ready;
+  reg [BANK_TAGS-1:0] held;
+
+  // stage 1 registers
+  reg issue_s1_valid;
+  reg [LIST_POS_W-1:0] issue_s1_pos;
+  reg [BANK_TAG_W-1:0] issue_s1_tag;
+  reg issue_s1_linked;
+  reg [BANK_TAG_W-1:0] issue_s1_prev;
+  reg [LIST_POS_W-1:0] retire_s1_pos;
+  reg retire_s1_last;
+  reg [BANK_TAG_W-1:0] retire_s1_next;
+  reg rsp_s1_head;
+
+  // tag allocation
+  reg slot_valid;
+  reg [BANK_TAG_W-1:0] slot_tag;
+  wire free_found;
+  wire [BANK_TAG_W-1:0] free_tag;
+  wire claim = free_found & (~slot_valid | issue_valid);
+
+  chd_order_pick #(
+      .WIDTH(BANK_TAGS),
+      .GROUP(PICK_GROUP)
+  ) u_free_pick (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bits (~held),
+      .take (claim),
+      .found(free_found),
+      .index(free_tag)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid <= 1'b0;
+    end else begin
+      slot_valid <= claim | (slot_valid & ~issue_valid);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (claim) slot_tag <= free_tag;
+  end
+
+  assign alloc_valid = slot_valid;
+  assign alloc_tag   = slot_tag;
+
+  // shared forwarding terms
+  wire response_in_s1_accept = rsp_s1_valid & rsp_s1_accept;
+  wire merge = retire_s1_valid & retire_s1_last & issue_s1_valid &
+      (issue_s1_pos == retire_s1_pos) & issue_s1_linked & (issue_s1_prev == retire_s1_tag);
+
+  // issue stage 0: link onto the newest quad at the position
+  reg issue_linked;
+  reg [BANK_TAG_W-1:0] issue_prev;
+
+  always @(*) begin
+    issue_prev = tail[issue_pos];
+    if (issue_s1_valid && issue_s1_pos == issue_pos) begin
+      issue_linked = 1'b1;
+      issue_prev   = issue_s1_tag;
+    end else if (retire_s1_valid && retire_s1_pos == issue_pos && retire_s1_last) begin
+      issue_linked = 1'b0;
+    end else begin
+      issue_linked = busy[issue_pos];
+    end
+  end
+
+  // retire stage 0
+  wire ready_found;
+  wire [BANK_TAG_W-1:0] ready_tag;
+  wire [LIST_POS_W-1:0] retire_pos = where[ready_tag];
+  reg retire_last;
+  reg [BANK_TAG_W-1:0] retire_next;
+
+  chd_order_pick #(
+      .WIDTH(BANK_TAGS),
+      .GROUP(PICK_GROUP)
+  ) u_ready_pick (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bits (ready),
+      .take (retire_valid),
+      .found(ready_found),
+      .index(ready_tag)
+  );
+
+  assign retire_valid = retire_enable & ready_found;
+  assign retire_tag   = ready_tag;
+
+  always @(*) begin
+    if (issue_s1_valid && issue_s1_pos == retire_pos) begin
+      retire_last = 1'b0;
+    end else begin
+      retire_last = (tail[retire_pos] == ready_tag);
+    end
+    if (issue_s1_valid && issue_s1_linked && issue_s1_prev == ready_tag) begin
+      retire_next = issue_s1_tag;
+    end else begin
+      retire_next = next[ready_tag];
+    end
+  end
+
+  // time limit: one sweep over the tags gives up every missing response
+  reg [BANK_TAG_W-1:0] sweep_tag;
+  reg sweep_done;
+  wire sweep_step = time_limit & ~sweep_done & ~rsp_valid;
+  wire sweep_missing = pending[sweep_tag] & inlist[sweep_tag] & ~returned[sweep_tag] &
+      ~(response_in_s1_accept & rsp_s1_tag == sweep_tag);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_tag  <= {BANK_TAG_W{1'b0}};
+      sweep_done <= 1'b0;
+    end else if (!time_limit) begin
+      sweep_tag  <= {BANK_TAG_W{1'b0}};
+      sweep_done <= 1'b0;
+    end else if (sweep_step) begin
+      sweep_tag  <= sweep_tag + 1'b1;
+      sweep_done <= (sweep_tag == LAST_TAG);
+    end
+  end
+
+  // response stage 0
+  wire response_valid = rsp_valid | (sweep_step & sweep_missing);
+  wire response_timeout = ~rsp_valid;
+  wire [BANK_TAG_W-1:0] response_tag = rsp_valid ? rsp_tag : sweep_tag;
+  wire [LIST_POS_W-1:0] response_pos = where[response_tag];
+  wire response_expected = pending[response_tag] &
+      ~(response_in_s1_accept & ~rsp_s1_timeout & rsp_s1_tag == response_tag);
+  wire response_accept = response_timeout | response_expected;
+  reg response_head;
+  reg head_known;
+  reg [BANK_TAG_W-1:0] head_tag;
+
+  // is the responding quad the oldest at its position once stage 1 is done
+  always @(*) begin
+    head_known = busy[response_pos];
+    head_tag   = head[response_pos];
+    if (retire_s1_valid && retire_s1_pos == response_pos) begin
+      if (merge) begin
+        head_known = 1'b1;
+        head_tag   = issue_s1_tag;
+      end else if (retire_s1_last) begin
+        head_known = 1'b0;
+      end else begin
+        head_known = 1'b1;
+        head_tag   = retire_s1_next;
+      end
+    end else if (issue_s1_valid && issue_s1_pos == response_pos && !issue_s1_linked) begin
+      head_known = 1'b1;
+      head_tag   = issue_s1_tag;
+    end
+    response_head = response_accept & inlist[response_tag] &
+        ~(retire_s1_valid & retire_s1_tag == response_tag) & head_known &
+        (head_tag == response_tag);
+  end
+
+  // stage 1 reads
+  wire next_returned = returned[retire_s1_next] |
+      (response_in_s1_accept & rsp_s1_tag == retire_s1_next);
+
+  // stage registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_s1_valid  <= 1'b0;
+      retire_s1_valid <= 1'b0;
+      rsp_s1_valid    <= 1'b0;
+    end else begin
+      issue_s1_valid  <= issue_valid;
+      retire_s1_valid <= retire_valid;
+      rsp_s1_valid    <= response_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_valid) begin
+      issue_s1_pos <= issue_pos;
+      issue_s1_tag <= slot_tag;
+      issue_s1_linked <= issue_linked;
+      issue_s1_prev <= issue_prev;
+    end
+    if (retire_valid) begin
+      retire_s1_pos <= retire_pos;
+      retire_s1_tag <= ready_tag;
+      retire_s1_last <= retire_last;
+      retire_s1_next <= retire_next;
+      retire_s1_nocover <= nocover[ready_tag];
+    end
+    if (response_valid) begin
+      rsp_s1_tag <= response_tag;
+      rsp_s1_accept <= response_accept;
+      rsp_s1_timeout <= response_timeout;
+      rsp_s1_head <= response_head;
+    end
+  end
+
+  // stage 1 writes of the tables, response then issue then retire
+  wire rsp_real = response_in_s1_accept & ~rsp_s1_timeout;
+  wire release_retire = retire_s1_valid & ~(pending[retire_s1_tag] &
+      ~(rsp_real & rsp_s1_tag == retire_s1_tag));
+  wire release_response = rsp_real & ~(inlist[rsp_s1_tag] &
+      ~(retire_s1_valid & retire_s1_tag == rsp_s1_tag));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= {LIST_POSITIONS{1'b0}};
+      inlist <= {BANK_TAGS{1'b0}};
+      pending <= {BANK_TAGS{1'b0}};
+      returned <= {BANK_TAGS{1'b0}};
+      nocover <= {BANK_TAGS{1'b0}};
+      ready <= {BANK_TAGS{1'b0}};
+      held <= {BANK_TAGS{1'b0}};
+    end else begin
+      if (rsp_s1_valid && rsp_s1_accept) begin
+        if (!rsp_s1_timeout) pending[rsp_s1_tag] <= 1'b0;
+        if (inlist[rsp_s1_tag] && !returned[rsp_s1_tag]) begin
+          returned[rsp_s1_tag] <= 1'b1;
+          nocover[rsp_s1_tag]  <= rsp_s1_timeout;
+          if (rsp_s1_head) ready[rsp_s1_tag] <= 1'b1;
+        end
+      end
+
+      if (issue_s1_valid) begin
+        busy[issue_s1_pos] <= 1'b1;
+        inlist[issue_s1_tag] <= 1'b1;
+        pending[issue_s1_tag] <= 1'b1;
+        returned[issue_s1_tag] <= 1'b0;
+        nocover[issue_s1_tag] <= 1'b0;
+      end
+
+      if (retire_s1_valid) begin
+        if (retire_s1_last && !merge) busy[retire_s1_pos] <= 1'b0;
+        if (!retire_s1_last && next_returned) ready[retire_s1_next] <= 1'b1;
+        inlist[retire_s1_tag] <= 1'b0;
+      end
+
+      // a picked quad leaves the ready set at once
+      if (retire_valid) ready[ready_tag] <= 1'b0;
+
+      if (claim) held[free_tag] <= 1'b1;
+      if (release_retire) held[retire_s1_tag] <= 1'b0;
+      if (release_response) held[rsp_s1_tag] <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_s1_valid) begin
+      if (issue_s1_linked) begin
+        next[issue_s1_prev] <= issue_s1_tag;
+      end else begin
+        head[issue_s1_pos] <= issue_s1_tag;
+      end
+      tail[issue_s1_pos]  <= issue_s1_tag;
+      where[issue_s1_tag] <= issue_s1_pos;
+    end
+    if (retire_s1_valid) begin
+      if (merge) begin
+        head[retire_s1_pos] <= issue_s1_tag;
+      end else if (!retire_s1_last) begin
+        head[retire_s1_pos] <= retire_s1_next;
+      end
+    end
+  end
+
+  assign drained = ~issue_s1_valid & ~retire_s1_valid & ~rsp_s1_valid & ~|busy & ~|ready;
+
+endmodule

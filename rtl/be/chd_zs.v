@@ -1,0 +1,993 @@
+module chd_zs (
+    clk,
+    rst_n,
+    fe_abort,
+    rast_valid,
+    rast_ready,
+    rast_kind,
+    rast_set,
+    rast_tile_x,
+    rast_tile_y,
+    rast_pass,
+    rast_first,
+    rast_last,
+    rast_buffer,
+    rast_final_tile,
+    rast_rt,
+    rast_quad_valid,
+    rast_quad_x,
+    rast_quad_y,
+    rast_coverage,
+    rast_depth,
+    rast_bary,
+    rast_prim,
+    rast_state,
+    rast_blend_const,
+    rast_late,
+    zs_bound_min,
+    zs_bound_max,
+    rast_widen_valid,
+    rast_widen_set,
+    rast_widen_block,
+    rast_widen_min,
+    rast_widen_max,
+    zs_ord_valid,
+    zs_ord_ready,
+    zs_ord_kind,
+    zs_ord_set,
+    zs_ord_tile_x,
+    zs_ord_tile_y,
+    zs_ord_pass,
+    zs_ord_quad_valid,
+    zs_ord_quad_x,
+    zs_ord_quad_y,
+    zs_ord_coverage,
+    zs_ord_depth,
+    zs_ord_bary,
+    zs_ord_late,
+    zs_ord_prim,
+    zs_ord_state,
+    zs_ord_blend_const,
+    ord_ret_valid,
+    zs_ret_ready,
+    ord_ret_set,
+    ord_ret_quad_x,
+    ord_ret_quad_y,
+    ord_ret_coverage,
+    ord_ret_late,
+    ord_ret_depth,
+    ord_ret_kill,
+    ord_ret_shader_depth,
+    ord_ret_color,
+    ord_ret_state,
+    ord_ret_blend_const,
+    ord_drop_valid,
+    ord_drop_set,
+    ord_drop_quad_x,
+    ord_drop_quad_y,
+    ord_drop_late,
+    zs_blend_valid,
+    blend_ready,
+    zs_blend_set,
+    zs_blend_quad_x,
+    zs_blend_quad_y,
+    zs_blend_coverage,
+    zs_blend_color,
+    zs_blend_state,
+    zs_blend_blend_const,
+    wb_zs_rd_valid,
+    zs_wb_rd_ready,
+    wb_zs_rd_set,
+    wb_zs_rd_quad_x,
+    wb_zs_rd_quad_y,
+    zs_wb_rd_valid,
+    zs_wb_rd_data,
+    wb_zs_wr_valid,
+    zs_wb_wr_ready,
+    wb_zs_wr_set,
+    wb_zs_wr_quad_x,
+    wb_zs_wr_quad_y,
+    wb_zs_wr_data,
+    wb_zs_wr_mask,
+    wb_zs_clear_valid,
+    wb_zs_clear_set,
+    wb_zs_clear_block,
+    wb_zs_clear_load,
+    wb_zs_clear_value,
+    zs_tile_valid,
+    zs_tile_kind,
+    zs_tile_set,
+    zs_tile_x,
+    zs_tile_y,
+    zs_tile_pass,
+    zs_tile_first,
+    zs_tile_last,
+    zs_tile_buffer,
+    zs_tile_final,
+    zs_tile_rt,
+    zs_block_idle,
+    zs_quiet,
+    zs_progress
+);
+
+  parameter TILE_SIZE = 32;
+  parameter PASS_PRIMS = 2048;
+  parameter SAMPLES = 4;
+  parameter QUADS_PER_CLOCK = 2;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "chd_params.vh"
+  `include "chd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam ZS_SAMPLE_W = DEPTH_W + STENCIL_W;
+  localparam ZS_QUAD_W = QUAD_SAMPLES * ZS_SAMPLE_W;
+  localparam ZS_STATE_W = SR_DEPTH_PASS_OP_LSB + 3;
+  localparam ZS_ADDR_W = 2 * QUAD_COORD_W - 1;
+  localparam BANKS = 2;
+  localparam RAMS = 2 * BANKS;
+  localparam POS_W = 1 + 2 * QUAD_COORD_W;
+  localparam POSITIONS = 2 * TILE_QUADS;
+  localparam SET_BLOCKS = 2 * PIXEL_BLOCKS;
+  localparam BLEND_CONST_W = 64;
+  localparam LATE_COUNT_W = 4;
+  localparam [LATE_COUNT_W-1:0] LATE_COUNT_MAX = {LATE_COUNT_W{1'b1}};
+  localparam QUEUE_DEPTH = 4;
+  localparam LEVEL_W = $clog2(QUEUE_DEPTH) + 1;
+  localparam [LEVEL_W-1:0] QUEUE_ROOM = QUEUE_DEPTH;
+
+  // beat and lane layouts
+  localparam HEADER_W = 2 + 1 + 2 * TILE_COORD_W + 8 + 2 + PRIM_ID_W + SR_USED_W + BLEND_CONST_W;
+  localparam QUAD_W = 2 * QUAD_COORD_W + QUAD_COVERAGE_W + QUAD_DEPTHS_W + QUAD_BARY_W;
+  localparam RT_STATE_W = 10 * 32;
+  localparam RAST_W = HEADER_W + 2 + RT_STATE_W + 1 + LANES + LANES * QUAD_W;
+  localparam ORDER_QUAD_W = 1 + 1 + QUAD_W;
+  localparam ORDER_W = HEADER_W + LANES * ORDER_QUAD_W;
+  localparam EARLY_PAYLOAD_W = 1 + 2 * QUAD_COORD_W + QUAD_BARY_W;
+  localparam RETIRE_PAYLOAD_W = 1 + 2 * QUAD_COORD_W + QUAD_COLOR_W + SR_USED_W + BLEND_CONST_W;
+  localparam BLEND_W = 1 + 2 * QUAD_COORD_W + QUAD_COVERAGE_W + QUAD_COLOR_W + SR_USED_W +
+      BLEND_CONST_W;
+  localparam PIPES = 2 * LANES;
+  localparam FWD_SOURCES = 2 * PIPES;
+
+  input wire clk;
+  input wire rst_n;
+  input wire fe_abort;
+
+  // quads and tile tokens from rast
+  input wire rast_valid;
+  output wire rast_ready;
+  input wire [1:0] rast_kind;
+  input wire rast_set;
+  input wire [TILE_COORD_W-1:0] rast_tile_x;
+  input wire [TILE_COORD_W-1:0] rast_tile_y;
+  input wire [7:0] rast_pass;
+  input wire rast_first;
+  input wire rast_last;
+  input wire rast_buffer;
+  input wire rast_final_tile;
+  input wire [RT_STATE_W-1:0] rast_rt;
+  input wire [LANES-1:0] rast_quad_valid;
+  input wire [LANES*QUAD_COORD_W-1:0] rast_quad_x;
+  input wire [LANES*QUAD_COORD_W-1:0] rast_quad_y;
+  input wire [LANES*QUAD_COVERAGE_W-1:0] rast_coverage;
+  input wire [LANES*QUAD_DEPTHS_W-1:0] rast_depth;
+  input wire [LANES*QUAD_BARY_W-1:0] rast_bary;
+  input wire [PRIM_ID_W-1:0] rast_prim;
+  input wire [SR_USED_W-1:0] rast_state;
+  input wire [BLEND_CONST_W-1:0] rast_blend_const;
+  input wire rast_late;
+
+  // block depth bounds for the hierarchical reject
+  output wire [SET_BLOCKS*DEPTH_W-1:0] zs_bound_min;
+  output wire [SET_BLOCKS*DEPTH_W-1:0] zs_bound_max;
+  input wire rast_widen_valid;
+  input wire rast_widen_set;
+  input wire [PIXEL_BLOCK_W-1:0] rast_widen_block;
+  input wire [DEPTH_W-1:0] rast_widen_min;
+  input wire [DEPTH_W-1:0] rast_widen_max;
+
+  // surviving quads to order
+  output wire zs_ord_valid;
+  input wire zs_ord_ready;
+  output wire [1:0] zs_ord_kind;
+  output wire zs_ord_set;
+  output wire [TILE_COORD_W-1:0] zs_ord_tile_x;
+  output wire [TILE_COORD_W-1:0] zs_ord_tile_y;
+  output wire [7:0] zs_ord_pass;
+  output wire [LANES-1:0] zs_ord_quad_valid;
+  output wire [LANES*QUAD_COORD_W-1:0] zs_ord_quad_x;
+  output wire [LANES*QUAD_COORD_W-1:0] zs_ord_quad_y;
+  output wire [LANES*QUAD_COVERAGE_W-1:0] zs_ord_coverage;
+  output wire [LANES*QUAD_DEPTHS_W-1:0] zs_ord_depth;
+  output wire [LANES*QUAD_BARY_W-1:0] zs_ord_bary;
+  output wire [LANES-1:0] zs_ord_late;
+  output wire [PRIM_ID_W-1:0] zs_ord_prim;
+  output wire [SR_USED_W-1:0] zs_ord_state;
+  output wire [BLEND_CONST_W-1:0] zs_ord_blend_const;
+
+  // retired quads from order, lane b holding quad column parity b
+  input wire [LANES-1:0] ord_ret_valid;
+  output wire [LANES-1:0] zs_ret_ready;
+  input wire [LANES-1:0] ord_ret_set;
+  input wire [LANES*QUAD_COORD_W-1:0] ord_ret_quad_x;
+  input wire [LANES*QUAD_COORD_W-1:0] ord_ret_quad_y;
+  input wire [LANES*QUAD_COVERAGE_W-1:0] ord_ret_coverage;
+  input wire [LANES-1:0] ord_ret_late;
+  input wire [LANES*QUAD_DEPTHS_W-1:0] ord_ret_depth;
+  input wire [LANES*QUAD_PIXELS-1:0] ord_ret_kill;
+  input wire [LANES*QUAD_SHADER_DEPTH_W-1:0] ord_ret_shader_depth;
+  input wire [LANES*QUAD_COLOR_W-1:0] ord_ret_color;
+  input wire [LANES*SR_USED_W-1:0] ord_ret_state;
+  input wire [LANES*BLEND_CONST_W-1:0] ord_ret_blend_const;
+
+  // quads order discarded on abort before issue
+  input wire [LANES-1:0] ord_drop_valid;
+  input wire [LANES-1:0] ord_drop_set;
+  input wire [LANES*QUAD_COORD_W-1:0] ord_drop_quad_x;
+  input wire [LANES*QUAD_COORD_W-1:0] ord_drop_quad_y;
+  input wire [LANES-1:0] ord_drop_late;
+
+  // retired quads to blend
+  output wire [LANES-1:0] zs_blend_valid;
+  input wire [LANES-1:0] blend_ready;
+  output wire [LANES-1:0] zs_blend_set;
+  output wire [LANES*QUAD_COORD_W-1:0] zs_blend_quad_x;
+  output wire [LANES*QUAD_COORD_W-1:0] zs_blend_quad_y;
+  output wire [LANES*QUAD_COVERAGE_W-1:0] zs_blend_coverage;
+  output wire [LANES*QUAD_COLOR_W-1:0] zs_blend_color;
+  output wire [LANES*SR_USED_W-1:0] zs_blend_state;
+  output wire [LANES*BLEND_CONST_W-1:0] zs_blend_blend_const;
+
+  // tile store reads and load writes, one port per bank
+  input wire [BANKS-1:0] wb_zs_rd_valid;
+  output wire [BANKS-1:0] zs_wb_rd_ready;
+  input wire [BANKS-1:0] wb_zs_rd_set;
+  input wire [BANKS*QUAD_COORD_W-1:0] wb_zs_rd_quad_x;
+  input wire [BANKS*QUAD_COORD_W-1:0] wb_zs_rd_quad_y;
+  output wire [BANKS-1:0] zs_wb_rd_valid;
+  output wire [BANKS*ZS_QUAD_W-1:0] zs_wb_rd_data;
+  input wire [BANKS-1:0] wb_zs_wr_valid;
+  output wire [BANKS-1:0] zs_wb_wr_ready;
+  input wire [BANKS-1:0] wb_zs_wr_set;
+  input wire [BANKS*QUAD_COORD_W-1:0] wb_zs_wr_quad_x;
+  input wire [BANKS*QUAD_COORD_W-1:0] wb_zs_wr_quad_y;
+  input wire [BANKS*ZS_QUAD_W-1:0] wb_zs_wr_data;
+  input wire [BANKS*QUAD_SAMPLES-1:0] wb_zs_wr_mask;
+  input wire wb_zs_clear_valid;
+  input wire wb_zs_clear_set;
+  input wire [PIXEL_BLOCK_W-1:0] wb_zs_clear_block;
+  input wire wb_zs_clear_load;
+  input wire [ZS_SAMPLE_W-1:0] wb_zs_clear_value;
+
+  // tile tokens as they enter, and blocks with quads in flight
+  output reg zs_tile_valid;
+  output reg [1:0] zs_tile_kind;
+  output reg zs_tile_set;
+  output reg [TILE_COORD_W-1:0] zs_tile_x;
+  output reg [TILE_COORD_W-1:0] zs_tile_y;
+  output reg [7:0] zs_tile_pass;
+  output reg zs_tile_first;
+  output reg zs_tile_last;
+  output reg zs_tile_buffer;
+  output reg zs_tile_final;
+  output reg [RT_STATE_W-1:0] zs_tile_rt;
+  output wire [SET_BLOCKS-1:0] zs_block_idle;
+  output wire zs_quiet;
+  output reg zs_progress;
+
+  genvar l;
+  genvar r;
+  integer k;
+
+  function automatic [POS_W-1:0] position;
+    input set;
+    input [QUAD_COORD_W-1:0] quad_x;
+    input [QUAD_COORD_W-1:0] quad_y;
+    begin
+      position = {set, quad_y, quad_x};
+    end
+  endfunction
+
+  // blocks and ram words take only some of the coordinate bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [PIXEL_BLOCK_W-1:0] block_of;
+    input [QUAD_COORD_W-1:0] quad_x;
+    input [QUAD_COORD_W-1:0] quad_y;
+    begin
+      block_of = {quad_y[QUAD_COORD_W-1:2], quad_x[QUAD_COORD_W-1:2]};
+    end
+  endfunction
+
+  function automatic [ZS_ADDR_W-1:0] ram_addr;
+    input [QUAD_COORD_W-1:0] quad_x;
+    input [QUAD_COORD_W-1:0] quad_y;
+    begin
+      ram_addr = {quad_y, quad_x[QUAD_COORD_W-1:1]};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // per-position state
+  reg [LATE_COUNT_W-1:0] late_count[0:POSITIONS-1];
+  reg [POSITIONS-1:0] clear_flag;
+  wire [SET_BLOCKS*ZS_SAMPLE_W-1:0] block_clear_value;
+
+  // input skid
+  wire e_valid;
+  wire e_ready;
+  wire [1:0] e_kind;
+  wire e_set;
+  wire [TILE_COORD_W-1:0] e_tile_x;
+  wire [TILE_COORD_W-1:0] e_tile_y;
+  wire [7:0] e_pass;
+  wire e_first;
+  wire e_last;
+  wire e_buffer;
+  wire e_final_tile;
+  wire [RT_STATE_W-1:0] e_rt;
+  wire [PRIM_ID_W-1:0] e_prim;
+  wire [SR_USED_W-1:0] e_state;
+  wire [BLEND_CONST_W-1:0] e_blend_const;
+  wire e_late;
+  wire [LANES-1:0] e_quad_valid;
+  wire [LANES*QUAD_COORD_W-1:0] e_quad_x;
+  wire [LANES*QUAD_COORD_W-1:0] e_quad_y;
+  wire [LANES*QUAD_COVERAGE_W-1:0] e_coverage;
+  wire [LANES*QUAD_DEPTHS_W-1:0] e_depth;
+  wire [LANES*QUAD_BARY_W-1:0] e_bary;
+
+  chd_skid #(
+      .WIDTH(RAST_W)
+  ) u_rast_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rast_valid),
+      .in_ready(rast_ready),
+      .in_data({
+        rast_kind,
+        rast_set,
+        rast_tile_x,
+        rast_tile_y,
+        rast_pass,
+        rast_first,
+        rast_last,
+        rast_buffer,
+        rast_final_tile,
+        rast_rt,
+        rast_prim,
+        rast_state,
+        rast_blend_const,
+        rast_late,
+        rast_quad_valid,
+        rast_quad_x,
+        rast_quad_y,
+        rast_coverage,
+        rast_depth,
+        rast_bary
+      }),
+      .out_valid(e_valid),
+      .out_ready(e_ready),
+      .out_data({
+        e_kind,
+        e_set,
+        e_tile_x,
+        e_tile_y,
+        e_pass,
+        e_first,
+        e_last,
+        e_buffer,
+        e_final_tile,
+        e_rt,
+        e_prim,
+        e_state,
+        e_blend_const,
+        e_late,
+        e_quad_valid,
+        e_quad_x,
+        e_quad_y,
+        e_coverage,
+        e_depth,
+        e_bary
+      })
+  );
+
+  wire e_quads = (e_kind == TTOK_PRIM);
+  wire e_needs_test = e_state[SR_DEPTH_TEST_EN] | e_state[SR_STENCIL_EN];
+
+  // early stage 0: late decision and ram claim
+  wire [LANES-1:0] e_lane_quad;
+  wire [LANES-1:0] e_lane_late;
+  wire [LANES-1:0] e_lane_full;
+  wire [LANES-1:0] e_lane_test;
+  wire [LANES-1:0] e_lane_bank;
+  wire [LANES*POS_W-1:0] e_lane_pos;
+  wire [LANES*PIXEL_BLOCK_W-1:0] e_lane_block;
+
+  // retire stage 0
+  wire [LANES-1:0] r_fire;
+  wire [LANES-1:0] r_lane_test;
+  wire [LANES-1:0] r_lane_bank;
+  wire [LANES*POS_W-1:0] r_lane_pos;
+  wire [LANES*QUAD_COVERAGE_W-1:0] r_lane_coverage;
+  wire [LANES*QUAD_DEPTHS_W-1:0] r_lane_depth;
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_stage0
+      wire [QUAD_COORD_W-1:0] quad_x = e_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W];
+      wire [QUAD_COORD_W-1:0] quad_y = e_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W];
+      wire [POS_W-1:0] pos = position(e_set, quad_x, quad_y);
+      wire [LATE_COUNT_W-1:0] count = late_count[pos];
+
+      assign e_lane_quad[l] = e_valid & e_quads & e_quad_valid[l];
+      assign e_lane_late[l] = e_late | (count != 0);
+      assign e_lane_full[l] = e_lane_quad[l] & e_lane_late[l] & (count == LATE_COUNT_MAX);
+      assign e_lane_test[l] = e_lane_quad[l] & ~e_lane_late[l] & e_needs_test;
+      assign e_lane_bank[l] = quad_x[0];
+      assign e_lane_pos[l*POS_W+:POS_W] = pos;
+      assign e_lane_block[l*PIXEL_BLOCK_W+:PIXEL_BLOCK_W] = block_of(quad_x, quad_y);
+
+      wire [QUAD_COORD_W-1:0] ret_x = ord_ret_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W];
+      wire [QUAD_COORD_W-1:0] ret_y = ord_ret_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W];
+      wire [SR_USED_W-1:0] ret_state = ord_ret_state[l*SR_USED_W+:SR_USED_W];
+      wire ret_late = ord_ret_late[l];
+      wire [QUAD_COVERAGE_W-1:0] ret_coverage = ord_ret_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W];
+      wire [QUAD_PIXELS-1:0] kill = ord_ret_kill[l*QUAD_PIXELS+:QUAD_PIXELS];
+      reg [QUAD_COVERAGE_W-1:0] kill_mask;
+      reg [QUAD_DEPTHS_W-1:0] shader_depth;
+      integer p;
+
+      // killed pixels drop all their samples, shader depth covers the pixel
+      always @(*) begin
+        for (p = 0; p < QUAD_COVERAGE_W; p = p + 1) begin
+          kill_mask[p] = kill[p/4];
+          shader_depth[p*DEPTH_W+:DEPTH_W] =
+              ord_ret_shader_depth[l*QUAD_SHADER_DEPTH_W+(p/4)*DEPTH_W+:DEPTH_W];
+        end
+      end
+
+      assign r_lane_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W] =
+          (ret_late & ret_state[SR_SHADER_DISCARD]) ? ret_coverage & ~kill_mask : ret_coverage;
+      assign r_lane_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W] =
+          (ret_late & ret_state[SR_SHADER_DEPTH]) ?
+          shader_depth : ord_ret_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W];
+      assign r_lane_test[l] = r_fire[l] & ret_late &
+          (ret_state[SR_DEPTH_TEST_EN] | ret_state[SR_STENCIL_EN]);
+      assign r_lane_bank[l] = ret_x[0];
+      assign r_lane_pos[l*POS_W+:POS_W] = position(ord_ret_set[l], ret_x, ret_y);
+    end
+  endgenerate
+
+  // ram claims: retire first, then the early beat as a whole, then wb
+  reg [RAMS-1:0] r_ram_use;
+  reg [RAMS-1:0] e_ram_need;
+  always @(*) begin
+    r_ram_use  = {RAMS{1'b0}};
+    e_ram_need = {RAMS{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (r_lane_test[k]) r_ram_use[{ord_ret_set[k], r_lane_bank[k]}] = 1'b1;
+      if (e_lane_test[k]) e_ram_need[{e_set, e_lane_bank[k]}] = 1'b1;
+    end
+  end
+
+  wire [LEVEL_W-1:0] early_level;
+  reg e_s1_valid;
+  reg e_s2_valid;
+  wire early_room = (early_level + e_s1_valid + e_s2_valid) < QUEUE_ROOM;
+  wire e_conflict = |(r_ram_use & e_ram_need);
+  wire e_fire = e_valid & (fe_abort | (early_room & ~e_conflict & ~|e_lane_full));
+  wire e_go = e_fire & ~fe_abort;
+  wire [LANES-1:0] e_lane_go = e_lane_quad & {LANES{e_go}};
+
+  assign e_ready = e_fire;
+
+  // tile tokens for wb
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zs_tile_valid <= 1'b0;
+    end else begin
+      zs_tile_valid <= e_fire & ~e_quads;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (e_fire && !e_quads) begin
+      zs_tile_kind <= e_kind;
+      zs_tile_set <= e_set;
+      zs_tile_x <= e_tile_x;
+      zs_tile_y <= e_tile_y;
+      zs_tile_pass <= e_pass;
+      zs_tile_first <= e_first;
+      zs_tile_last <= e_last;
+      zs_tile_buffer <= e_buffer;
+      zs_tile_final <= e_final_tile;
+      zs_tile_rt <= e_rt;
+    end
+  end
+
+  // test pipelines: early lanes first, then retire lanes
+  wire [PIPES-1:0] p_in_valid;
+  wire [PIPES-1:0] p_in_test;
+  wire [PIPES-1:0] p_in_set;
+  wire [PIPES-1:0] p_in_bank;
+  wire [PIPES*ZS_ADDR_W-1:0] p_in_addr;
+  wire [PIPES*POS_W-1:0] p_in_pos;
+  wire [PIPES*QUAD_COVERAGE_W-1:0] p_in_coverage;
+  wire [PIPES*QUAD_DEPTHS_W-1:0] p_in_depth;
+  wire [PIPES*ZS_STATE_W-1:0] p_in_state;
+  wire [PIPES-1:0] p_s1_set;
+  wire [PIPES-1:0] p_s1_bank;
+  wire [PIPES-1:0] p_out_valid;
+  wire [PIPES*QUAD_COVERAGE_W-1:0] p_out_coverage;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // retire lanes leave their depths behind
+  wire [PIPES*QUAD_DEPTHS_W-1:0] p_out_depth;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PIPES-1:0] p_wr_valid;
+  wire [PIPES-1:0] p_wr_set;
+  wire [PIPES-1:0] p_wr_bank;
+  wire [PIPES*ZS_ADDR_W-1:0] p_wr_addr;
+  wire [PIPES*ZS_QUAD_W-1:0] p_wr_data;
+  wire [PIPES*QUAD_SAMPLES-1:0] p_wr_mask;
+  wire [PIPES-1:0] p_old_valid;
+  wire [PIPES-1:0] p_old_set;
+  wire [PIPES-1:0] p_old_bank;
+  wire [PIPES*ZS_ADDR_W-1:0] p_old_addr;
+  wire [PIPES*ZS_QUAD_W-1:0] p_old_data;
+  wire [PIPES*QUAD_SAMPLES-1:0] p_old_mask;
+  wire [RAMS*ZS_QUAD_W-1:0] ram_rd_data;
+
+  // writes not yet visible to a stage 1 read, older first
+  wire [FWD_SOURCES-1:0] fwd_valid = {p_wr_valid, p_old_valid};
+  wire [FWD_SOURCES-1:0] fwd_set = {p_wr_set, p_old_set};
+  wire [FWD_SOURCES-1:0] fwd_bank = {p_wr_bank, p_old_bank};
+  wire [FWD_SOURCES*ZS_ADDR_W-1:0] fwd_addr = {p_wr_addr, p_old_addr};
+  wire [FWD_SOURCES*ZS_QUAD_W-1:0] fwd_data = {p_wr_data, p_old_data};
+  wire [FWD_SOURCES*QUAD_SAMPLES-1:0] fwd_mask = {p_wr_mask, p_old_mask};
+
+  wire [LANES*EARLY_PAYLOAD_W-1:0] e_out_payload;
+  wire [LANES*RETIRE_PAYLOAD_W-1:0] r_out_payload;
+
+  generate
+    for (l = 0; l < PIPES; l = l + 1) begin : g_pipe
+      localparam RETIRE = (l >= LANES);
+      localparam LANE = RETIRE ? l - LANES : l;
+      localparam PAYLOAD_W = RETIRE ? RETIRE_PAYLOAD_W : EARLY_PAYLOAD_W;
+
+      wire [QUAD_COORD_W-1:0] quad_x;
+      wire [QUAD_COORD_W-1:0] quad_y;
+      wire [PAYLOAD_W-1:0] payload;
+      wire [PAYLOAD_W-1:0] out_payload;
+      wire [POS_W-1:0] pos = p_in_pos[l*POS_W+:POS_W];
+
+      if (RETIRE) begin : g_retire
+        assign quad_x = ord_ret_quad_x[LANE*QUAD_COORD_W+:QUAD_COORD_W];
+        assign quad_y = ord_ret_quad_y[LANE*QUAD_COORD_W+:QUAD_COORD_W];
+        assign p_in_valid[l] = r_fire[LANE];
+        assign p_in_test[l] = r_lane_test[LANE];
+        assign p_in_set[l] = ord_ret_set[LANE];
+        assign p_in_bank[l] = r_lane_bank[LANE];
+        assign p_in_pos[l*POS_W+:POS_W] = r_lane_pos[LANE*POS_W+:POS_W];
+        assign p_in_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W] =
+            r_lane_coverage[LANE*QUAD_COVERAGE_W+:QUAD_COVERAGE_W];
+        assign p_in_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W] =
+            r_lane_depth[LANE*QUAD_DEPTHS_W+:QUAD_DEPTHS_W];
+        assign p_in_state[l*ZS_STATE_W+:ZS_STATE_W] = ord_ret_state[LANE*SR_USED_W+:ZS_STATE_W];
+        assign payload = {
+          ord_ret_set[LANE],
+          quad_x,
+          quad_y,
+          ord_ret_color[LANE*QUAD_COLOR_W+:QUAD_COLOR_W],
+          ord_ret_state[LANE*SR_USED_W+:SR_USED_W],
+          ord_ret_blend_const[LANE*BLEND_CONST_W+:BLEND_CONST_W]
+        };
+        assign r_out_payload[LANE*RETIRE_PAYLOAD_W+:RETIRE_PAYLOAD_W] = out_payload;
+      end else begin : g_early
+        assign quad_x = e_quad_x[LANE*QUAD_COORD_W+:QUAD_COORD_W];
+        assign quad_y = e_quad_y[LANE*QUAD_COORD_W+:QUAD_COORD_W];
+        assign p_in_valid[l] = e_lane_go[LANE];
+        assign p_in_test[l] = e_lane_test[LANE];
+        assign p_in_set[l] = e_set;
+        assign p_in_bank[l] = e_lane_bank[LANE];
+        assign p_in_pos[l*POS_W+:POS_W] = e_lane_pos[LANE*POS_W+:POS_W];
+        assign p_in_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W] =
+            e_coverage[LANE*QUAD_COVERAGE_W+:QUAD_COVERAGE_W];
+        assign p_in_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W] =
+            e_depth[LANE*QUAD_DEPTHS_W+:QUAD_DEPTHS_W];
+        assign p_in_state[l*ZS_STATE_W+:ZS_STATE_W] = e_state[ZS_STATE_W-1:0];
+        assign payload = {e_lane_late[LANE], quad_x, quad_y, e_bary[LANE*QUAD_BARY_W+:QUAD_BARY_W]};
+        assign e_out_payload[LANE*EARLY_PAYLOAD_W+:EARLY_PAYLOAD_W] = out_payload;
+      end
+
+      assign p_in_addr[l*ZS_ADDR_W+:ZS_ADDR_W] = ram_addr(quad_x, quad_y);
+
+      chd_zs_lane #(
+          .TILE_SIZE(TILE_SIZE),
+          .PASS_PRIMS(PASS_PRIMS),
+          .SAMPLES(SAMPLES),
+          .QUADS_PER_CLOCK(QUADS_PER_CLOCK),
+          .PAYLOAD_W(PAYLOAD_W),
+          .FWD_SOURCES(FWD_SOURCES)
+      ) u_lane (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(p_in_valid[l]),
+          .in_test(p_in_test[l]),
+          .in_set(p_in_set[l]),
+          .in_bank(p_in_bank[l]),
+          .in_addr(p_in_addr[l*ZS_ADDR_W+:ZS_ADDR_W]),
+          .in_coverage(p_in_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W]),
+          .in_depth(p_in_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W]),
+          .in_state(p_in_state[l*ZS_STATE_W+:ZS_STATE_W]),
+          .in_clear(clear_flag[pos]),
+          .in_clear_value(block_clear_value[{p_in_set[l], block_of(
+              quad_x, quad_y
+          )}*ZS_SAMPLE_W+:ZS_SAMPLE_W]),
+          .in_payload(payload),
+          .s1_set(p_s1_set[l]),
+          .s1_bank(p_s1_bank[l]),
+          .ram_rd_data(ram_rd_data[{p_s1_set[l], p_s1_bank[l]}*ZS_QUAD_W+:ZS_QUAD_W]),
+          .fwd_valid(fwd_valid),
+          .fwd_set(fwd_set),
+          .fwd_bank(fwd_bank),
+          .fwd_addr(fwd_addr),
+          .fwd_data(fwd_data),
+          .fwd_mask(fwd_mask),
+          .out_valid(p_out_valid[l]),
+          .out_coverage(p_out_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W]),
+          .out_depth(p_out_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W]),
+          .out_payload(out_payload),
+          .wr_valid(p_wr_valid[l]),
+          .wr_set(p_wr_set[l]),
+          .wr_bank(p_wr_bank[l]),
+          .wr_addr(p_wr_addr[l*ZS_ADDR_W+:ZS_ADDR_W]),
+          .wr_data(p_wr_data[l*ZS_QUAD_W+:ZS_QUAD_W]),
+          .wr_mask(p_wr_mask[l*QUAD_SAMPLES+:QUAD_SAMPLES]),
+          .old_valid(p_old_valid[l]),
+          .old_set(p_old_set[l]),
+          .old_bank(p_old_bank[l]),
+          .old_addr(p_old_addr[l*ZS_ADDR_W+:ZS_ADDR_W]),
+          .old_data(p_old_data[l*ZS_QUAD_W+:ZS_QUAD_W]),
+          .old_mask(p_old_mask[l*QUAD_SAMPLES+:QUAD_SAMPLES])
+      );
+    end
+  endgenerate
+
+  // tile buffers and the wb port
+  wire wb_idle;
+
+  chd_zs_tiles #(
+      .TILE_SIZE(TILE_SIZE),
+      .PASS_PRIMS(PASS_PRIMS),
+      .SAMPLES(SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) u_tiles (
+      .clk(clk),
+      .rst_n(rst_n),
+      .p_in_valid(p_in_valid),
+      .p_in_test(p_in_test),
+      .p_in_set(p_in_set),
+      .p_in_bank(p_in_bank),
+      .p_in_addr(p_in_addr),
+      .p_wr_valid(p_wr_valid),
+      .p_wr_set(p_wr_set),
+      .p_wr_bank(p_wr_bank),
+      .p_wr_addr(p_wr_addr),
+      .p_wr_data(p_wr_data),
+      .p_wr_mask(p_wr_mask),
+      .ram_rd_data(ram_rd_data),
+      .clear_flag(clear_flag),
+      .block_clear_value(block_clear_value),
+      .wb_zs_rd_valid(wb_zs_rd_valid),
+      .zs_wb_rd_ready(zs_wb_rd_ready),
+      .wb_zs_rd_set(wb_zs_rd_set),
+      .wb_zs_rd_quad_x(wb_zs_rd_quad_x),
+      .wb_zs_rd_quad_y(wb_zs_rd_quad_y),
+      .zs_wb_rd_valid(zs_wb_rd_valid),
+      .zs_wb_rd_data(zs_wb_rd_data),
+      .wb_zs_wr_valid(wb_zs_wr_valid),
+      .zs_wb_wr_ready(zs_wb_wr_ready),
+      .wb_zs_wr_set(wb_zs_wr_set),
+      .wb_zs_wr_quad_x(wb_zs_wr_quad_x),
+      .wb_zs_wr_quad_y(wb_zs_wr_quad_y),
+      .wb_zs_wr_data(wb_zs_wr_data),
+      .wb_zs_wr_mask(wb_zs_wr_mask),
+      .wb_idle(wb_idle)
+  );
+
+  // late counts and clear flags per position
+  wire clear_load = wb_zs_clear_load;
+  wire [LANES-1:0] e_late_inc = e_lane_go & e_lane_late;
+  wire [LANES-1:0] r_late_dec = r_fire & ord_ret_late;
+  wire [LANES-1:0] d_late_dec = ord_drop_valid & ord_drop_late;
+
+  generate
+    for (r = 0; r < POSITIONS; r = r + 1) begin : g_position
+      localparam [POS_W-1:0] POS = r;
+      wire [PIXEL_BLOCK_W:0] set_block = {
+        POS[POS_W-1], block_of(POS[QUAD_COORD_W-1:0], POS[2*QUAD_COORD_W-1:QUAD_COORD_W])
+      };
+      reg [LATE_COUNT_W-1:0] next_count;
+      reg written;
+      integer m;
+
+      always @(*) begin
+        next_count = late_count[r];
+        for (m = 0; m < LANES; m = m + 1) begin
+          if (e_late_inc[m] && e_lane_pos[m*POS_W+:POS_W] == POS) next_count = next_count + 1'b1;
+          if (r_late_dec[m] && r_lane_pos[m*POS_W+:POS_W] == POS) next_count = next_count - 1'b1;
+          if (d_late_dec[m] && position(
+                  ord_drop_set[m],
+                  ord_drop_quad_x[m*QUAD_COORD_W+:QUAD_COORD_W],
+                  ord_drop_quad_y[m*QUAD_COORD_W+:QUAD_COORD_W]
+              ) == POS) begin
+            next_count = next_count - 1'b1;
+          end
+        end
+        written = 1'b0;
+        for (m = 0; m < PIPES; m = m + 1) begin
+          if (p_wr_valid[m] && {p_wr_set[m], p_wr_addr[m*ZS_ADDR_W+:ZS_ADDR_W], p_wr_bank[m]} == POS)
+            written = 1'b1;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          late_count[r] <= {LATE_COUNT_W{1'b0}};
+          clear_flag[r] <= 1'b0;
+        end else begin
+          late_count[r] <= next_count;
+          if (wb_zs_clear_valid && {wb_zs_clear_set, wb_zs_clear_block} == set_block) begin
+            clear_flag[r] <= ~clear_load;
+          end else if (written) begin
+            clear_flag[r] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // per-block bounds, clear values and quads in flight
+  wire [LANES-1:0] e_drop;
+  wire [LANES-1:0] blend_pop;
+  wire [LANES*PIXEL_BLOCK_W-1:0] e_drop_block;
+  wire [LANES-1:0] blend_pop_set;
+  wire [LANES*PIXEL_BLOCK_W-1:0] blend_pop_block;
+  wire [LANES*PIXEL_BLOCK_W-1:0] drop_block;
+  reg e_s2_set;
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_drop_block
+      assign drop_block[l*PIXEL_BLOCK_W+:PIXEL_BLOCK_W] = block_of(
+          ord_drop_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W],
+          ord_drop_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W]
+      );
+    end
+  endgenerate
+
+  chd_zs_blocks #(
+      .TILE_SIZE(TILE_SIZE),
+      .PASS_PRIMS(PASS_PRIMS),
+      .SAMPLES(SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK),
+      .INC_PORTS(LANES),
+      .DEC_PORTS(3 * LANES)
+  ) u_blocks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .widen_valid(rast_widen_valid),
+      .widen_set(rast_widen_set),
+      .widen_block(rast_widen_block),
+      .widen_min(rast_widen_min),
+      .widen_max(rast_widen_max),
+      .clear_valid(wb_zs_clear_valid),
+      .clear_set(wb_zs_clear_set),
+      .clear_block(wb_zs_clear_block),
+      .clear_load(wb_zs_clear_load),
+      .clear_value(wb_zs_clear_value),
+      .inc_valid(e_lane_go),
+      .inc_set({LANES{e_set}}),
+      .inc_block(e_lane_block),
+      .dec_valid({blend_pop, ord_drop_valid, e_drop}),
+      .dec_set({blend_pop_set, ord_drop_set, {LANES{e_s2_set}}}),
+      .dec_block({blend_pop_block, drop_block, e_drop_block}),
+      .bound_min(zs_bound_min),
+      .bound_max(zs_bound_max),
+      .block_clear_value(block_clear_value),
+      .block_idle(zs_block_idle)
+  );
+
+  // early stages 1 and 2 of the beat header
+  reg [HEADER_W-1:0] e_s1_header;
+  reg [HEADER_W-1:0] e_s2_header;
+  wire [HEADER_W-1:0] e_header = {
+    e_kind, e_set, e_tile_x, e_tile_y, e_pass, e_first, e_last, e_prim, e_state, e_blend_const
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e_s1_valid <= 1'b0;
+      e_s2_valid <= 1'b0;
+    end else begin
+      e_s1_valid <= e_go;
+      e_s2_valid <= e_s1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (e_go) e_s1_header <= e_header;
+    if (e_s1_valid) e_s2_header <= e_s1_header;
+  end
+
+  wire [1:0] e_s2_kind = e_s2_header[HEADER_W-1-:2];
+  always @(*) e_s2_set = e_s2_header[HEADER_W-3];
+
+  // early output: quads left with no coverage go no further
+  wire [LANES-1:0] e_keep;
+  wire [LANES*ORDER_QUAD_W-1:0] e_out_quads;
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_early_out
+      wire [EARLY_PAYLOAD_W-1:0] payload = e_out_payload[l*EARLY_PAYLOAD_W+:EARLY_PAYLOAD_W];
+      wire late = payload[EARLY_PAYLOAD_W-1];
+      wire [QUAD_COORD_W-1:0] quad_x = payload[QUAD_BARY_W+QUAD_COORD_W+:QUAD_COORD_W];
+      wire [QUAD_COORD_W-1:0] quad_y = payload[QUAD_BARY_W+:QUAD_COORD_W];
+      wire [QUAD_COVERAGE_W-1:0] coverage = p_out_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W];
+
+      assign e_keep[l] = p_out_valid[l] & (late | (|coverage));
+      assign e_drop[l] = p_out_valid[l] & ~e_keep[l];
+      assign e_drop_block[l*PIXEL_BLOCK_W+:PIXEL_BLOCK_W] = block_of(quad_x, quad_y);
+      assign e_out_quads[l*ORDER_QUAD_W+:ORDER_QUAD_W] = {
+        e_keep[l],
+        late,
+        quad_x,
+        quad_y,
+        coverage,
+        p_out_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W],
+        payload[QUAD_BARY_W-1:0]
+      };
+    end
+  endgenerate
+
+  wire early_push = e_s2_valid & ((e_s2_kind != TTOK_PRIM) | (|e_keep));
+  /* verilator lint_off UNUSEDSIGNAL */
+  // room was reserved when the beat entered, so the push never waits
+  wire early_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ORDER_W-1:0] early_pop_data;
+
+  chd_fifo #(
+      .WIDTH(ORDER_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_early_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .push_valid(early_push),
+      .push_ready(early_push_ready),
+      .push_data({e_s2_header, e_out_quads}),
+      .pop_valid(zs_ord_valid),
+      .pop_ready(zs_ord_ready),
+      .pop_data(early_pop_data),
+      .level(early_level)
+  );
+
+  // order side fields
+  wire [1:0] order_kind;
+  wire order_set;
+  wire [TILE_COORD_W-1:0] order_tile_x;
+  wire [TILE_COORD_W-1:0] order_tile_y;
+  wire [7:0] order_pass;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // frame flags are for wb, which takes them from zs_tile_*
+  wire [1:0] order_frame;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LANES*ORDER_QUAD_W-1:0] order_quads;
+
+  assign {
+    order_kind,
+    order_set,
+    order_tile_x,
+    order_tile_y,
+    order_pass,
+    order_frame,
+    zs_ord_prim,
+    zs_ord_state,
+    zs_ord_blend_const,
+    order_quads
+  } = early_pop_data;
+  assign zs_ord_kind = order_kind;
+  assign zs_ord_set = order_set;
+  assign zs_ord_tile_x = order_tile_x;
+  assign zs_ord_tile_y = order_tile_y;
+  assign zs_ord_pass = order_pass;
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_order_quad
+      assign {
+        zs_ord_quad_valid[l],
+        zs_ord_late[l],
+        zs_ord_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W],
+        zs_ord_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W],
+        zs_ord_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W],
+        zs_ord_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W],
+        zs_ord_bary[l*QUAD_BARY_W+:QUAD_BARY_W]
+      } = order_quads[l*ORDER_QUAD_W+:ORDER_QUAD_W];
+    end
+  endgenerate
+
+  // retire lanes to blend
+  reg  [LANES-1:0] r_s1_valid;
+  reg  [LANES-1:0] r_s2_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // room was reserved at the retire input
+  wire [LANES-1:0] blend_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_s1_valid <= {LANES{1'b0}};
+      r_s2_valid <= {LANES{1'b0}};
+    end else begin
+      r_s1_valid <= r_fire;
+      r_s2_valid <= r_s1_valid;
+    end
+  end
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_blend
+      wire [LEVEL_W-1:0] level;
+      wire [RETIRE_PAYLOAD_W-1:0] payload = r_out_payload[l*RETIRE_PAYLOAD_W+:RETIRE_PAYLOAD_W];
+      wire [QUAD_COORD_W-1:0] pop_x = zs_blend_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W];
+      wire [QUAD_COORD_W-1:0] pop_y = zs_blend_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W];
+
+      assign zs_ret_ready[l] = (level + r_s1_valid[l] + r_s2_valid[l]) < QUEUE_ROOM;
+      assign r_fire[l] = ord_ret_valid[l] & zs_ret_ready[l];
+
+      chd_fifo #(
+          .WIDTH(BLEND_W),
+          .DEPTH(QUEUE_DEPTH)
+      ) u_blend_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .flush(1'b0),
+          .push_valid(p_out_valid[LANES+l]),
+          .push_ready(blend_push_ready[l]),
+          .push_data({
+            payload[RETIRE_PAYLOAD_W-1-:1+2*QUAD_COORD_W],
+            p_out_coverage[(LANES+l)*QUAD_COVERAGE_W+:QUAD_COVERAGE_W],
+            payload[QUAD_COLOR_W+SR_USED_W+BLEND_CONST_W-1:0]
+          }),
+          .pop_valid(zs_blend_valid[l]),
+          .pop_ready(blend_ready[l]),
+          .pop_data({
+            zs_blend_set[l],
+            zs_blend_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W],
+            zs_blend_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W],
+            zs_blend_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W],
+            zs_blend_color[l*QUAD_COLOR_W+:QUAD_COLOR_W],
+            zs_blend_state[l*SR_USED_W+:SR_USED_W],
+            zs_blend_blend_const[l*BLEND_CONST_W+:BLEND_CONST_W]
+          }),
+          .level(level)
+      );
+
+      assign blend_pop[l] = zs_blend_valid[l] & blend_ready[l];
+      assign blend_pop_set[l] = zs_blend_set[l];
+      assign blend_pop_block[l*PIXEL_BLOCK_W+:PIXEL_BLOCK_W] = block_of(pop_x, pop_y);
+    end
+  endgenerate
+
+  // quiet and progress
+  assign zs_quiet = ~e_valid & ~e_s1_valid & ~e_s2_valid & ~zs_ord_valid & ~|r_s1_valid &
+      ~|r_s2_valid & ~|zs_blend_valid & wb_idle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zs_progress <= 1'b0;
+    end else begin
+      zs_progress <= e_fire | (|r_fire) | (|blend_pop);
+    end
+  end
+
+endmodule

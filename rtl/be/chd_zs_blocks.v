@@ -1,0 +1,139 @@
+module chd_zs_blocks (
+    clk,
+    rst_n,
+    widen_valid,
+    widen_set,
+    widen_block,
+    widen_min,
+    widen_max,
+    clear_valid,
+    clear_set,
+    clear_block,
+    clear_load,
+    clear_value,
+    inc_valid,
+    inc_set,
+    inc_block,
+    dec_valid,
+    dec_set,
+    dec_block,
+    bound_min,
+    bound_max,
+    block_clear_value,
+    block_idle
+);
+
+  parameter TILE_SIZE = 32;
+  parameter PASS_PRIMS = 2048;
+  parameter SAMPLES = 4;
+  parameter QUADS_PER_CLOCK = 2;
+  parameter INC_PORTS = 2;
+  parameter DEC_PORTS = 6;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "chd_params.vh"
+  `include "chd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam ZS_SAMPLE_W = DEPTH_W + STENCIL_W;
+  localparam SET_BLOCKS = 2 * PIXEL_BLOCKS;
+
+  // quads of one block in flight between the zs input and blend, at most
+  // every tag plus the queues in front of and behind the order unit
+  localparam BLOCK_COUNT_W = 11;
+
+  input wire clk;
+  input wire rst_n;
+
+  // rast widens before the quads of a primitive leave it
+  input wire widen_valid;
+  input wire widen_set;
+  input wire [PIXEL_BLOCK_W-1:0] widen_block;
+  input wire [DEPTH_W-1:0] widen_min;
+  input wire [DEPTH_W-1:0] widen_max;
+
+  // wb prepares a block for the next tile
+  input wire clear_valid;
+  input wire clear_set;
+  input wire [PIXEL_BLOCK_W-1:0] clear_block;
+  input wire clear_load;
+  input wire [ZS_SAMPLE_W-1:0] clear_value;
+
+  // quads entering and leaving
+  input wire [INC_PORTS-1:0] inc_valid;
+  input wire [INC_PORTS-1:0] inc_set;
+  input wire [INC_PORTS*PIXEL_BLOCK_W-1:0] inc_block;
+  input wire [DEC_PORTS-1:0] dec_valid;
+  input wire [DEC_PORTS-1:0] dec_set;
+  input wire [DEC_PORTS*PIXEL_BLOCK_W-1:0] dec_block;
+
+  output reg [SET_BLOCKS*DEPTH_W-1:0] bound_min;
+  output reg [SET_BLOCKS*DEPTH_W-1:0] bound_max;
+  output reg [SET_BLOCKS*ZS_SAMPLE_W-1:0] block_clear_value;
+  output wire [SET_BLOCKS-1:0] block_idle;
+
+  reg [BLOCK_COUNT_W-1:0] count[0:SET_BLOCKS-1];
+
+  genvar b;
+  generate
+    for (b = 0; b < SET_BLOCKS; b = b + 1) begin : g_block
+      localparam [PIXEL_BLOCK_W:0] INDEX = b;
+
+      wire widen_hit = widen_valid & ({widen_set, widen_block} == INDEX);
+      wire clear_hit = clear_valid & ({clear_set, clear_block} == INDEX);
+      reg [DEPTH_W-1:0] next_min;
+      reg [DEPTH_W-1:0] next_max;
+      reg [BLOCK_COUNT_W-1:0] next_count;
+      integer k;
+
+      // narrowed only at a clear; a block to be loaded takes the full range
+      always @(*) begin
+        next_min = bound_min[b*DEPTH_W+:DEPTH_W];
+        next_max = bound_max[b*DEPTH_W+:DEPTH_W];
+        if (clear_hit) begin
+          next_min = clear_load ? {DEPTH_W{1'b0}} : clear_value[DEPTH_W-1:0];
+          next_max = clear_load ? DEPTH_MAX : clear_value[DEPTH_W-1:0];
+        end
+        if (widen_hit) begin
+          if (widen_min < next_min) next_min = widen_min;
+          if (widen_max > next_max) next_max = widen_max;
+        end
+      end
+
+      always @(*) begin
+        next_count = count[b];
+        for (k = 0; k < INC_PORTS; k = k + 1) begin
+          if (inc_valid[k] &&
+              {inc_set[k], inc_block[k*PIXEL_BLOCK_W+:PIXEL_BLOCK_W]} == INDEX) begin
+            next_count = next_count + 1'b1;
+          end
+        end
+        for (k = 0; k < DEC_PORTS; k = k + 1) begin
+          if (dec_valid[k] &&
+              {dec_set[k], dec_block[k*PIXEL_BLOCK_W+:PIXEL_BLOCK_W]} == INDEX) begin
+            next_count = next_count - 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bound_min[b*DEPTH_W+:DEPTH_W] <= {DEPTH_W{1'b0}};
+          bound_max[b*DEPTH_W+:DEPTH_W] <= DEPTH_MAX;
+          block_clear_value[b*ZS_SAMPLE_W+:ZS_SAMPLE_W] <= {ZS_SAMPLE_W{1'b0}};
+          count[b] <= {BLOCK_COUNT_W{1'b0}};
+        end else begin
+          bound_min[b*DEPTH_W+:DEPTH_W] <= next_min;
+          bound_max[b*DEPTH_W+:DEPTH_W] <= next_max;
+          if (clear_hit && !clear_load) begin
+            block_clear_value[b*ZS_SAMPLE_W+:ZS_SAMPLE_W] <= clear_value;
+          end
+          count[b] <= next_count;
+        end
+      end
+
+      assign block_idle[b] = (count[b] == 0);
+    end
+  endgenerate
+
+endmodule

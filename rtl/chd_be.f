@@ -1,0 +1,50 @@
++incdir+include
+common/chd_skid.v
+common/chd_fifo.v
+common/chd_ram_1p.v
+common/chd_ram_1r1w.v
+common/chd_reset_sync.v
+common/chd_axi_wr_arb.v
+common/chd_axi_rd_arb.v
+fp/chd_fp_add.v
+fp/chd_fp_f2i.v
+fp/chd_fp_i2f.v
+fp/chd_fp_mul.v
+fp/chd_fp_recip.v
+fp/chd_fp_recip_seed.v
+fp/chd_hp_add.v
+fp/chd_hp_from_fp32.v
+fp/chd_hp_from_unorm.v
+fp/chd_hp_minmax.v
+fp/chd_hp_mul.v
+fp/chd_hp_to_fp32.v
+fp/chd_hp_to_unorm.v
+be/chd_be.v
+be/chd_blend.v
+be/chd_blend_bank.v
+be/chd_blend_sample.v
+be/chd_order.v
+be/chd_order_list.v
+be/chd_order_pick.v
+be/chd_pfetch.v
+be/chd_pfetch_cache.v
+be/chd_rast.v
+be/chd_rast_block.v
+be/chd_rast_delay.v
+be/chd_rast_mul.v
+be/chd_rast_quad.v
+be/chd_rast_setup.v
+be/chd_walk.v
+be/chd_walk_iter.v
+be/chd_wb.v
+be/chd_wb_beat.v
+be/chd_wb_check.v
+be/chd_wb_load.v
+be/chd_wb_resolve.v
+be/chd_wb_store.v
+be/chd_wb_tiles.v
+be/chd_zs.v
+be/chd_zs_blocks.v
+be/chd_zs_lane.v
+be/chd_zs_test.v
+be/chd_zs_tiles.v

@@ -1,0 +1,73 @@
++incdir+include
+common/chd_skid.v
+common/chd_fifo.v
+common/chd_ram_1p.v
+common/chd_ram_1r1w.v
+common/chd_reset_sync.v
+common/chd_axi_wr_arb.v
+common/chd_axi_rd_arb.v
+fp/chd_fp_add.v
+fp/chd_fp_f2i.v
+fp/chd_fp_i2f.v
+fp/chd_fp_mul.v
+fp/chd_fp_recip.v
+fp/chd_fp_recip_seed.v
+fp/chd_hp_add.v
+fp/chd_hp_from_fp32.v
+fp/chd_hp_from_unorm.v
+fp/chd_hp_minmax.v
+fp/chd_hp_mul.v
+fp/chd_hp_to_fp32.v
+fp/chd_hp_to_unorm.v
+fe/chd_cmd.v
+fe/chd_cmd_regs.v
+fe/chd_cmd_fetch.v
+fe/chd_cmd_decode.v
+fe/chd_clip.v
+fe/chd_clip_assemble.v
+fe/chd_clip_vertex.v
+fe/chd_setup.v
+fe/chd_setup_cross.v
+fe/chd_setup_decide.v
+fe/chd_setup_record.v
+fe/chd_setup_writer.v
+fe/chd_bin.v
+fe/chd_bin_cover.v
+fe/chd_mask.v
+fe/chd_mask_wcb.v
+fe/chd_mask_pick.v
+fe/chd_mask_evict.v
+fe/chd_mask_fill.v
+fe/chd_mask_coarse.v
+fe/chd_fe_faults.v
+fe/chd_fe.v
+be/chd_be.v
+be/chd_blend.v
+be/chd_blend_bank.v
+be/chd_blend_sample.v
+be/chd_order.v
+be/chd_order_list.v
+be/chd_order_pick.v
+be/chd_pfetch.v
+be/chd_pfetch_cache.v
+be/chd_rast.v
+be/chd_rast_block.v
+be/chd_rast_delay.v
+be/chd_rast_mul.v
+be/chd_rast_quad.v
+be/chd_rast_setup.v
+be/chd_walk.v
+be/chd_walk_iter.v
+be/chd_wb.v
+be/chd_wb_beat.v
+be/chd_wb_check.v
+be/chd_wb_load.v
+be/chd_wb_resolve.v
+be/chd_wb_store.v
+be/chd_wb_tiles.v
+be/chd_zs.v
+be/chd_zs_blocks.v
+be/chd_zs_lane.v
+be/chd_zs_test.v
+be/chd_zs_tiles.v
+chd_top.v
