@@ -354,6 +354,7 @@ module chd_fe_core_bench (
       .bin_buffer_pass          (bin_buffer_pass),
       .bin_frame_done           (bin_frame_done),
       .fe_abort                 (fe_abort),
+      .fe_fault_report          (setup_fault_valid | mask_fault_valid),
       .bin_quiet                (bin_quiet),
       .bin_progress             (bin_progress)
   );

@@ -350,8 +350,19 @@ module chd_bin (
     end
   end
 
-  assign fe_pass_valid = (state[next_render] == BUF_READY) & ~fe_abort & ~abort_ending &
-      ~fault_held & ~fe_fault_report;
+  // an offer already made is held, as the handshake requires
+  reg pass_offered;
+  wire pass_ready_state = (state[next_render] == BUF_READY) & ~fe_abort & ~abort_ending;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_offered <= 1'b0;
+    end else begin
+      pass_offered <= fe_pass_valid & ~fe_pass_ready;
+    end
+  end
+
+  assign fe_pass_valid = pass_ready_state & (pass_offered | (~fault_held & ~fe_fault_report));
   assign fe_pass_buffer = next_render;
   assign {fe_pass_number, fe_pass_first, fe_pass_last, fe_pass_prims, fe_pass_base, fe_pass_rt} =
       render_desc;
