@@ -109,7 +109,6 @@ module chd_blend (
   output reg blend_progress;
 
   genvar g;
-  integer i;
 
   // tile contexts: format and converted clear value per set and slot
   reg [4*2-1:0] ctx_format;
@@ -183,7 +182,8 @@ module chd_blend (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : ctx_pipe_shift
+    integer i;
     ctx_pipe_index[0] <= {wb_blend_ctx_set, wb_blend_ctx_slot};
     ctx_pipe_format[0] <= wb_blend_ctx_format;
     ctx_pipe_half[0] <= {
@@ -232,7 +232,8 @@ module chd_blend (
   wire [LANES*SET_BLOCK_W-1:0] lane_second_block;
   reg [SET_BLOCKS-1:0] skid_busy;
 
-  always @(*) begin
+  always @(*) begin : skid_busy_blocks
+    integer i;
     skid_busy = {SET_BLOCKS{1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
       if (lane_second[i]) begin

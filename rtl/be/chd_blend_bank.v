@@ -112,7 +112,6 @@ module chd_blend_bank (
   output wire progress;
 
   genvar g;
-  integer i;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function [ADDR_W-1:0] word_of;
@@ -208,7 +207,8 @@ module chd_blend_bank (
   wire guard_stall = (guard_count >= GUARD_LIMIT);
   reg favor_wb;
 
-  always @(*) begin
+  always @(*) begin : hazard_search
+    integer i;
     hazard = 1'b0;
     for (i = 0; i < STAGES; i = i + 1) begin
       if (stage_valid[i] && stage_word[i] == in_word) begin
@@ -255,7 +255,8 @@ module chd_blend_bank (
     end
   endgenerate
 
-  always @(*) begin
+  always @(*) begin : issue_operands
+    integer i;
     issue_mask = {QUAD_SAMPLES{1'b0}};
     for (i = 0; i < QUAD_SAMPLES; i = i + 1) begin
       if (SAMPLES == 1) begin
@@ -283,15 +284,17 @@ module chd_blend_bank (
   reg clear_read_r0;
   reg [COLOR_SAMPLE_W-1:0] clear_value_r0;
   reg [WORD_W-1:0] dst_quad_r1;
+  wire [1:0] in_format = format_of(in_block, block_slot, ctx_format);
+  wire [COLOR_SAMPLE_W-1:0] in_clear = clear_of(in_block, block_slot, ctx_clear);
 
   always @(posedge clk) begin
     if (issue) begin
       src_r0         <= issue_src;
       state_r0       <= in_state;
       constant_r0    <= in_constant;
-      format_r0      <= format_of(in_block, block_slot, ctx_format);
+      format_r0      <= in_format;
       clear_read_r0  <= clear_flag[in_word];
-      clear_value_r0 <= clear_of(in_block, block_slot, ctx_clear);
+      clear_value_r0 <= in_clear;
     end
     if (stage_valid[0]) begin
       src_r1      <= src_r0;
@@ -313,7 +316,8 @@ module chd_blend_bank (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : stage_shift
+    integer i;
     stage_sample_slice <= {stage_sample_slice[STAGES-2:0], issue_sample_slice};
     first_r0 <= need_read;
     stage_word[0] <= in_word;
@@ -376,7 +380,8 @@ module chd_blend_bank (
   reg [WORD_W-1:0] write_data;
   reg [WORD_W-1:0] write_bits;
 
-  always @(*) begin
+  always @(*) begin : write_merge
+    integer i;
     for (i = 0; i < QUAD_SAMPLES; i = i + 1) begin
       if (stage_sample_slice[WRITE_STAGE]) begin
         write_data[i*COLOR_SAMPLE_W+:COLOR_SAMPLE_W] =
@@ -398,7 +403,8 @@ module chd_blend_bank (
   wire [ADDR_W-1:0] wb_wr_word = word_of(wb_wr_set, wb_wr_quad_x, wb_wr_quad_y);
   reg [WORD_W-1:0] wb_wr_bits;
 
-  always @(*) begin
+  always @(*) begin : load_bits
+    integer i;
     for (i = 0; i < QUAD_SAMPLES; i = i + 1) begin
       wb_wr_bits[i*COLOR_SAMPLE_W+:COLOR_SAMPLE_W] = {COLOR_SAMPLE_W{wb_wr_mask[i]}};
     end
@@ -463,6 +469,8 @@ module chd_blend_bank (
   reg rd_s1_valid;
   reg rd_s1_clear;
   reg [COLOR_SAMPLE_W-1:0] rd_s1_clear_value;
+  wire [SET_BLOCK_W-1:0] wb_rd_block = block_of(wb_rd_set, wb_rd_quad_x, wb_rd_quad_y);
+  wire [COLOR_SAMPLE_W-1:0] wb_rd_clear = clear_of(wb_rd_block, block_slot, ctx_clear);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -477,9 +485,7 @@ module chd_blend_bank (
   always @(posedge clk) begin
     if (wb_read_grant) begin
       rd_s1_clear <= clear_flag[wb_rd_word];
-      rd_s1_clear_value <= clear_of(
-          block_of(wb_rd_set, wb_rd_quad_x, wb_rd_quad_y), block_slot, ctx_clear
-      );
+      rd_s1_clear_value <= wb_rd_clear;
     end
     if (rd_s1_valid) begin
       rd_data <= rd_s1_clear ? {QUAD_SAMPLES{rd_s1_clear_value}} : ram_rd_data;
@@ -487,12 +493,12 @@ module chd_blend_bank (
   end
 
   // blocks with a slice in flight
-  always @(*) begin
+  always @(*) begin : busy_search
+    integer i;
     busy_blocks = {SET_BLOCKS{1'b0}};
     for (i = 0; i < STAGES; i = i + 1) begin
-      if (stage_valid[i]) begin
-        busy_blocks[block_of_word(stage_word[i])] = 1'b1;
-      end
+      busy_blocks[block_of_word(stage_word[i])] = busy_blocks[block_of_word(stage_word[i])] |
+          stage_valid[i];
     end
     if (in_valid) begin
       busy_blocks[in_block] = 1'b1;

@@ -55,7 +55,6 @@ module chd_blend_sample (
 
   genvar c;
   genvar f;
-  integer s;
 
   // stage 0: destination to fp16
   wire [COLOR_SAMPLE_W-1:0] dst_rgba8;
@@ -140,7 +139,8 @@ module chd_blend_sample (
     dst_pipe[1]   = dst_s1;
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : operand_pipe
+    integer s;
     if (en) begin
       for (s = 2; s <= PACK_STAGE; s = s + 1) begin
         state_pipe[s] <= state_pipe[s-1];
@@ -368,7 +368,8 @@ module chd_blend_sample (
     end
   endfunction
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : half_shift
+    integer s;
     if (en) begin
       half_pipe[RESULT_STAGE+1] <= {
         half_store(blended[63:48]),

@@ -125,14 +125,14 @@ module chd_wb_beat (
 
   genvar g;
   genvar k;
-  integer i;
-  integer s;
 
   // one pixel row of the quad row, as samples
   reg [COLOR_ROW_W-1:0] color_row;
   reg [DEPTH_ROW_W-1:0] depth_row;
 
-  always @(*) begin
+  always @(*) begin : row_gather
+    integer i;
+    integer s;
     for (i = 0; i < ROW_PIXELS; i = i + 1) begin
       for (s = 0; s < SAMPLES; s = s + 1) begin
         color_row[(i*SAMPLES+s)*64+:64] = staging_color[
@@ -146,7 +146,8 @@ module chd_wb_beat (
   // the row as bytes in the surface's sample format
   reg [ROW_BYTES_W-1:0] row_bytes;
 
-  always @(*) begin
+  always @(*) begin : row_format
+    integer i;
     row_bytes = {ROW_BYTES_W{1'b0}};
     for (i = 0; i < ROW_SAMPLES; i = i + 1) begin
       if (beat_depth) begin
@@ -168,7 +169,8 @@ module chd_wb_beat (
   wire [RESOLVE_W-1:0] resolve_in;
   integer offset;
 
-  always @(*) begin
+  always @(*) begin : beat_window
+    integer i;
     direct = row_bytes[256*beat_index+:256];
     if (beat_half) begin
       direct = {row_bytes[127:0], 128'd0};
@@ -188,6 +190,8 @@ module chd_wb_beat (
 
       always @(*) begin
         operands = {RESOLVE_W{1'b0}};
+        p = 0;
+        q = 0;
         if (beat_mode == MODE_HALF_RESOLVE) begin
           operands = color_row[RESOLVE_W*beat_index[0]+:RESOLVE_W];
         end else begin
@@ -228,11 +232,15 @@ module chd_wb_beat (
 
   // integer resolve of eight pixels: (c0 + c1 + c2 + c3 + 2) >> 2 per channel
   reg [255:0] integer_beat;
-  reg [9:0] sum;
-  integer c;
+  reg [  9:0] sum;
 
-  always @(*) begin
+  always @(*) begin : integer_resolve
+    integer i;
+    integer c;
+    integer s;
     integer_beat = 256'd0;
+    c = 0;
+    s = 0;
     for (i = 0; i < ROW_PIXELS; i = i + 1) begin
       if (a_format == FMT_RGBA8) begin
         for (c = 0; c < 4; c = c + 1) begin
@@ -273,7 +281,8 @@ module chd_wb_beat (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : stage_shift
+    integer i;
     if (en) begin
       stage_first <= {stage_first[STAGES-2:0], beat_first};
       stage_last <= {stage_last[STAGES-2:0], beat_last};

@@ -89,8 +89,6 @@ module chd_wb_check (
   output reg [31:0] check_fault_addr;
   output wire check_quiet;
 
-  integer i;
-
   // tile under check
   reg [2:0] state;
   reg [1:0] surface;
@@ -201,7 +199,8 @@ module chd_wb_check (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : pipe_shift
+    integer i;
     pipe_surface[0] <= surface;
     pipe_present[0] <= present;
     pipe_pitch[0]   <= pitch;
@@ -258,7 +257,8 @@ module chd_wb_check (
   reg any_fail;
   reg [1:0] fail_surface;
 
-  always @(*) begin
+  always @(*) begin : fail_search
+    integer i;
     any_fail = 1'b0;
     fail_surface = 2'd0;
     for (i = SURFACES - 1; i >= 0; i = i - 1) begin
@@ -324,7 +324,8 @@ module chd_wb_check (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : check_capture
+    integer i;
     if (state == STATE_IDLE && check_valid) begin
       set_q <= check_set;
       slot_q <= check_slot;

@@ -164,8 +164,6 @@ module chd_wb_load (
   output wire load_progress;
 
   genvar g;
-  integer i;
-  integer s;
 
   // job setup: offsets of the block, then its first row on both surfaces
   reg s1_valid;
@@ -460,11 +458,12 @@ module chd_wb_load (
 
   // quad data: the two pixels of this row, each sample from its place in
   // the row bytes; the other row of the quad is masked
-  integer column;
-  integer element;
-  integer pixel;
-
-  always @(*) begin
+  always @(*) begin : quad_data
+    integer i;
+    integer s;
+    integer column;
+    integer element;
+    integer pixel;
     wb_blend_wr_data = {BANKS * COLOR_QUAD_W{1'b0}};
     wb_zs_wr_data = {BANKS * DEPTH_QUAD_W{1'b0}};
     wb_blend_wr_mask = {BANKS * QUAD_SAMPLES{1'b0}};
@@ -543,7 +542,8 @@ module chd_wb_load (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : settle_shift
+    integer i;
     settle_set[0]   <= w_set;
     settle_block[0] <= w_block;
     for (i = 1; i < SETTLE; i = i + 1) begin

@@ -189,7 +189,6 @@ module chd_wb_store (
   output wire store_progress;
 
   genvar g;
-  integer i;
 
   // job setup: block offsets, then the addresses of the block's first two rows
   wire [JOB_W-1:0] job_in;
@@ -447,7 +446,8 @@ module chd_wb_store (
   reg [3:0] arrive[0:STAGING-1];
   reg [STAGING-1:0] becomes_full;
 
-  always @(*) begin
+  always @(*) begin : arrival_count
+    integer i;
     for (i = 0; i < STAGING; i = i + 1) begin
       arrive[i] = 4'd0;
     end
@@ -462,7 +462,8 @@ module chd_wb_store (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : staging_write
+    integer i;
     for (i = 0; i < BANKS; i = i + 1) begin
       if (blend_wb_rd_valid[i]) begin
         color_quad[{tag[2*i+1], tag[2*i], i[0]}] <= blend_wb_rd_data[i*COLOR_QUAD_W+:COLOR_QUAD_W];
@@ -571,7 +572,8 @@ module chd_wb_store (
   end
 
   // buffer state
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : staging_track
+    integer i;
     if (!rst_n) begin
       allocated <= {STAGING{1'b0}};
       full <= {STAGING{1'b0}};
@@ -646,7 +648,8 @@ module chd_wb_store (
   end
   wire burst_out = emit & burst_start;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : buffer_count
+    integer i;
     if (!rst_n) begin
       jobs[0]   <= {COUNT_W{1'b0}};
       jobs[1]   <= {COUNT_W{1'b0}};

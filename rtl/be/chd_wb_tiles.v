@@ -318,10 +318,9 @@ module chd_wb_tiles (
   output wire tiles_progress;
 
   genvar g;
-  integer i;
 
   // abort end clears every tile and block
-  reg abort_q;
+  reg  abort_q;
   wire restart = abort_q & ~fe_abort;
 
   always @(posedge clk or negedge rst_n) begin
@@ -520,7 +519,8 @@ module chd_wb_tiles (
   reg skip_go;
   reg [SET_BLOCK_W-1:0] skip_sb;
 
-  always @(*) begin
+  always @(*) begin : block_pick
+    integer i;
     prep_go  = 1'b0;
     prep_sb  = {SET_BLOCK_W{1'b0}};
     store_go = 1'b0;
@@ -752,7 +752,8 @@ module chd_wb_tiles (
   wire [1:0] complete_slot = head_done0 ? head_slot0 : head_slot1;
   wire complete_buffer = tile[complete_slot][T_BUFFER];
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : slot_track
+    integer i;
     if (!rst_n) begin
       live     <= {SLOTS{1'b0}};
       checked  <= {SLOTS{1'b0}};
@@ -854,7 +855,8 @@ module chd_wb_tiles (
   reg [1:0] release_go;
   reg release_next;
 
-  always @(*) begin
+  always @(*) begin : release_select
+    integer i;
     for (i = 0; i < 2; i = i + 1) begin
       release_go[i] = final_seen[i] & (live_tiles[i] == 0) & ~store_busy[i] & ~fe_abort &
           ~be_release_valid & (release_next == i[0]);
@@ -863,7 +865,8 @@ module chd_wb_tiles (
 
   wire release_pick = release_next;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : buffer_track
+    integer i;
     if (!rst_n) begin
       open              <= 2'b00;
       gen               <= 2'b00;
@@ -909,7 +912,8 @@ module chd_wb_tiles (
   // a tile must still be stored unless the abort dropped it
   reg must_store;
 
-  always @(*) begin
+  always @(*) begin : store_pending
+    integer i;
     must_store = 1'b0;
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (live[i] && (!fe_abort || (started[i] && tile[i][T_LAST]))) begin
