@@ -26,7 +26,7 @@ PARAMS_quads1 := QUADS_PER_CLOCK=1
 
 COMMON_MODULES := $(basename $(notdir $(filter %.v,$(shell cat $(COMMON_LIST) 2>/dev/null))))
 
-.PHONY: all lint elab test model coverage formal mutants synth pnr clean
+.PHONY: all lint elab test test-long model coverage formal mutants synth pnr clean
 all: lint elab test
 
 # summary of the status files of a check: $(call summary,check,pieces)
@@ -97,6 +97,11 @@ $(eval $(call elab_build,asap7,,CHD_ASAP7_MACROS,$(MACRO_STUBS)))
 # test: every test of dv/tests/tests.txt
 test:
 	$(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/tests --jobs $(JOBS) $(TEST_ARGS)
+
+# tests too long for every landing
+test-long:
+	$(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/tests --jobs $(JOBS) \
+	  --tests-file dv/tests/tests_long.txt $(TEST_ARGS)
 
 # model: each Murphi model, checked to the end within MODEL_TIMEOUT seconds
 MODELS := $(sort $(wildcard dv/protocol/*.m))

@@ -24,10 +24,11 @@ state of the test or run that covers each finding.
      - high
      - The fill merges only the words whose coarse bit for the open group is
        set.
-     - Pass-buffer model. Test with the fine region pre-filled with random
-       bits, a full-screen triangle, then small triangles in the same group
-       of 64 IDs.
-     - model passes, test not yet run
+     - Pass-buffer model. ``fe_full_screen_spill``,
+       ``fe_t16_full_screen_spill`` and ``fe_core_spill``: fine region
+       pre-filled with random bits, a full-screen triangle, then small
+       triangles in the same group of 64 IDs.
+     - model passes, tests pass
    * - DR-02
      - The hierarchical depth reject of rast reads block bounds that quads
        still at the shader will change (a late ALWAYS draw followed by a
@@ -36,17 +37,17 @@ state of the test or run that covers each finding.
      - rast widens the bounds by the depth range a primitive may write
        before any of its quads leaves. zs narrows them only while no quad of
        the block is in flight.
-     - Top-level test of that sequence, also with an early ALWAYS draw and
-       with LESS followed by GREATER.
-     - not yet run
+     - ``top_hiz_in_flight`` (late ALWAYS then LESS, early ALWAYS, LESS then
+       GREATER) and ``be_front_hiz``.
+     - tests pass
    * - DR-03
      - A record or state cache line of one pass hits for the same ID in the
        next pass.
      - high
      - Cache entries are tagged with the pass.
-     - Two consecutive passes in which every ID is another triangle with
-       another state.
-     - not yet run
+     - ``top_id_reuse``, ``top_p512_id_reuse`` and ``be_front_reuse``: two
+       passes in which every ID is another triangle with another state.
+     - tests pass
    * - DR-04
      - With a tile buffer set freed only after its whole tile has retired
        and been stored, two layers of opaque geometry reach about 6.4 pixels
@@ -54,8 +55,8 @@ state of the test or run that covers each finding.
      - high
      - Tile buffer sets are released block by block after each 8x8 block
        is stored.
-     - Back-end rate measurement, two layers in RGBA8 and RGBA16F.
-     - not yet run
+     - ``top_rate_rgba8`` and ``top_rate_rgba16f``, two opaque layers.
+     - run: 5.35 and 3.15 pixels per clock against 7, target missed and listed
    * - DR-05
      - A render target that is not a multiple of the tile size (1920x720,
        width 1000) either fails the window check on every frame or writes
@@ -63,9 +64,10 @@ state of the test or run that covers each finding.
      - high
      - Rasterization, loads and stores are clipped to the render-target
        rectangle, and the window check applies to the clipped range.
-     - 1920x720 and 1000x600 targets with the window set exactly to the
-       surface.
-     - not yet run
+     - ``top_odd_1920x720`` and ``top_odd_1000x600`` with the window set
+       exactly to the surface, ``be_front_1000x600``,
+       ``be_front_t16_1920x720``.
+     - tests pass
    * - DR-06
      - A fault at the start of a 1,536-beat RGBA16F multisample store with
        75% write acceptance keeps the block busy for over 2,100 cycles.
@@ -73,17 +75,18 @@ state of the test or run that covers each finding.
      - Scratch stores stop at a burst boundary on abort, resolve stores of
        finished tiles complete, loads keep few bursts outstanding. Which
        tiles complete is refined by R2-6.
-     - Fault injected at the start of an RGBA16F 4x sample store and of a
-       resolve store, 75% write acceptance.
-     - not yet run
+     - ``wb_abort`` and ``wb_bus_error`` (abort during stores in the wb bench).
+       The exact case, RGBA16F at 4x with 75% write acceptance, has no
+       test yet.
+     - unit tests pass, exact case not yet run
    * - DR-07
      - With 16-pixel tiles and 2,048 primitives the coarse SRAM needs
        512 Kbit per buffer, not 128 Kbit, and block indexes alias.
      - high
      - Each buffer holds (2048/``TILE_SIZE``)² × ``PASS_PRIMS``/64 bits.
-     - ``TILE_SIZE`` 16 build with triangles in the bottom half of a
-       2048x2048 target.
-     - not yet run
+     - ``fe_t16_bottom_half``: ``TILE_SIZE`` 16 with triangles in the bottom
+       half of a 2048x2048 target.
+     - test passes
    * - DR-08
      - Context written at issue and color written at response share one
        write port per bank, so the order unit needs 3.5 writes per clock
@@ -91,9 +94,10 @@ state of the test or run that covers each finding.
      - high
      - Separate context and color arrays, each banked by tag parity, a
        response queue per bank, and rast pairs even and odd quad columns.
-     - Back-end rate measurement, and an assertion that no bank takes two
-       writes in one clock.
-     - not yet run
+     - Back-end rate tests, and the order and zs checkers' assertions that no
+       bank takes two accesses of one kind in one clock, in every
+       top-level test.
+     - assertions hold; rate target missed (DR-04)
    * - DR-09
      - After an abort in mid-draw, the next draw takes the rest of the
        aborted draw's vertices, and the restarted pass loads half-written
@@ -101,8 +105,9 @@ state of the test or run that covers each finding.
      - medium
      - The first draw after a restart opens a new frame. Vertex handling is
        replaced by R2-3.
-     - Abort in mid-draw, restart with a new frame, compare with the model.
-     - not yet run
+     - ``fault_fe_mid_draw`` and ``fault_fe_t16_p512_mid_draw``: abort in
+       mid-draw, restart with a new frame, compare with the model.
+     - tests pass
    * - DR-10
      - A vertex with zero or denormal w passes every test and the divide
        returns NaN. Coordinates near the FP32 maximum overflow in the
@@ -110,9 +115,10 @@ state of the test or run that covers each finding.
      - medium
      - A primitive with a NaN or infinite value after clipping or the
        divide is dropped. The near-plane rule is replaced by R2-4.
-     - Softfloat vectors with zero, denormal and negative w and with
-       coordinates near the FP32 maximum.
-     - not yet run
+     - Softfloat vectors (``model_fp``, ``fp_*``), ``fe_bad_w`` and
+       ``clip_special`` with zero, denormal and negative w and huge
+       coordinates.
+     - tests pass
    * - DR-11
      - Six 22-bit coordinates, a three-word depth plane, the reciprocal
        area, the state index and the face flag need 269 bits, more than a
@@ -121,9 +127,10 @@ state of the test or run that covers each finding.
      - Half-open guard band with 21-bit coordinates, a 24-bit depth and two
        FP32 gradients, and the face flag in the sign of the reciprocal
        area, 254 bits in all.
-     - Record packing check, vertices at -4096 and just below 4096 on both
-       axes.
-     - not yet run
+     - Record packing in ``model_fe`` and every front-end test,
+       ``fe_guard_edges`` and ``clip_edges`` with vertices at -4096 and
+       just below 4096.
+     - tests pass
    * - R2-1
      - A shaded quad never returns (its response is lost or carries another
        tag). Abort waits for it and the block hangs.
@@ -131,9 +138,9 @@ state of the test or run that covers each finding.
      - After the shader time limit of 256 cycles from abort, each quad
        without a response is retired with no coverage. Its tag stays out of
        use until its response arrives or reset.
-     - Order-list model. Top-level test with a response dropped and one
-       mislabelled during abort.
-     - model passes, test not yet run
+     - Order-list model. ``top_fault_lost_response``, ``top_fault_shader_tag``
+       and ``order_abort``.
+     - model passes, tests pass
    * - R2-2
      - The shader cannot find the source primitive of a quad, because
        culling and clipping shift the IDs of a pass and a clipped corner is
@@ -144,9 +151,9 @@ state of the test or run that covers each finding.
        and, per corner, its clip w and barycentric weights in the source
        primitive. The shader reads it by pass and primitive ID, which every
        quad carries.
-     - Record packing check, and a clipped and a culled primitive whose
-       source records are compared with the model.
-     - not yet run
+     - Source records of every unclipped triangle compared with the model in
+       the front-end tests. Clipped primitives wait for the clipper.
+     - unclipped cases pass, clipped case not built
    * - R2-3
      - After an abort, vertices still queued for discarded draws are taken
        by the next frame.
@@ -154,9 +161,10 @@ state of the test or run that covers each finding.
      - From abort until software clears the fault, clip accepts and
        discards every vertex beat. Software stops and drains the vertex
        source before it clears the fault.
-     - Abort with beats of several draws queued, drain, clear, restart, and
-       compare the next frame with the model.
-     - not yet run
+     - ``fault_fe_mid_draw`` and the fault tests that restart with beats of
+       further draws queued: drain, clear, restart, compare with the
+       model.
+     - tests pass
    * - R2-4
      - Classifying w <= 0 as outside the near plane removes geometry drawn
        with reversed depth.
@@ -164,18 +172,18 @@ state of the test or run that covers each finding.
      - Near is z >= 0 and far is z <= w, with a separate plane
        w >= W_MIN (2^-20) that keeps the divide finite. The clipper
        interpolates with the same distances.
-     - Softfloat vectors at each plane and at W_MIN, and a reversed-depth
-       scene at the top level.
-     - not yet run
+     - Softfloat vectors at each plane and at W_MIN (``model_fp``,
+       ``clip_special``). The reversed-depth scene needs the clipper.
+     - vectors pass, scene not built
    * - R2-5
      - The hierarchical depth reject skips blocks that must still update
        stencil, or that may pass by the depth the shader writes.
      - high
-     - The reject is disabled for any state with shader depth, and when
-       stencil is enabled with a stencil-fail or depth-fail operation other
-       than KEEP and a nonzero write mask.
-     - Top-level tests with a depth-fail INCR draw behind an occluder and
-       with a shader-depth draw.
+     - The reject is disabled for every draw tested late (shader discard or
+       shader depth), and when stencil is enabled with a stencil-fail or
+       depth-fail operation other than KEEP and a nonzero write mask.
+     - Top-level tests with a depth-fail INCR draw behind an occluder and with
+       a shader-depth draw.
      - not yet run
    * - R2-6
      - Finishing tiles that are still loading when an abort arrives takes
@@ -184,6 +192,6 @@ state of the test or run that covers each finding.
      - In a pass that loads, a tile's resolve store starts only after the
        whole tile is loaded. On abort only tiles whose store has started
        are completed, and the others are dropped unwritten.
-     - Fault injected during a tile load in the last pass of a frame, 75%
-       write acceptance. Idle within 2,000 cycles and no half-written tile.
+     - Fault injected during a tile load in the last pass of a frame, 75% write
+       acceptance.
      - not yet run
