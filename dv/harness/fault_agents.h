@@ -60,6 +60,7 @@ class FaultBackEnd : public Component {
   int release_delay_min = 1;
   int release_delay_max = 30;
   std::function<void(FaultHeldPass&)> on_pass;
+  std::function<void(int buffer)> on_release;
   int accepted = 0;  // since the last clear_counts()
   int released = 0;
   int dropped = 0;
@@ -211,6 +212,7 @@ class FaultBackEnd : public Component {
       env_.progress();
     }
     if (release_now_) {
+      if (on_release) on_release(held_.front().desc.buffer);
       held_.pop_front();
       ++released;
       progress_ = true;

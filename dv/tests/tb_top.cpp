@@ -1074,6 +1074,208 @@ int test_fault_lost_response(TopBench& b) {
   return b.env.finish();
 }
 
+std::vector<md::Beat> rect_beats(const TargetSetup& t, double x0, double y0, double x1, double y1, double z) {
+  return {pixel_vertex(x0, y0, z, t), pixel_vertex(x1, y0, z, t), pixel_vertex(x0, y1, z, t),
+          pixel_vertex(x1, y0, z, t), pixel_vertex(x1, y1, z, t), pixel_vertex(x0, y1, z, t)};
+}
+
+uint32_t stencil_word(uint32_t func, uint32_t ref, uint32_t read_mask, uint32_t write_mask) {
+  return 1u | (func << 1) | (ref << 4) | (read_mask << 12) | (write_mask << 20);
+}
+
+uint32_t stencil_ops(uint32_t fail, uint32_t depth_fail, uint32_t pass) { return fail | (depth_fail << 3) | (pass << 6); }
+
+// stencil updates of samples hidden behind a nearer occluder: a stencil
+// function that never passes in frame 0, depth-fail INCR_SAT under LESS in
+// frame 1, then a probe that colours only the samples holding the expected
+// stencil value
+int test_stencil_behind(TopBench& b) {
+  const uint32_t kLess = 1, kEqual = 2, kNever = 0, kAlways = 7;
+  const uint32_t kKeep = 0, kZero = 1, kReplace = 2, kIncrSat = 3;
+  Scene s;
+  for (int variant = 0; variant < 2; ++variant) {
+    TargetSetup t = b.target_for(variant, 64, 64, variant == 0 ? 0 : 2);
+    t.depth_store = true;
+    t.clear_depth = 0x00ffffffu | (0x10u << 24);
+    begin_frame(s, t);
+    auto v = [&](double x, double y, double z) { return pixel_vertex(x, y, z, t); };
+
+    // occluder with slanted edges, so edge pixels are partly covered
+    s.set_state(1, {kLess | 8u | 16u, 0u, 0u});
+    s.draw(kTriList, {v(6.3, 5.1, 0.2), v(59.2, 9.7, 0.2), v(21.4, 60.6, 0.2)});
+
+    // behind it, over the left part of the target in frame 0 and all of it in frame 1
+    if (variant == 0) {
+      s.set_state(1, {kLess | 8u | 16u, stencil_word(kNever, 0x40, 0xff, 0xff), stencil_ops(kIncrSat, kZero, kReplace)});
+      s.draw(kTriList, rect_beats(t, 0, 0, 40, 64, 0.8));
+    } else {
+      s.set_state(1, {kLess | 8u | 16u, stencil_word(kAlways, 0x40, 0xff, 0xff), stencil_ops(kZero, kIncrSat, kReplace)});
+      s.draw(kTriList, rect_beats(t, 0, 0, 64, 64, 0.8));
+      s.draw(kTriList, rect_beats(t, 2, 3, 62, 61, 0.8));
+    }
+
+    // probe in front without depth test or stencil write
+    const uint32_t hidden = variant == 0 ? 0x11u : 0x12u;
+    s.set_state(1, {0u, stencil_word(kEqual, hidden, 0xff, 0x00), stencil_ops(kKeep, kKeep, kKeep)});
+    s.draw(kTriList, rect_beats(t, 0, 0, 64, 64, 0.1));
+    s.end_frame();
+  }
+  run(b, s, 2000000);
+  if (b.dry || b.env.stopped()) return b.env.finish();
+
+  // the scene really leaves the hidden samples with an updated stencil
+  for (const auto& f : b.model->frames()) {
+    int updated = 0;
+    for (uint32_t d : f.depth_samples) updated += (d >> 24) > 0x10u ? 1 : 0;
+    if (updated == 0) b.env.error(strf("test scene: no stencil update in frame %d", f.index));
+  }
+  return b.env.finish();
+}
+
+// a shader-depth draw whose plane lies behind the occluder, with the
+// shader's per-pixel depth nearer for part of the pixels
+int test_shader_depth(TopBench& b) {
+  const uint32_t kLess = 1;
+  Scene s;
+  for (int variant = 0; variant < 2; ++variant) {
+    TargetSetup t = b.target_for(variant, 64, 64, variant == 0 ? 0 : 2);
+    t.depth_store = true;
+    begin_frame(s, t);
+    s.set_state(1, {kLess | 8u | 16u});
+    s.draw(kTriList, rect_beats(t, 8, 8, 56, 56, 0.5));
+    // frame 1 adds shader discard to shader depth
+    s.set_state(1, {kLess | 8u | 16u | 64u | (variant == 1 ? 32u : 0u)});
+    auto v = [&](double x, double y, double z) { return pixel_vertex(x, y, z, t); };
+    s.draw(kTriList, {v(1.5, 2.25, 0.8), v(63.0, 4.5, 0.85), v(30.75, 63.0, 0.9)});
+    s.end_frame();
+  }
+  run(b, s, 2000000);
+  if (b.dry || b.env.stopped()) return b.env.finish();
+
+  // samples inside the occluder that the shader's depth brought forward
+  for (const auto& f : b.model->frames()) {
+    const int width = f.rt.width(), samples = b.build.samples;
+    std::map<uint32_t, int> histogram;
+    for (int y = 12; y < 40; ++y)
+      for (int x = 12; x < 40; ++x)
+        for (int sm = 0; sm < samples; ++sm) histogram[f.depth_samples[((size_t)y * width + x) * samples + sm]]++;
+    int occluder = 0;
+    uint32_t mode = 0;
+    for (const auto& kv : histogram)
+      if (kv.second > occluder) {
+        occluder = kv.second;
+        mode = kv.first;
+      }
+    int nearer = 0;
+    for (const auto& kv : histogram) nearer += (kv.first & 0xffffffu) < (mode & 0xffffffu) ? kv.second : 0;
+    b.env.info(strf("frame %d: %d samples inside the occluder brought forward by shader depth", f.index, nearer));
+    if (nearer == 0) b.env.error(strf("test scene: no shader-depth sample in front of the occluder in frame %d", f.index));
+  }
+  return b.env.finish();
+}
+
+// two-pass RGBA16F frame for the back-end bus-error tests
+Scene two_pass_scene(TopBench& b, TargetSetup& t) {
+  Rng& rng = b.env.scene_rng;
+  Scene s;
+  t = b.target_for(0, 128, 64, 2);
+  t.depth_store = true;
+  b.mem.fill_random(t.color_base, (size_t)t.pitch() * t.height, rng);
+  begin_frame(s, t);
+  const int prims = b.build.pass_prims + b.build.pass_prims / 2;
+  int made = 0;
+  while (made < prims) {
+    random_draw_state(s, rng, (int)rng.range(0, 7));
+    s.set_word(0, 0);
+    const int n = (int)rng.range(5, 40);
+    random_draw(s, rng, t, n, 12.0);
+    made += n;
+  }
+  s.end_frame();
+  for (AxiSlave* a : {b.fe_axi, b.be_axi}) a->cfg.p_wready = 0.75;
+  return s;
+}
+
+// the abort must end with the fault interrupt within 2,000 cycles of the
+// error response
+bool wait_abort(TopBench& b, uint64_t error_cycle) {
+  const uint64_t spent = b.env.cycle - error_cycle;
+  const uint64_t budget = spent < 2000 ? 2000 - spent : 1;
+  return b.env.run_until([&] { return b.top->irq != 0; }, budget,
+                         "fault interrupt within 2,000 cycles of the error response");
+}
+
+// DECERR on a scratch colour load of the last pass
+int test_fault_load_last(TopBench& b) {
+  Rng& rng = b.env.scene_rng;
+  TargetSetup t;
+  Scene s = two_pass_scene(b, t);
+  const uint32_t scratch_pitch = (uint32_t)((t.width + 15) / 16 * 16 * b.build.samples * t.bytes());
+  AxiErrorRule rule;
+  rule.requester = 1;
+  rule.writes = false;
+  rule.lo = t.scratch_color_base;
+  rule.hi = t.scratch_color_base + (uint64_t)scratch_pitch * t.height;
+  rule.resp = 3;
+  rule.skip = (int)b.env.args.num("skip", rng.range(200, 450));
+  b.be_axi->error_rules.push_back(rule);
+  b.irq_enable = reg::kIrqFault;
+  b.program();
+  b.submit(s);
+  if (b.model->passes().size() != 2) b.env.error(strf("test scene: %zu passes, expected 2", b.model->passes().size()));
+  save_prefill(b);
+  if (!b.env.run_until([&] { return !b.be_axi->error_events.empty(); }, 8000000, "the injected scratch-load error"))
+    return b.env.finish();
+  const AxiErrorEvent ev = b.be_axi->error_events.front();
+  b.env.info(strf("DECERR on the scratch colour read of 0x%08llx (id %u) at cycle %llu, skip %d",
+                  (unsigned long long)ev.addr, ev.id, (unsigned long long)ev.cycle, rule.skip));
+  if (!wait_abort(b, ev.cycle)) return b.env.finish();
+  fault_and_restart(b, ev.cycle, 8, {(uint32_t)ev.addr});
+  return b.env.finish();
+}
+
+// DECERR on the first scratch store of the first pass; the last pass never
+// runs, so neither the colour nor the depth store surface is written
+int test_fault_store_scratch(TopBench& b) {
+  TargetSetup t;
+  Scene s = two_pass_scene(b, t);
+  const uint32_t scratch_depth_pitch = (uint32_t)((t.width + 15) / 16 * 16 * b.build.samples * 4);
+  AxiErrorRule rule;
+  rule.requester = 1;
+  rule.reads = false;
+  rule.lo = t.scratch_color_base;
+  rule.hi = t.scratch_depth_base + (uint64_t)scratch_depth_pitch * t.height;
+  rule.resp = 3;
+  rule.skip = 0;
+  b.be_axi->error_rules.push_back(rule);
+  auto target_writes = std::make_shared<uint64_t>(0);
+  const uint64_t color_lo = t.color_base, color_hi = color_lo + (uint64_t)t.pitch() * t.height;
+  const uint64_t depth_lo = t.depth_base, depth_hi = depth_lo + (uint64_t)scratch_depth_pitch * t.height;
+  b.be_axi->on_write = [=](const AxiWriteEvent& w) {
+    if ((w.addr >= color_lo && w.addr < color_hi) || (w.addr >= depth_lo && w.addr < depth_hi)) ++*target_writes;
+  };
+  b.irq_enable = reg::kIrqFault;
+  b.program();
+  b.submit(s);
+  if (b.model->passes().size() != 2) b.env.error(strf("test scene: %zu passes, expected 2", b.model->passes().size()));
+  save_prefill(b);
+  if (!b.env.run_until([&] { return !b.be_axi->error_events.empty(); }, 8000000, "the injected scratch-store error"))
+    return b.env.finish();
+  const AxiErrorEvent ev = b.be_axi->error_events.front();
+  b.env.info(strf("DECERR on the scratch store of 0x%08llx (id %u) at cycle %llu, %u passes binned",
+                  (unsigned long long)ev.addr, ev.id, (unsigned long long)ev.cycle,
+                  b.regs->read_now(reg::kCntPasses)));
+  if (!ev.write) b.env.error("the injected error was not on a write");
+  if (!wait_abort(b, ev.cycle)) return b.env.finish();
+  if (*target_writes)
+    b.env.error(strf("%llu writes to the colour or depth store surface of a frame aborted in its first pass",
+                     (unsigned long long)*target_writes));
+  b.be_axi->on_write = nullptr;
+  if (b.regs->read_now(reg::kFrameCount) != 0) b.env.error("FRAME_COUNT advanced by a frame aborted in its first pass");
+  fault_and_restart(b, ev.cycle, 8, {(uint32_t)ev.addr});
+  return b.env.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1097,6 +1299,10 @@ int main(int argc, char** argv) {
   if (env.test == "fault_fine_read") return test_fault_fine_read(bench);
   if (env.test == "fault_shader_tag") return test_fault_shader_tag(bench);
   if (env.test == "fault_lost_response") return test_fault_lost_response(bench);
+  if (env.test == "stencil_behind") return test_stencil_behind(bench);
+  if (env.test == "shader_depth") return test_shader_depth(bench);
+  if (env.test == "fault_load_last") return test_fault_load_last(bench);
+  if (env.test == "fault_store_scratch") return test_fault_store_scratch(bench);
   env.error("unknown test '" + env.test + "'");
   return env.finish();
 }

@@ -1,0 +1,2749 @@
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <memory>
+#include <set>
+#include <stdexcept>
+#include <string>
+#include <tuple>
+#include <vector>
+
+// the bench builds against chd_fe or chd_top, whichever Verilator made
+#if __has_include("Vchd_top.h")
+#include "Vchd_top.h"
+#define CHD_FAULT_TOP 1
+typedef Vchd_top Dut;
+#else
+#include "Vchd_fe.h"
+#define CHD_FAULT_TOP 0
+typedef Vchd_fe Dut;
+#endif
+
+#include "axi_mem.h"
+#include "axil.h"
+#include "chd_model.h"
+#include "fault_agents.h"
+#include "scene.h"
+#include "sim.h"
+#include "verilated.h"
+#include "vstream.h"
+#if CHD_FAULT_TOP
+#include "shader_model.h"
+#endif
+
+using namespace chd;
+namespace md = chd::model;
+
+namespace {
+
+const uint32_t kRingBase = 0x00100000;
+const uint32_t kPassBase0 = 0x01000000;
+const uint32_t kPassBase1 = 0x02000000;
+const uint32_t kBinWinBase = 0x01000000;
+const uint32_t kBinWinLimit = 0x03000000;
+const uint32_t kSurfaceBase = 0x20000000;
+const uint32_t kContext = 0x00c0ffee;
+const uint32_t kNoPrim = 0xffff;
+
+const char* code_name(uint32_t code) {
+  static const char* names[] = {"none",          "illegal opcode", "past tail",    "state range",
+                                "stream framing", "bin window",     "rt window",    "fe bus",
+                                "be bus",         "shader tag",     "watchdog",     "shader time"};
+  return code < 12 ? names[code] : "unknown";
+}
+
+std::string list_of(const std::vector<int>& v) {
+  std::string s;
+  for (int x : v) s += strf("%s%d", s.empty() ? "" : ",", x);
+  return s.empty() ? "any" : s;
+}
+
+std::string hex_list(const std::vector<uint32_t>& v) {
+  std::string s;
+  for (uint32_t x : v) s += strf("%s0x%x", s.empty() ? "" : ",", x);
+  return s.empty() ? "any" : s;
+}
+
+std::string hex256(const md::Bits256& v) {
+  return strf("%016llx_%016llx_%016llx_%016llx", (unsigned long long)v[3], (unsigned long long)v[2],
+              (unsigned long long)v[1], (unsigned long long)v[0]);
+}
+
+md::Bits256 read256(const Memory& mem, uint64_t addr) {
+  md::Bits256 v{};
+  for (int i = 0; i < 4; ++i) v[i] = mem.read64(addr + 8 * i);
+  return v;
+}
+
+md::Beat beat_of(const md::Beat& b, bool last) {
+  md::Beat r = b;
+  r.last = last;
+  return r;
+}
+
+// the fault record as read from the registers
+struct Record {
+  uint32_t status = 0;
+  uint32_t code = 0;
+  uint32_t pass = 0;
+  uint32_t context = 0;
+  uint32_t prim = 0;
+  uint32_t addr = 0;
+  int held() const { return (int)(status & 0xf); }
+  int lost() const { return (int)((status >> 8) & 0xff); }
+  std::string text() const {
+    return strf("code %u (%s) pass %u context 0x%x prim 0x%x addr 0x%08x", code, code_name(code), pass, context,
+                prim, addr);
+  }
+};
+
+// what a test accepts for the first record of a fault
+struct Expect {
+  uint32_t code = 0;
+  std::vector<uint32_t> addrs;  // empty: any
+  std::vector<int> passes;      // empty: any
+  std::vector<uint32_t> prims;  // empty: any
+  uint64_t earliest = 0;        // cycle the fault cannot precede, 0 if unknown
+  bool exact = false;           // earliest is the fault itself (an injected response)
+  bool any_context = false;     // the record may carry an older CONTEXT
+  std::string what;
+};
+
+// the register values a run programs
+struct Setup {
+  uint32_t ring_size = 0x4000;
+  uint32_t ring_head = 0;
+  uint32_t pass_base[2] = {kPassBase0, kPassBase1};
+  uint32_t bin_lo = kBinWinBase;
+  uint32_t bin_hi = kBinWinLimit;
+  uint32_t rt_lo = 0;
+  uint32_t rt_hi = 0xffffffc0u;
+  uint32_t context = kContext;
+  uint32_t watchdog = 0;
+  uint32_t irq_enable = reg::kIrqFault;
+};
+
+class FaultBench {
+ public:
+  FaultBench(int argc, char** argv) : env(argc, argv) {
+    build.tile_size = (int)env.args.num("tile_size", 32);
+    build.pass_prims = (int)env.args.num("pass_prims", 2048);
+    build.samples = (int)env.args.num("samples", 4);
+    build.quads_per_clock = (int)env.args.num("quads_per_clock", 2);
+
+    context = new VerilatedContext;
+    context->commandArgs(argc, argv);
+    top = new Dut(context, "top");
+    env.clk = Sig(top->clk);
+    env.rst_n = Sig(top->rst_n);
+    env.eval = [this] { top->eval(); };
+
+    AxiBinding fb;
+    CHD_BIND_AXI(fb, top, m_fe_);
+    fe_axi = new AxiSlave(env, "fe master", mem, fb);
+    AxilBinding lb;
+    CHD_BIND_AXIL(lb, top, s_axil_);
+    regs = new AxilDriver(env, "registers", lb);
+    StreamBinding sb;
+    CHD_BIND_STREAM(sb, top, vs_);
+    stream = new StreamDriver(env, "vertex stream", sb);
+#if CHD_FAULT_TOP
+    AxiBinding bb;
+    CHD_BIND_AXI(bb, top, m_be_);
+    be_axi = new AxiSlave(env, "be master", mem, bb);
+    ShaderBinding shb;
+    CHD_BIND_SHADER(shb, top, build.quads_per_clock);
+    shader = new ShaderModel(env, "shader", shb);
+    shader->p_req_ready = 0.9;
+    shader->p_rsp_valid = 0.9;
+    probe = new FaultProbe(env, *regs, Sig(top->irq), Sig());
+#else
+    FaultBackEnd::Binding bb;
+    bb.pass_valid = Sig(top->fe_pass_valid);
+    bb.pass_ready = Sig(top->fe_pass_ready);
+    bb.pass_buffer = Sig(top->fe_pass_buffer);
+    bb.pass_number = Sig(top->fe_pass_number);
+    bb.pass_first = Sig(top->fe_pass_first);
+    bb.pass_last = Sig(top->fe_pass_last);
+    bb.pass_prims = Sig(top->fe_pass_prims);
+    bb.pass_base = Sig(top->fe_pass_base);
+    bb.pass_rt = Sig(top->fe_pass_rt);
+    bb.release_valid = Sig(top->be_release_valid);
+    bb.release_buffer = Sig(top->be_release_buffer);
+    bb.req_valid = Sig(top->be_coarse_req_valid);
+    bb.req_ready = Sig(top->be_coarse_req_ready);
+    bb.req_buffer = Sig(top->be_coarse_req_buffer);
+    bb.req_row = Sig(top->be_coarse_req_row);
+    bb.rsp_valid = Sig(top->fe_coarse_rsp_valid);
+    bb.rsp_data = Sig(top->fe_coarse_rsp_data);
+    bb.fault_valid = Sig(top->be_fault_valid);
+    bb.fault_code = Sig(top->be_fault_code);
+    bb.fault_pass = Sig(top->be_fault_pass);
+    bb.fault_prim = Sig(top->be_fault_prim);
+    bb.fault_addr = Sig(top->be_fault_addr);
+    bb.abort = Sig(top->fe_abort);
+    bb.quiet = Sig(top->be_quiet);
+    bb.progress = Sig(top->be_progress);
+    row_words = (8 * build.groups() + 31) / 32;
+    backend = new FaultBackEnd(env, bb, build.blocks(), row_words);
+    backend->on_pass = [this](FaultHeldPass& h) { check_pass(h); };
+    backend->on_release = [this](int buffer) {
+      written[buffer].clear();
+      write_error[buffer] = 0;
+    };
+    fe_axi->on_write = [this](const AxiWriteEvent& ev) {
+      for (int b = 0; b < 2; ++b) {
+        if (ev.addr < setup.pass_base[b] || ev.addr >= setup.pass_base[b] + build.region_bytes()) continue;
+        if (ev.resp) {
+          if (!write_error[b]) write_error[b] = ev.cycle;
+        } else if (ev.addr < setup.pass_base[b] + build.state_offset()) {
+          written[b].insert((uint32_t)(ev.addr - setup.pass_base[b]));
+        }
+      }
+    };
+    probe = new FaultProbe(env, *regs, Sig(top->irq), Sig(top->fe_abort));
+#endif
+
+    const int latency = (int)env.args.num("latency", 60);
+    const double p = env.args.real("ready", 0.75);
+    for (AxiSlave* s : masters()) {
+      s->cfg.read_latency = latency;
+      s->cfg.write_latency = latency;
+      s->randomize(p, p);
+      s->cfg.interleave = env.args.has("interleave");
+    }
+    stream->p_valid = env.args.real("stream", 0.8);
+    regs->p_valid = 0.8;
+    regs->p_ready = 0.8;
+    env.watchdog_cycles = (uint64_t)env.args.num("watchdog", 100000);
+    new_model_at(0, 0, nullptr);
+  }
+
+  ~FaultBench() {
+    top->final();
+    delete top;
+    delete context;
+  }
+
+  std::vector<AxiSlave*> masters() const {
+    std::vector<AxiSlave*> v{fe_axi};
+    if (be_axi) v.push_back(be_axi);
+    return v;
+  }
+
+  uint64_t violations() const {
+    uint64_t n = 0;
+    for (AxiSlave* s : masters()) n += s->violations;
+    return n;
+  }
+
+  // ---------------------------------------------------------------- model
+
+  md::Registers model_registers() const {
+    md::Registers r;
+    r.ring_base = kRingBase;
+    r.ring_size = setup.ring_size;
+    r.pass_base[0] = setup.pass_base[0];
+    r.pass_base[1] = setup.pass_base[1];
+    r.bin_win_base = setup.bin_lo;
+    r.bin_win_limit = setup.bin_hi;
+    r.rt_win_base = setup.rt_lo;
+    r.rt_win_limit = setup.rt_hi;
+    r.context = setup.context;
+    return r;
+  }
+
+  // a fresh model whose next pass takes the given number and buffer, holding
+  // the given state words; the block keeps its state words and its pass
+  // count across a fault clear, so a restart is compared against this
+  void new_model_at(int number, int buffer, const md::StateVector* state) {
+    model = make_model_at(number, buffer, state);
+    seg_pass = (int)model->passes().size();
+    seg_frame = (int)model->frames().size();
+    fault_base = (int)model->faults().size();
+    model_count_base = model->counters();
+    seg_first_number = number & 0xff;
+    seg_first_buffer = buffer;
+  }
+
+  std::unique_ptr<md::Model> make_model_at(int number, int buffer, const md::StateVector* state) {
+    std::unique_ptr<md::Model> model(new md::Model(build));
+    md::Registers wide = model_registers();
+    wide.bin_win_base = 0;
+    wide.bin_win_limit = 0xffffffffu;
+    model->set_registers(wide);
+    model->set_keep_requests(false);
+    // state words one at a time, the pitch first while the size is still
+    // 1x1; a word the model refuses can only be a reset value it holds too
+    if (state) {
+      std::vector<int> order{15};
+      for (int i = 0; i < 22; ++i)
+        if (i != 15) order.push_back(i);
+      for (int i : order) {
+        if (!model->run({0x01u | ((uint32_t)i << 8) | (1u << 16), (*state)[(size_t)i]}, 0, {})) model->clear_fault();
+      }
+    }
+    const int k = ((number - buffer) % 256 + 256) % 256;
+    std::vector<uint32_t> d(k, 0x03u);
+    if (k || buffer) {
+      d.push_back(0xffu);
+      model->run(d, 0, {});
+      model->clear_fault();
+    }
+    d.assign(buffer, 0x03u);
+    if (!d.empty()) model->run(d, 0, {});
+    model->set_registers(model_registers());
+    if ((k || buffer) && !model->passes().empty()) {
+      const md::Pass& p = model->passes().back();
+      if (((p.number + 1) & 0xff) != (number & 0xff))
+        env.error(strf("model advance: next pass %d, wanted %d", (p.number + 1) & 0xff, number));
+    }
+    return model;
+  }
+
+  // next pass number and buffer after everything the model has run, with no fault
+  std::pair<int, int> model_next() const {
+    if (model->passes().size() == (size_t)seg_pass) return {seg_first_number, seg_first_buffer};
+    const md::Pass& p = model->passes().back();
+    return {(p.number + 1) & 0xff, p.buffer ^ 1};
+  }
+
+  bool model_faulted() const { return (int)model->faults().size() > fault_base; }
+  const md::Fault& model_fault() const { return model->faults()[(size_t)fault_base]; }
+
+  // number of the pass a fault of cmd or clip names when the model stops at
+  // it: the model's open pass, or the next one
+  int model_fault_pass() const { return model_faulted() ? model_fault().pass : model_next().first; }
+
+  // ------------------------------------------------------------ registers
+
+  uint32_t rd(uint32_t addr, uint32_t* resp = nullptr) { return regs->read_now(addr, resp); }
+  uint32_t wr(uint32_t addr, uint32_t value, uint32_t strb = 0xf) { return regs->write_now(addr, value, strb); }
+
+  void program() {
+    // fetching stops first, so that the ring pointers never enclose stale packets
+    const std::pair<uint32_t, uint32_t> writes[] = {
+        {reg::kControl, 0},                   {reg::kRingBase, kRingBase},          {reg::kRingSize, setup.ring_size},   {reg::kRingHead, setup.ring_head},
+        {reg::kRingTail, setup.ring_head},    {reg::kPassBase0, setup.pass_base[0]}, {reg::kPassBase1, setup.pass_base[1]},
+        {reg::kBinWinBase, setup.bin_lo},     {reg::kBinWinLimit, setup.bin_hi},   {reg::kRtWinBase, setup.rt_lo},
+        {reg::kRtWinLimit, setup.rt_hi},      {reg::kContext, setup.context},      {reg::kWatchdog, setup.watchdog},
+        {reg::kIrqEnable, setup.irq_enable},  {reg::kControl, 1}};
+    std::vector<int> handles;
+    for (const auto& w : writes) handles.push_back(regs->write(w.first, w.second));
+    env.run_until([&] { return regs->done(handles.back()); }, 50000, "register setup");
+    for (size_t i = 0; i < handles.size(); ++i) {
+      if (regs->resp(handles[i]) != 0)
+        env.error(strf("register setup: write of 0x%03x answered %u", writes[i].first, regs->resp(handles[i])));
+    }
+    ring_tail = setup.ring_head;
+    set_fe_windows();
+    model->set_registers(model_registers());
+  }
+
+  // pass regions inside the bin window; nothing else may be written by the front end
+  void set_fe_windows() {
+    std::vector<AxiRange> w;
+    for (int b = 0; b < 2; ++b) {
+      const uint64_t base = setup.pass_base[b];
+      const uint64_t parts[3] = {base, base + build.fine_offset(), base + build.region_bytes()};
+      for (int i = 0; i < 2; ++i) {
+        const uint64_t lo = std::max<uint64_t>(parts[i], setup.bin_lo);
+        const uint64_t hi = std::min<uint64_t>(parts[i + 1], setup.bin_hi);
+        if (lo < hi) w.push_back({lo, hi, strf("%s of buffer %d", i ? "fine segments" : "records", b), i ? 8 : 32});
+      }
+    }
+    reset_windows(fe_axi, w);
+  }
+
+  // the slave re-sorts its windows only when their count changes, so a new
+  // list always holds more entries than the one it replaces
+  static void reset_windows(AxiSlave* s, std::vector<AxiRange> w) {
+    const size_t n = std::max(w.size(), s->write_windows.size() + 1);
+    while (w.size() < n) w.push_back({0, 0, "unused", 1});
+    s->write_windows = w;
+  }
+
+  void snapshot_counters() {
+    for (int i = 0; i < 8; ++i) count_base[i] = rd(reg::kCntPrims + 4 * i);
+    frame_base = rd(reg::kFrameCount);
+    fault_status_base = rd(reg::kFaultStatus);
+  }
+
+  // ---------------------------------------------------------------- submit
+
+  // hands a scene to the model and the block; packets go into the ring as
+  // space allows, and every RING_HEAD read on the way is kept
+  void submit(const Scene& scene, bool push_beats = true, size_t beat_limit = ~(size_t)0) {
+    try {
+      model->run(scene.dwords, ring_tail, scene.beats);
+    } catch (const std::exception& e) {
+      env.error(strf("model refused the scene: %s", e.what()));
+    }
+#if CHD_FAULT_TOP
+    model->render();
+    add_model_windows();
+#endif
+    if (push_beats) push_stream(scene.beats, 0, beat_limit);
+    write_ring(scene);
+  }
+
+  void push_stream(const std::vector<md::Beat>& beats, size_t from = 0, size_t limit = ~(size_t)0) {
+    for (size_t i = from; i < beats.size() && i < limit; ++i) {
+      const md::Beat& b = beats[i];
+      StreamBeat sb;
+      sb.xyzw[0] = b.x;
+      sb.xyzw[1] = b.y;
+      sb.xyzw[2] = b.z;
+      sb.xyzw[3] = b.w;
+      sb.restart = b.restart;
+      sb.last = b.last;
+      stream->push(sb);
+    }
+  }
+
+  void write_ring(const Scene& scene) {
+    size_t pos = 0, packet = 0;
+    boundaries.insert(ring_tail);
+    while (pos < scene.dwords.size() && !env.stopped()) {
+      const uint32_t head = rd(reg::kRingHead);
+      heads_seen.push_back(head);
+      const uint32_t used = (ring_tail + setup.ring_size - head) % setup.ring_size;
+      const uint32_t space = setup.ring_size - 4 - used;
+      size_t end = pos;
+      while (packet < scene.packet_ends.size() && (scene.packet_ends[packet] - pos) * 4 <= space) {
+        end = scene.packet_ends[packet];
+        ++packet;
+      }
+      if (end == pos) {
+        if (probe->irq_rise && (rd(reg::kStatus) & reg::kStatusFault)) break;
+        env.ticks(100);
+        continue;
+      }
+      for (size_t i = pos; i < end; ++i) {
+        mem.write32(kRingBase + ring_tail, scene.dwords[i]);
+        ring_tail = (ring_tail + 4) % setup.ring_size;
+        if (std::binary_search(scene.packet_ends.begin(), scene.packet_ends.end(), i + 1)) boundaries.insert(ring_tail);
+      }
+      const uint32_t resp = wr(reg::kRingTail, ring_tail);
+      if (resp != 0) env.error(strf("RING_TAIL write answered %u", resp));
+      pos = end;
+    }
+  }
+
+  // ------------------------------------------------------------- checking
+
+  int pass_index_of(int accepted) const { return seg_pass + accepted; }
+
+#if !CHD_FAULT_TOP
+  void tile_of(int block, int k, int* tx, int* ty) const {
+    *tx = (block % build.blocks_x()) * 4 + (k % 4);
+    *ty = (block / build.blocks_x()) * 2 + (k / 4);
+  }
+
+  // a pass handed over: descriptor, coarse rows, records, state records and
+  // fine words against the model
+  void check_pass(FaultHeldPass& h) {
+    if (h.index == 0 && !allowed_numbers.empty()) settle_number(h.desc.number);
+    const size_t index = (size_t)pass_index_of(h.index);
+    const auto& passes = model->passes();
+    int reported = 0;
+    auto report = [&](const std::string& s) {
+      if (reported++ < 8) env.error(s);
+    };
+    if (index >= passes.size()) {
+      report(strf("pass descriptor %d (number %d, %d primitives) beyond the model's passes", h.index, h.desc.number,
+                  h.desc.prims));
+      return;
+    }
+    const md::Pass& pass = passes[index];
+    ++passes_checked;
+    const FaultDescriptor& d = h.desc;
+    if (d.number != pass.number || d.buffer != pass.buffer || d.first != pass.first || d.last != pass.last ||
+        d.prims != (int)pass.prims.size() || d.base != pass.base) {
+      report(strf("pass descriptor: seen number %d buffer %d first %d last %d prims %d base 0x%08x; expected %d %d %d "
+                  "%d %zu 0x%08x",
+                  d.number, d.buffer, (int)d.first, (int)d.last, d.prims, d.base, pass.number, pass.buffer,
+                  (int)pass.first, (int)pass.last, pass.prims.size(), pass.base));
+    }
+    for (int i = 0; i < 10; ++i) {
+      if (d.rt[i] != pass.rt.words[i])
+        report(strf("pass %d descriptor rt word %d: seen 0x%08x, expected 0x%08x", pass.number, 12 + i, d.rt[i],
+                    pass.rt.words[i]));
+    }
+    // a pass one of whose writes failed is aborted, never handed over
+    if (write_error[d.buffer] && write_error[d.buffer] <= d.cycle)
+      report(strf("pass %d handed over in buffer %d %llu cycles after a write into that buffer was answered with an "
+                  "error",
+                  pass.number, d.buffer, (unsigned long long)(d.cycle - write_error[d.buffer])));
+    // every record beat of the pass written to its own buffer since the
+    // buffer was last released
+    int unwritten = 0;
+    for (int id = 0; id < d.prims; ++id) {
+      for (uint32_t beat = 0; beat < 2; ++beat) {
+        const uint32_t off = 64u * (uint32_t)id + 32u * beat;
+        if (written[d.buffer].count(off)) continue;
+        if (unwritten++ < 4)
+          report(strf("pass %d buffer %d: record %d beat %u never written since the buffer was released%s", pass.number,
+                      d.buffer, id, beat, written[d.buffer ^ 1].count(off) ? " (the other buffer got that offset)" : ""));
+      }
+    }
+    for (int id = 0; id < (int)pass.prims.size() && id < d.prims; ++id) {
+      const md::Bits256 b0 = read256(mem, pass.record_address(id));
+      const md::Bits256 b1 = read256(mem, pass.record_address(id) + 32);
+      if (b0 != pass.prims[id].beat0())
+        report(strf("pass %d id %d record beat 0: seen %s, expected %s", pass.number, id, hex256(b0).c_str(),
+                    hex256(pass.prims[id].beat0()).c_str()));
+      if (b1 != pass.prims[id].beat1())
+        report(strf("pass %d id %d record beat 1: seen %s, expected %s", pass.number, id, hex256(b1).c_str(),
+                    hex256(pass.prims[id].beat1()).c_str()));
+    }
+    for (size_t i = 0; i < pass.state_records.size(); ++i) {
+      const md::Bits256 s = read256(mem, pass.state_address(build, (int)i));
+      if (s != pass.state_records[i])
+        report(strf("pass %d state record %zu: seen %s, expected %s", pass.number, i, hex256(s).c_str(),
+                    hex256(pass.state_records[i]).c_str()));
+    }
+    if (dump) {
+      std::string seen, want;
+      for (int id = 0; id < d.prims && id < 40; ++id)
+        seen += strf(" %u.%u", (uint32_t)(mem.read32(pass.record_address(id) + 32) >> 24),
+                     mem.read32(pass.record_address(id) + 32) & 0xffffffu);
+      for (int id = 0; id < (int)pass.prims.size() && id < 40; ++id)
+        want += strf(" %u.%u", pass.prims[id].draw_in_frame, pass.prims[id].prim_in_draw);
+      env.info(strf("pass %d (draw.primitive) block:%s", pass.number, seen.c_str()));
+      env.info(strf("pass %d (draw.primitive) model:%s", pass.number, want.c_str()));
+    }
+    if (!h.read_rows) return;
+    const int groups = build.groups();
+    size_t fine_words = 0;
+    for (int row = 0; row < build.blocks(); ++row) {
+      const std::vector<uint32_t>& got = h.rows[row];
+      const std::vector<uint64_t> want = pass.coarse_row(build, row);
+      for (int k = 0; k < 8; ++k) {
+        uint32_t seen = 0, expect = 0;
+        for (int g = 0; g < groups; ++g) {
+          const int bit = k * groups + g;
+          if ((got[bit / 32] >> (bit % 32)) & 1u) seen |= 1u << g;
+          if ((want[bit / 64] >> (bit % 64)) & 1u) expect |= 1u << g;
+        }
+        int tx, ty;
+        tile_of(row, k, &tx, &ty);
+        if (seen != expect)
+          report(strf("pass %d tile %d,%d: coarse word seen 0x%08x, expected 0x%08x", pass.number, tx, ty, seen, expect));
+        for (int g = 0; g < groups; ++g) {
+          if (!((expect >> g) & 1u)) continue;
+          ++fine_words;
+          const uint64_t v = mem.read64(pass.fine_address(build, g, row) + 8u * (uint32_t)k);
+          const uint64_t w = pass.fine_word(build, tx, ty, g);
+          if (v != w)
+            report(strf("pass %d tile %d,%d group %d: fine word seen %016llx, expected %016llx", pass.number, tx, ty,
+                        g, (unsigned long long)v, (unsigned long long)w));
+        }
+      }
+    }
+    if (verbose)
+      env.info(strf("pass %d (buffer %d, %d primitives, %zu state records, %zu fine words) matches the model",
+                    pass.number, pass.buffer, d.prims, pass.state_records.size(), fine_words));
+  }
+#endif
+
+  // a restart whose first pass number the block chooses among those the
+  // specification allows: the model is built again at the number seen
+  void settle_number(int seen) {
+    const std::vector<int> allowed = allowed_numbers;
+    allowed_numbers.clear();
+    if (std::find(allowed.begin(), allowed.end(), seen & 0xff) == allowed.end()) {
+      env.error(strf("first pass after the restart has number %d, expected one of %s", seen, list_of(allowed).c_str()));
+      return;
+    }
+    if (seen == seg_first_number) return;
+    rebuild_segment(seen);
+  }
+
+  void rebuild_segment(int number) {
+    const Setup saved = setup;
+    setup.ring_head = segment_ring_offset;
+    new_model_at(number, 0, segment_carry_valid ? &segment_carry : nullptr);
+    setup = saved;
+    seg_first_number = number;
+    try {
+      model->run(segment_scene.dwords, segment_ring_offset, segment_scene.beats);
+    } catch (const std::exception& e) {
+      env.error(strf("model refused the restart scene: %s", e.what()));
+    }
+#if CHD_FAULT_TOP
+    model->render();
+#endif
+  }
+
+  // starts a segment: the block has been reset or its fault cleared, and the
+  // next pass takes one of the numbers given, in buffer 0 after a clear
+  void begin_segment(const std::vector<int>& numbers, int buffer, const md::StateVector* carry) {
+    allowed_numbers = numbers.size() > 1 ? numbers : std::vector<int>();
+    seg_first_number = numbers.empty() ? 0 : numbers[0];
+    segment_carry_valid = carry != nullptr;
+    if (carry) segment_carry = *carry;
+    new_model_at(seg_first_number, buffer, carry ? &segment_carry : nullptr);
+#if !CHD_FAULT_TOP
+    backend->clear_counts();
+#endif
+    passes_checked = 0;
+  }
+
+  // the scene of a segment, kept so that the model can be built again
+  void submit_segment(const Scene& s) {
+    segment_scene = s;
+    segment_ring_offset = ring_tail;
+    submit(s);
+  }
+
+#if CHD_FAULT_TOP
+  std::set<std::tuple<uint32_t, uint32_t, uint32_t, uint32_t>> windows_added;
+
+  void add_rows(uint32_t base, uint32_t pitch, uint32_t row_bytes, int rows, int granule, const char* name) {
+    if (!windows_added.insert(std::make_tuple(base, pitch, row_bytes, (uint32_t)rows)).second) return;
+    for (int y = 0; y < rows; ++y) {
+      const uint64_t lo = base + (uint64_t)y * pitch;
+      be_axi->allow_writes(lo, lo + row_bytes, name, granule);
+    }
+  }
+
+  // every surface a frame with this render-target state may write
+  void add_rt_windows(const md::RtState& rt) {
+    const int w = rt.width(), h = rt.height(), bytes = rt.pixel_bytes();
+    add_rows(rt.color_base(), rt.color_pitch(), (uint32_t)(w * bytes), h, bytes, "colour");
+    const uint32_t sc = rt.sample_pitch(build, bytes), sd = rt.sample_pitch(build, 4);
+    add_rows(rt.scratch_color_base(), sc, (uint32_t)(w * build.samples * bytes), h, bytes, "scratch colour");
+    add_rows(rt.scratch_depth_base(), sd, (uint32_t)(w * build.samples * 4), h, 4, "scratch depth");
+    if (rt.depth_store()) add_rows(rt.depth_base(), sd, (uint32_t)(w * build.samples * 4), h, 4, "depth");
+  }
+
+  void add_model_windows() {
+    for (const auto& f : model->frames()) add_rt_windows(f.rt);
+  }
+
+  void add_target_windows(const TargetSetup& t) {
+    md::RtState rt;
+    const std::vector<uint32_t> w = t.words();
+    for (int i = 0; i < 10; ++i) rt.words[i] = w[12 + i];
+    add_rt_windows(rt);
+  }
+
+  bool check_surface(const md::Surface& s, int bytes, const char* name, int frame) {
+    if (!s.valid) return true;
+    uint64_t bad = 0;
+    int shown = 0;
+    s.for_each_byte([&](uint32_t addr, uint8_t want) {
+      const uint8_t got = mem.read8(addr);
+      if (got == want) return;
+      ++bad;
+      if (shown < 4) {
+        ++shown;
+        const uint32_t off = addr - s.base;
+        env.error(strf("frame %d %s: pixel %u,%u byte %u seen 0x%02x, expected 0x%02x", frame, name,
+                       (off % s.pitch) / (uint32_t)bytes, off / s.pitch, (off % s.pitch) % (uint32_t)bytes, got, want));
+      }
+    });
+    if (bad > (uint64_t)shown) env.error(strf("frame %d %s: %llu bytes differ in all", frame, name, (unsigned long long)bad));
+    return bad == 0;
+  }
+#endif
+
+  // --------------------------------------------------------------- waiting
+
+  // runs until every pass and frame the model expects of the segment is done
+  // and the block is idle with the ring empty
+  bool wait_done(uint64_t max_cycles, const std::string& what) {
+    const uint64_t start = env.cycle;
+    const int passes = (int)model->passes().size() - seg_pass;
+    int frames = 0;
+    for (size_t i = (size_t)seg_frame; i < model->frames().size(); ++i) frames += model->frames()[i].ended ? 1 : 0;
+    uint32_t status = 0, irq = 0, fc = 0;
+    while (!env.stopped()) {
+      env.ticks(100);
+#if CHD_FAULT_TOP
+      const bool quiet = stream->pending() == 0 && shader->answerable_count() == 0;
+#else
+      const bool quiet = stream->pending() == 0 && backend->released >= passes && backend->idle();
+#endif
+      if (quiet) {
+        status = rd(reg::kStatus);
+        irq = rd(reg::kIrqStatus);
+        fc = rd(reg::kFrameCount) - frame_base;
+        if ((status & reg::kStatusIdle) && (irq & reg::kIrqRingEmpty) && fc >= (uint32_t)frames) {
+          env.ticks(10);
+          return true;
+        }
+        if (status & reg::kStatusFault) {
+          const Record r = read_record();
+          env.error(strf("%s: unexpected fault, %s", what.c_str(), r.text().c_str()));
+          return false;
+        }
+      }
+      if (env.cycle - start > max_cycles) {
+        env.error(strf("%s: not done after %llu cycles (STATUS 0x%x IRQ_STATUS 0x%x CONTROL 0x%x RING_HEAD 0x%x "
+                       "RING_TAIL 0x%x, %u of %d frames, %d passes expected); outstanding: %s",
+                       what.c_str(), (unsigned long long)max_cycles, status, irq, rd(reg::kControl), rd(reg::kRingHead),
+                       rd(reg::kRingTail), fc, frames, passes, env.outstanding().c_str()));
+#if !CHD_FAULT_TOP
+        env.info(strf("back end: %d descriptors taken, %d released; fe_pass_valid %d fe_abort %d; CNT_PRIMS +%u "
+                      "CNT_PASSES +%u; stream beats taken %llu",
+                      backend->accepted, backend->released, (int)top->fe_pass_valid, (int)top->fe_abort,
+                      rd(reg::kCntPrims) - count_base[0], rd(reg::kCntPasses) - count_base[7],
+                      (unsigned long long)stream->accepted()));
+#endif
+        return false;
+      }
+    }
+    return false;
+  }
+
+  // after wait_done: the segment's counters, frames and passes against the model
+  void check_segment(const std::string& what) {
+    if (env.stopped()) return;
+#if CHD_FAULT_TOP
+    // a restart's pass number shows in the shader requests
+    if (!allowed_numbers.empty()) {
+      if (shader->log.size() > shader_log_base) settle_number((int)shader->log[shader_log_base].pass);
+      else env.error(what + ": no shader request after the restart");
+    }
+    // memory holds the last frame written to a surface, so earlier frames
+    // that share its bytes are not compared
+    std::vector<std::pair<uint64_t, uint64_t>> claimed;
+    for (size_t i = model->frames().size(); i-- > (size_t)seg_frame;) {
+      const md::Frame& f = model->frames()[i];
+      if (!f.ended || !f.color.valid) continue;
+      const uint64_t lo = f.color.base, hi = lo + (uint64_t)f.color.pitch * (uint64_t)f.color.rows;
+      bool overlap = false;
+      for (const auto& c : claimed) overlap |= lo < c.second && c.first < hi;
+      claimed.push_back({lo, hi});
+      if (overlap) continue;
+      if (!check_surface(f.color, f.rt.pixel_bytes(), "colour", (int)i)) {
+        for (int pi : f.passes) {
+          const md::Pass& p = model->passes()[(size_t)pi];
+          for (size_t k = 0; k < p.state_records.size() && k < 6; ++k)
+            env.info(strf("frame %zu pass %d state record %zu: %s", i, p.number, k, hex256(p.state_records[k]).c_str()));
+        }
+      }
+      if (f.depth.valid) check_surface(f.depth, 4, "depth", (int)i);
+    }
+#else
+    const int passes = (int)model->passes().size() - seg_pass;
+    if (passes_checked != passes)
+      env.error(strf("%s: %d passes handed over and checked, the model has %d", what.c_str(), passes_checked, passes));
+#endif
+    const md::Counters& c = model->counters();
+    const md::Counters& b = model_count_base;
+    const uint32_t want[8] = {c.prims - b.prims,         c.nan - b.nan,   c.culled - b.culled, c.clipped - b.clipped,
+                              c.zero_area - b.zero_area, c.face - b.face, c.off_target - b.off_target,
+                              c.passes - b.passes};
+    static const char* names[8] = {"CNT_PRIMS", "CNT_NAN",  "CNT_CULLED",     "CNT_CLIPPED",
+                                   "CNT_ZERO_AREA", "CNT_FACE", "CNT_OFF_TARGET", "CNT_PASSES"};
+    for (int i = 0; i < 8; ++i) {
+      const uint32_t got = rd(reg::kCntPrims + 4 * i) - count_base[i];
+      if (got != want[i]) env.error(strf("%s: %s grew by %u, the model counts %u", what.c_str(), names[i], got, want[i]));
+    }
+    int frames = 0;
+    for (size_t i = (size_t)seg_frame; i < model->frames().size(); ++i) frames += model->frames()[i].ended ? 1 : 0;
+    const uint32_t fc = rd(reg::kFrameCount) - frame_base;
+    if (fc != (uint32_t)frames) env.error(strf("%s: FRAME_COUNT grew by %u, expected %d", what.c_str(), fc, frames));
+    // the lost count is not cleared by popping or by the fault clear
+    const uint32_t fs = rd(reg::kFaultStatus);
+    if (fs != (fault_status_base & 0xff00u))
+      env.error(strf("%s: FAULT_STATUS 0x%x after a run without faults, 0x%x before it", what.c_str(), fs,
+                     fault_status_base));
+    const uint32_t head = rd(reg::kRingHead);
+    if (head != ring_tail) env.error(strf("%s: RING_HEAD 0x%x at the end, RING_TAIL 0x%x", what.c_str(), head, ring_tail));
+  }
+
+  Record read_record() {
+    Record r;
+    r.status = rd(reg::kFaultStatus);
+    const uint32_t code = rd(reg::kFaultCode);
+    r.code = code & 0xff;
+    r.pass = (code >> 8) & 0xff;
+    r.context = rd(reg::kFaultContext);
+    r.prim = rd(reg::kFaultPrim);
+    r.addr = rd(reg::kFaultAddr);
+    return r;
+  }
+
+  bool matches(const Record& r, const Expect& e) const {
+    if (r.code != e.code || (!e.any_context && r.context != setup.context)) return false;
+    if (!e.addrs.empty() && std::find(e.addrs.begin(), e.addrs.end(), r.addr) == e.addrs.end()) return false;
+    if (!e.passes.empty() && std::find(e.passes.begin(), e.passes.end(), (int)r.pass) == e.passes.end()) return false;
+    if (!e.prims.empty() && std::find(e.prims.begin(), e.prims.end(), r.prim) == e.prims.end()) return false;
+    return true;
+  }
+
+  std::string expect_text(const Expect& e) const {
+    return strf("code %u (%s) pass %s context 0x%x prim %s addr %s", e.code, code_name(e.code), list_of(e.passes).c_str(),
+                setup.context, hex_list(e.prims).c_str(), hex_list(e.addrs).c_str());
+  }
+
+  // the model's first fault as an expectation; cmd decodes ahead of setup,
+  // so with lag a cmd or clip fault may name any pass from the first of the
+  // segment on, the one setup still had open when the fault came
+  Expect model_expect(bool lag) const {
+    Expect e;
+    const md::Fault& f = model_fault();
+    e.code = f.code;
+    e.addrs.push_back(f.addr);
+    e.addrs.insert(e.addrs.end(), f.alt_addr.begin(), f.alt_addr.end());
+    e.passes = lagging_passes(f.pass, lag);
+    e.prims.push_back(f.prim);
+    return e;
+  }
+
+  std::vector<int> lagging_passes(int pass, bool lag) const {
+    std::vector<int> v{pass};
+    for (int p = pass; lag && p != seg_first_number && v.size() < 256;) {
+      p = (p + 255) & 0xff;
+      v.push_back(p);
+    }
+    return v;
+  }
+
+  // after a fault: the abort ends within 2,000 cycles with the block idle,
+  // STATUS and IRQ_STATUS show it, nothing is outstanding on the masters,
+  // and the oldest record is one of those expected
+  bool await_fault(const std::vector<Expect>& expects, uint64_t max_cycles, Record* out = nullptr,
+                   uint64_t* fault_cycle = nullptr) {
+    const std::string what = expects.empty() ? std::string("fault") : expects[0].what;
+    if (!env.run_until([&] { return probe->irq_rise != 0; }, max_cycles, what + ": fault interrupt")) return false;
+    // fe_abort rises with the fault; without it the fault came after the
+    // last poll that found no record, and no later than an injected response,
+    // so the time taken is over- rather than underestimated
+    uint64_t t = probe->abort_rise;
+    if (!t) {
+      t = probe->clear_before;
+      for (const Expect& e : expects) {
+        if (e.exact && e.earliest && e.earliest < t) t = e.earliest;
+      }
+      for (const Expect& e : expects) {
+        if (!e.exact && e.earliest && t < e.earliest) t = e.earliest;
+      }
+    }
+    if (!t || t > probe->irq_rise) t = probe->irq_rise;
+    const uint64_t took = probe->irq_rise - t;
+    abort_cycles_max = std::max(abort_cycles_max, took);
+    if (fault_cycle) *fault_cycle = t;
+    if (took > 2000)
+      env.error(strf("%s: the abort took %llu cycles from the fault (cycle %llu) to the interrupt", what.c_str(),
+                     (unsigned long long)took, (unsigned long long)t));
+    probe->disarm();
+    const uint32_t status = rd(reg::kStatus);
+    if ((status & (reg::kStatusFault | reg::kStatusIdle)) != (reg::kStatusFault | reg::kStatusIdle) ||
+        (status & reg::kStatusBusy)) {
+      // how long it stays so, and whether clip is discarding beats meanwhile
+      const uint64_t from = env.cycle, beats = stream->accepted();
+      uint32_t later = status;
+      while (!env.stopped() && env.cycle - from < 5000 && (later & (reg::kStatusBusy | reg::kStatusIdle)) != reg::kStatusIdle)
+        later = rd(reg::kStatus);
+      env.error(strf("%s: STATUS 0x%x %llu cycles after the fault interrupt, expected fault and idle, not busy; it "
+                     "reads 0x%x %llu cycles later, %llu stream beats discarded in between (%zu still queued)",
+                     what.c_str(), status, (unsigned long long)(from - probe->irq_rise), later,
+                     (unsigned long long)(env.cycle - from), (unsigned long long)(stream->accepted() - beats),
+                     stream->pending()));
+    }
+    const uint32_t irq = rd(reg::kIrqStatus);
+    if (!(irq & reg::kIrqFault)) env.error(strf("%s: IRQ_STATUS 0x%x without fault", what.c_str(), irq));
+    for (AxiSlave* s : masters()) {
+      if (!s->quiet()) env.error(strf("%s: %s has bursts outstanding with the block idle: %s", what.c_str(),
+                                      s->name().c_str(), s->outstanding().c_str()));
+    }
+#if !CHD_FAULT_TOP
+    if (!backend->idle()) env.error(what + ": the back end still holds a pass after the abort");
+#endif
+    const Record r = read_record();
+    if (out) *out = r;
+    if (r.held() < 1) {
+      env.error(strf("%s: FAULT_STATUS 0x%x holds no record", what.c_str(), r.status));
+      return false;
+    }
+    bool ok = false;
+    for (const Expect& e : expects) ok = ok || matches(r, e);
+    if (!ok && !expects.empty()) {
+      std::string want;
+      for (const Expect& e : expects) want += (want.empty() ? "" : " or ") + expect_text(e);
+      env.error(strf("%s: fault record %s; expected %s", what.c_str(), r.text().c_str(), want.c_str()));
+    }
+    if (verbose) env.info(strf("%s: %s, abort %llu cycles", what.c_str(), r.text().c_str(), (unsigned long long)took));
+    return ok;
+  }
+
+  // software's side of a fault: drain the vertex source, drop the records,
+  // clear the fault; the caller then programs the ring and restarts
+  void recover(bool flush_source, bool expect_draining = false) {
+    const uint64_t beats = stream->pending();
+    if (flush_source) stream->flush(false);
+    bool draining_seen = false;
+    const uint64_t start = env.cycle;
+    while (stream->pending() && !env.stopped()) {
+      if (expect_draining) draining_seen |= (rd(reg::kStatus) & reg::kStatusDraining) != 0;
+      else env.ticks(20);
+      if (env.cycle - start > 200000) {
+        env.error(strf("the block took %llu of %llu queued stream beats in 200,000 cycles during the fault",
+                       (unsigned long long)(beats - stream->pending()), (unsigned long long)beats));
+        stream->flush(true);
+        break;
+      }
+    }
+    if (expect_draining && beats > 64 && !draining_seen)
+      env.error(strf("STATUS.draining never seen while the block discarded %llu queued beats", (unsigned long long)beats));
+    const uint32_t status = rd(reg::kStatus);
+    if (!(status & reg::kStatusFault)) env.error(strf("STATUS 0x%x lost fault before the clear", status));
+    for (int n = rd(reg::kFaultStatus) & 0xf, i = 0; n > 0 && i < 10 && !env.stopped(); ++i) {
+      wr(reg::kFaultPop, 0x1234);
+      const int m = rd(reg::kFaultStatus) & 0xf;
+      if (m != n - 1) env.error(strf("FAULT_POP: %d records held before, %d after", n, m));
+      n = m;
+    }
+    uint32_t resp = wr(reg::kControl, 2);
+    if (resp) env.error(strf("CONTROL fault clear answered %u", resp));
+    const uint32_t after = rd(reg::kStatus);
+    if (after & reg::kStatusFault) env.error(strf("STATUS 0x%x: fault still set after CONTROL.fault_clear", after));
+    if (rd(reg::kControl) & 2u) env.error("CONTROL.fault_clear reads back as one");
+    resp = wr(reg::kIrqStatus, 7);
+    if (resp) env.error(strf("IRQ_STATUS write answered %u", resp));
+    if (rd(reg::kIrqStatus) & reg::kIrqFault) env.error("IRQ_STATUS.fault survives a write of one");
+    for (AxiSlave* s : masters()) s->error_rules.clear();
+    // the abort freed both buffers
+    for (int i = 0; i < 2; ++i) {
+      written[i].clear();
+      write_error[i] = 0;
+    }
+    env.ticks(3);
+    if (top->irq) env.error("irq high after the fault clear with IRQ_STATUS cleared");
+    probe->irq_rise = 0;
+  }
+
+  // restarts after recover(): new ring pointers, a new frame, compared with
+  // a model whose first pass takes one of the numbers allowed
+  void restart(const Scene& s, const std::vector<int>& numbers, const md::StateVector* carry, const std::string& what) {
+    setup.ring_head = (uint32_t)env.rng.range(0, setup.ring_size / 4 - 1) * 4;
+    program();
+    snapshot_counters();
+    begin_segment(numbers, 0, carry);
+#if CHD_FAULT_TOP
+    shader_log_base = shader->log.size();
+#endif
+    submit_segment(s);
+    if (wait_done(2000000, what + " restart")) check_segment(what + " restart");
+    ++restarts;
+  }
+
+  Env env;
+  VerilatedContext* context = nullptr;
+  Dut* top = nullptr;
+  Memory mem;
+  AxiSlave* fe_axi = nullptr;
+  AxiSlave* be_axi = nullptr;
+  AxilDriver* regs = nullptr;
+  StreamDriver* stream = nullptr;
+  FaultProbe* probe = nullptr;
+#if CHD_FAULT_TOP
+  ShaderModel* shader = nullptr;
+  size_t shader_log_base = 0;
+#else
+  FaultBackEnd* backend = nullptr;
+#endif
+  md::Build build;
+  Setup setup;
+  std::unique_ptr<md::Model> model;
+  int row_words = 8;
+  uint32_t ring_tail = 0;
+  std::set<uint32_t> boundaries;
+  std::vector<uint32_t> heads_seen;
+
+  // the current segment: from a reset or a fault clear on
+  int seg_pass = 0;
+  int seg_frame = 0;
+  int fault_base = 0;
+  int seg_first_number = 0;
+  int seg_first_buffer = 0;
+  md::Counters model_count_base;
+  uint32_t count_base[8] = {0};
+  uint32_t frame_base = 0;
+  uint32_t fault_status_base = 0;
+  std::vector<int> allowed_numbers;
+  Scene segment_scene;
+  uint32_t segment_ring_offset = 0;
+  md::StateVector segment_carry{};
+  bool segment_carry_valid = false;
+  int passes_checked = 0;
+
+  uint64_t abort_cycles_max = 0;
+  int restarts = 0;
+  bool verbose = true;
+  bool dump = false;
+  std::set<uint32_t> written[2];  // record offsets written per buffer since its release
+  uint64_t write_error[2] = {0, 0};  // first error response on a write into the buffer since then
+  int surfaces = 0;
+};
+
+// ------------------------------------------------------------ scene pieces
+
+// render target of a test: the whole 2048x2048 range for the front end,
+// a small target for the whole block
+TargetSetup target_for(FaultBench& b, int index) {
+  TargetSetup t;
+  Rng& rng = b.env.rng;
+#if CHD_FAULT_TOP
+  t.width = (int)rng.range(24, 96);
+  t.height = (int)rng.range(16, 80);
+  t.format = (int)rng.range(0, 2);
+#else
+  t.width = rng.chance(0.5) ? 2048 : (int)rng.range(100, 2048);
+  t.height = rng.chance(0.5) ? 2048 : (int)rng.range(100, 2048);
+  t.format = (int)rng.range(0, 2);
+#endif
+  if (b.env.args.has("width")) t.width = (int)b.env.args.num("width", 2048);
+  if (b.env.args.has("height")) t.height = (int)b.env.args.num("height", 2048);
+  if (b.env.args.has("format")) t.format = (int)b.env.args.num("format", 0);
+  // every target of a run gets surfaces of its own
+  (void)index;
+  const uint32_t base = kSurfaceBase + (uint32_t)(b.surfaces++ % 160) * 0x00800000u;
+  t.color_base = base;
+  t.depth_base = base + 0x00200000;
+  t.scratch_color_base = base + 0x00400000;
+  t.scratch_depth_base = base + 0x00600000;
+  return t;
+}
+
+void triangles(Scene& s, Rng& rng, const TargetSetup& t, int n, double size) {
+  std::vector<md::Beat> list;
+  for (int i = 0; i < n; ++i) {
+    md::Beat tri[3];
+    random_triangle(rng, t.width, t.height, size, tri, 4.0);
+    if (rng.chance(0.5)) std::swap(tri[1], tri[2]);
+    list.insert(list.end(), tri, tri + 3);
+  }
+  s.draw(kTriList, list);
+}
+
+// a frame that must render exactly: full state (all but word 0 when the
+// raster word is carried across a fault), a few draws, END_FRAME
+Scene clean_frame(FaultBench& b, const TargetSetup& t, int draws, bool skip_raster = false) {
+  Scene s;
+  std::vector<uint32_t> w = t.words();
+  if (skip_raster) s.set_state(1, std::vector<uint32_t>(w.begin() + 1, w.end()));
+  else s.set_state(0, w);
+  Rng& rng = b.env.rng;
+#if CHD_FAULT_TOP
+  const double size = 40.0;
+#else
+  const double size = 300.0;
+#endif
+  const double size_arg = b.env.args.real("size", size);
+  for (int i = 0; i < draws; ++i) {
+    if (rng.chance(0.4)) s.set_word(1, 1u | (1u << 3) | (1u << 4) | ((uint32_t)rng.range(0, 1) << 0));
+    triangles(s, rng, t, (int)rng.range(3, 25), size_arg);
+  }
+  if (b.env.args.has("dump")) {
+    b.env.info(strf("frame %dx%d format %d, %zu beats", t.width, t.height, t.format, s.beats.size()));
+    for (size_t i = 0; i + 2 < s.beats.size(); i += 3) {
+      std::string line;
+      for (int k = 0; k < 3; ++k) {
+        const md::Model::VertexResult r = b.model->transform(s.beats[i + k]);
+        line += strf(" (%.2f,%.2f)", r.screen.x / 256.0, r.screen.y / 256.0);
+      }
+      b.env.info("  tri" + line);
+    }
+  }
+  s.end_frame();
+  return s;
+}
+
+// ------------------------------------------------------------------ tests
+
+// runs a clean frame from the current state and checks it
+bool run_clean(FaultBench& b, const TargetSetup& t, const std::string& what, bool new_segment = true) {
+  if (new_segment) {
+    const auto next = b.model_next();
+    b.snapshot_counters();
+    b.begin_segment({next.first}, next.second, &b.model->state());
+  }
+#if CHD_FAULT_TOP
+  b.add_target_windows(t);
+  b.shader_log_base = b.shader->log.size();
+#endif
+  b.submit_segment(clean_frame(b, t, 2));
+  if (!b.wait_done(2000000, what)) return false;
+  b.check_segment(what);
+  return true;
+}
+
+// submits a scene that must fault as the model predicts, checks the record
+// and the abort, recovers and restarts with a clean frame
+void fault_case(FaultBench& b, const Scene& s, const std::string& what, bool lag, bool separate,
+                bool carry_raster = false) {
+  Rng& rng = b.env.rng;
+  if (separate) {
+    // everything before has finished, so the block's pass count is the model's
+    const auto next = b.model_next();
+    b.snapshot_counters();
+    b.begin_segment({next.first}, next.second, &b.model->state());
+  }
+  b.probe->arm();
+  b.submit_segment(s);
+  if (!b.model_faulted()) {
+    b.env.error(what + ": test scene does not fault in the model");
+    return;
+  }
+  Expect e = b.model_expect(lag);
+  e.what = what;
+  const int p = b.model_fault().pass;
+  Record r;
+  b.await_fault({e}, 400000, &r);
+  if (b.env.stopped()) return;
+  const md::StateVector carried = b.model->state();
+  b.recover(true);
+  // the pass named in the record is the next one unless it had started
+  std::vector<int> next = {(int)r.pass, ((int)r.pass + 1) & 0xff};
+  if (e.code == 5) next = {(p + 1) & 0xff};
+  TargetSetup t = target_for(b, (int)rng.range(0, 63));
+#if CHD_FAULT_TOP
+  b.add_target_windows(t);
+#endif
+  b.restart(clean_frame(b, t, 2, carry_raster), next, &carried, what);
+}
+
+// the pieces every fault case starts from
+Scene frame_prefix(FaultBench& b, const TargetSetup& t, int draws) {
+  Scene s;
+  s.set_state(0, t.words());
+  for (int i = 0; i < draws; ++i) triangles(s, b.env.rng, t, (int)b.env.rng.range(2, 10), 80.0);
+  return s;
+}
+
+int test_illegal_opcode(FaultBench& b) {
+  const uint32_t ops[] = {0x04, 0x05, 0x10, 0x7f, 0x80, 0xfe, 0xff};
+  int i = 0;
+  for (uint32_t op : ops) {
+    TargetSetup t = target_for(b, i);
+#if CHD_FAULT_TOP
+    b.add_target_windows(t);
+#endif
+    const bool in_frame = (i++ % 2) == 1;
+    Scene s = in_frame ? frame_prefix(b, t, 2) : Scene();
+    s.packet({op | ((uint32_t)b.env.rng.range(0, 0xffffff) << 8)});
+    s.end_frame();
+    fault_case(b, s, strf("opcode 0x%02x%s", op, in_frame ? " in a frame" : ""), false, true);
+  }
+  return b.env.finish();
+}
+
+int test_reserved_header(FaultBench& b) {
+  struct Case {
+    uint32_t header;
+    std::vector<uint32_t> payload;
+    const char* name;
+  } cases[] = {
+      {0x01000000u | (2u << 8), {0, 0}, "NOP [31:24]"},
+      {0x80000000u, {}, "NOP [31]"},
+      {0x01u | (0u << 8) | (1u << 16) | (1u << 24), {0}, "SET_STATE [31:24]"},
+      {0x02u | (1u << 11), {3}, "DRAW [11]"},
+      {0x02u | (1u << 31), {3}, "DRAW [31]"},
+      {0x03u | (1u << 8), {}, "END_FRAME [8]"},
+      {0x03u | (1u << 31), {}, "END_FRAME [31]"},
+  };
+  int i = 0;
+  for (const Case& c : cases) {
+    TargetSetup t = target_for(b, i);
+#if CHD_FAULT_TOP
+    b.add_target_windows(t);
+#endif
+    const bool in_frame = (i++ % 2) == 0;
+    Scene s = in_frame ? frame_prefix(b, t, 1) : Scene();
+    std::vector<uint32_t> p{c.header};
+    p.insert(p.end(), c.payload.begin(), c.payload.end());
+    s.packet(p);
+    s.end_frame();
+    fault_case(b, s, strf("reserved header bits, %s", c.name), false, true);
+  }
+  return b.env.finish();
+}
+
+int test_past_tail(FaultBench& b) {
+  struct Case {
+    std::vector<uint32_t> dwords;  // the ring ends after these
+    const char* name;
+  } cases[] = {
+      {{0x00u | (5u << 8), 1, 2}, "NOP of 5 with 2 written"},
+      {{0x00u | (0xffffu << 8)}, "NOP of 65535 with none written"},
+      {{0x01u | (0u << 8) | (3u << 16), 0, 0}, "SET_STATE of 3 with 2 written"},
+      {{0x01u | (10u << 8) | (30u << 16), 0}, "SET_STATE of 30 past word 21 and past the tail"},
+      {{0x02u}, "DRAW without its count"},
+  };
+  int i = 0;
+  for (const Case& c : cases) {
+    TargetSetup t = target_for(b, i);
+#if CHD_FAULT_TOP
+    b.add_target_windows(t);
+#endif
+    const bool in_frame = (i++ % 2) == 1;
+    Scene s = in_frame ? frame_prefix(b, t, 1) : Scene();
+    s.dwords.insert(s.dwords.end(), c.dwords.begin(), c.dwords.end());
+    s.packet_ends.push_back(s.dwords.size());
+    fault_case(b, s, strf("packet past the tail, %s", c.name), false, true);
+  }
+  return b.env.finish();
+}
+
+int test_set_state_range(FaultBench& b) {
+  struct Case {
+    uint32_t first, count;
+  } cases[] = {{20, 3}, {0, 23}, {5, 0}, {21, 2}, {22, 1}, {31, 1}, {255, 1}, {12, 11}};
+  int i = 0;
+  for (const Case& c : cases) {
+    TargetSetup t = target_for(b, i);
+#if CHD_FAULT_TOP
+    b.add_target_windows(t);
+#endif
+    const bool in_frame = (i++ % 2) == 1;
+    Scene s = in_frame ? frame_prefix(b, t, 1) : Scene();
+    std::vector<uint32_t> p{0x01u | (c.first << 8) | (c.count << 16)};
+    const std::vector<uint32_t> w = t.words();
+    for (uint32_t k = 0; k < c.count; ++k) p.push_back(w[(c.first + k) % 22]);
+    s.packet(p);
+    s.end_frame();
+    fault_case(b, s, strf("SET_STATE first %u count %u", c.first, c.count), false, true);
+  }
+  return b.env.finish();
+}
+
+struct BadWord {
+  int word;
+  uint32_t value;
+  const char* name;
+};
+
+std::vector<BadWord> bad_words(const TargetSetup& t) {
+  const uint32_t need = (uint32_t)t.width * (uint32_t)t.bytes();
+  return {
+      {0, 3, "cull 3"},
+      {0, 8, "RASTER [3]"},
+      {0, 0x80000000u, "RASTER [31]"},
+      {1, 0x80, "DEPTH [7]"},
+      {2, 0x10000000u, "STENCIL [28]"},
+      {3, 0x200, "STENCIL_OPS [9]"},
+      {4, (5u << 1) | (0xfu << 23), "colour equation 5"},
+      {4, (7u << 4), "alpha equation 7"},
+      {4, (15u << 7), "source colour factor 15"},
+      {4, (15u << 11), "destination colour factor 15"},
+      {4, (15u << 15), "source alpha factor 15"},
+      {4, (15u << 19), "destination alpha factor 15"},
+      {4, (1u << 27), "BLEND [27]"},
+      {5, 0x00007c00u, "BLEND_CONST R infinite"},
+      {5, 0x7e000000u, "BLEND_CONST G NaN"},
+      {6, 0x0000fc00u, "BLEND_CONST B minus infinity"},
+      {6, 0x7c013c00u, "BLEND_CONST A NaN"},
+      {7, 0x00ff, "POINT_SIZE below 1"},
+      {7, 0x4001, "POINT_SIZE above 64"},
+      {7, 0x10100, "POINT_SIZE [16]"},
+      {8, 0x7f800000u, "VP_SCALE_X infinite"},
+      {9, 0x7fc00000u, "VP_OFFSET_X NaN"},
+      {10, 0xff800000u, "VP_SCALE_Y minus infinity"},
+      {11, 0xffc00001u, "VP_OFFSET_Y NaN"},
+      {12, t.size_word() | 0x800u, "RT_SIZE [11]"},
+      {12, t.size_word() | 0x08000000u, "RT_SIZE [27]"},
+      {13, 3, "RT_FORMAT 3"},
+      {13, 8, "RT_FORMAT [3]"},
+      {14, t.color_base | 0x20u, "RT_COLOR_BASE [5]"},
+      {15, t.pitch() | 0x10u, "RT_COLOR_PITCH not a multiple of 32"},
+      {15, (need - 1) / 32 * 32, "RT_COLOR_PITCH below width times bytes"},
+      {15, 0x10000, "RT_COLOR_PITCH 2^16"},
+      {16, t.depth_base | 0x1u, "RT_DEPTH_BASE [0]"},
+      {17, t.scratch_color_base | 0x8u, "SCRATCH_COLOR_BASE [3]"},
+      {18, t.scratch_depth_base | 0x20u, "SCRATCH_DEPTH_BASE [5]"},
+  };
+}
+
+// every range-checked state word with a value out of range; the words ahead
+// of it in the packet are applied, which the restart sees for RASTER
+int test_state_words(FaultBench& b) {
+  const int only = (int)b.env.args.num("word", -1);
+  int i = 0;
+  TargetSetup t = target_for(b, 0);
+  for (const BadWord& bw : bad_words(t)) {
+    if (only >= 0 && bw.word != only) continue;
+#if CHD_FAULT_TOP
+    b.add_target_windows(t);
+#endif
+    const bool in_frame = (i++ % 2) == 1;
+    Scene s = in_frame ? frame_prefix(b, t, 1) : Scene();
+    // from RASTER up to the bad word, RASTER culling back faces
+    std::vector<uint32_t> w = t.words();
+    w[0] = 2;
+    std::vector<uint32_t> words(w.begin(), w.begin() + bw.word);
+    words.push_back(bw.value);
+    if (bw.word + 1 < 22) words.push_back(w[bw.word + 1]);
+    s.set_state(0, words);
+    s.end_frame();
+    const bool carry = bw.word > 0;
+    fault_case(b, s, strf("state word %d, %s", bw.word, bw.name), false, true, carry);
+  }
+  return b.env.finish();
+}
+
+// RT_COLOR_PITCH against the size and format held when it is written
+int test_pitch(FaultBench& b) {
+  for (int format = 0; format < 3; ++format) {
+    TargetSetup t = target_for(b, format);
+    t.format = format;
+#if CHD_FAULT_TOP
+    b.add_target_windows(t);
+#endif
+    Scene s;
+    std::vector<uint32_t> w = t.words();
+    s.set_state(0, w);
+    // a pitch that a later, larger size makes too small is not a fault
+    TargetSetup wide = t;
+    wide.width = std::min(2048, t.width * 2);
+    s.set_word(12, wide.size_word());
+    s.set_word(12, t.size_word());
+    triangles(s, b.env.rng, t, 4, 30.0);
+    // too small by one pixel for this format, checked against the size held now
+    s.set_word(12, wide.size_word());
+    const uint32_t need = (uint32_t)wide.width * (uint32_t)t.bytes();
+    s.set_word(15, (need - 1) & ~31u);
+    s.end_frame();
+    fault_case(b, s, strf("RT_COLOR_PITCH 0x%x for width %d format %d", (need - 1) & ~31u, wide.width, format),
+               false, true);
+  }
+  return b.env.finish();
+}
+
+int test_draw_bad(FaultBench& b) {
+  struct Case {
+    uint32_t topology, count;
+    const char* name;
+  } cases[] = {{6, 3, "topology 6"}, {7, 3, "topology 7"}, {0, 0, "beat count 0"},
+               {1, 0x01000000u, "beat count 2^24"}, {2, 0xffffffffu, "beat count 2^32 - 1"}};
+  int i = 0;
+  for (const Case& c : cases) {
+    TargetSetup t = target_for(b, i);
+#if CHD_FAULT_TOP
+    b.add_target_windows(t);
+#endif
+    const bool in_frame = (i++ % 2) == 0;
+    Scene s = in_frame ? frame_prefix(b, t, 2) : Scene();
+    s.packet({0x02u | (c.topology << 8), c.count});
+    s.end_frame();
+    fault_case(b, s, strf("DRAW with %s", c.name), false, true);
+  }
+  return b.env.finish();
+}
+
+// a draw whose TLAST is early or missing; the rest of the stream, further
+// draws included, is discarded until the fault is cleared
+int test_framing(FaultBench& b) {
+  Rng& rng = b.env.rng;
+  for (int variant = 0; variant < 6; ++variant) {
+    TargetSetup t = target_for(b, variant);
+#if CHD_FAULT_TOP
+    b.add_target_windows(t);
+#endif
+    Scene s = frame_prefix(b, t, variant % 2);
+    std::vector<md::Beat> beats;
+    const int count = (int)rng.range(6, 60);
+    for (int k = 0; k < count; ++k) {
+      md::Beat tri[3];
+      if (k % 3 == 0) random_triangle(rng, t.width, t.height, 60.0, tri, 4.0);
+      beats.push_back(tri[k % 3]);
+    }
+    std::string name;
+    int k = 0;
+    switch (variant) {
+      case 0:
+      case 1:
+        k = (int)rng.range(0, count - 2);
+        for (auto& x : beats) x.last = false;
+        beats[k].last = true;
+        name = strf("TLAST on beat %d of %d", k + 1, count);
+        break;
+      case 2:
+        for (auto& x : beats) x.last = false;
+        beats[0].last = true;
+        name = strf("TLAST on the first beat of %d", count);
+        break;
+      default: {
+        for (auto& x : beats) x.last = false;
+        const int extra = variant - 3;
+        for (int j = 0; j <= extra; ++j) {
+          md::Beat x = beats[(size_t)j];
+          x.last = j == extra;
+          if (variant == 5 && j == 0) x.restart = true;
+          beats.push_back(x);
+        }
+        name = strf("no TLAST on beat %d, then %d more through TLAST", count, extra + 1);
+        break;
+      }
+    }
+    s.packet({0x02u | ((uint32_t)(variant % 3) << 8), (uint32_t)count});
+    s.beats.insert(s.beats.end(), beats.begin(), beats.end());
+    // a further draw queued in the ring and on the stream
+    triangles(s, rng, t, 10, 60.0);
+    s.end_frame();
+    fault_case(b, s, "stream framing, " + name, false, true);
+  }
+  return b.env.finish();
+}
+
+// the pass region fails the bin-window check: of the first pass, or of a
+// later pass in buffer 1; nothing of the failing region is written
+int test_bin_window(FaultBench& b) {
+  const uint32_t region = b.build.region_bytes();
+  for (int variant = 0; variant < 3; ++variant) {
+    TargetSetup t = target_for(b, variant);
+#if CHD_FAULT_TOP
+    b.add_target_windows(t);
+#endif
+    Scene s;
+    std::string name;
+    const auto next = b.model_next();
+    b.snapshot_counters();
+    if (variant == 0) {
+      b.setup.bin_lo = kPassBase0 + 0x1000;
+      name = "buffer 0 starts below the window";
+    } else if (variant == 1) {
+      b.setup.bin_hi = kPassBase1 + region - 32;
+      name = "buffer 1 ends past the window";
+    } else {
+      b.setup.bin_lo = kPassBase1 + region;
+      b.setup.bin_hi = kPassBase1 + region + 0x100000;
+      name = "both buffers outside the window";
+    }
+    // pass buffers restart at 0 only after reset or a fault; aim at the one wanted
+    b.program();
+    b.begin_segment({next.first}, next.second, &b.model->state());
+    if (variant != 2 && next.second == 1) s.end_frame();
+    s.set_state(0, t.words());
+    triangles(s, b.env.rng, t, 6, 60.0);
+    s.end_frame();
+    if (variant == 1) {
+      triangles(s, b.env.rng, t, 6, 60.0);
+      s.end_frame();
+    }
+    b.probe->arm();
+    b.submit_segment(s);
+    if (!b.model_faulted() || b.model_fault().code != 5) {
+      b.env.error("bin window: test scene does not make the model fault with code 5");
+      return b.env.finish();
+    }
+    Expect e = b.model_expect(false);
+    e.what = "bin window, " + name;
+    b.await_fault({e}, 400000);
+    if (b.env.stopped()) break;
+    const md::StateVector carried = b.model->state();
+    const int p = b.model_fault().pass;
+    b.recover(true);
+    b.setup.bin_lo = kBinWinBase;
+    b.setup.bin_hi = kBinWinLimit;
+    TargetSetup t2 = target_for(b, 10 + variant);
+#if CHD_FAULT_TOP
+    b.add_target_windows(t2);
+#endif
+    b.restart(clean_frame(b, t2, 2), {(p + 1) & 0xff}, &carried, e.what);
+  }
+  return b.env.finish();
+}
+
+// SLVERR or DECERR on a ring read, a record write or a fine-segment write
+int test_bus(FaultBench& b) {
+  Rng& rng = b.env.rng;
+  const std::string kind = b.env.args.str("kind", "ring");
+  const uint32_t resp = (uint32_t)b.env.args.num("resp", 2);
+  const int rounds = (int)b.env.args.num("rounds", 3);
+  for (int round = 0; round < rounds && !b.env.stopped(); ++round) {
+    TargetSetup t = target_for(b, round);
+#if CHD_FAULT_TOP
+    b.add_target_windows(t);
+#endif
+    const bool idle_start = kind == "ring" && round == 0;
+    // a clean frame first, so the error meets a block with history
+    run_clean(b, t, strf("%s round %d, frame ahead", kind.c_str(), round));
+    const int base_number = b.model_next().first;
+    AxiErrorRule rule;
+    rule.resp = resp;
+    rule.count = 1;
+    if (kind == "ring") {
+      rule.requester = 0;
+      rule.writes = false;
+      rule.skip = idle_start ? 0 : (int)rng.range(1, 3);
+    } else if (kind == "record") {
+      rule.requester = 1;
+      rule.reads = false;
+      rule.skip = (int)rng.range(0, 12);
+    } else if (kind == "lone_record") {
+      // the only record writes of a one-triangle pass; the flush may not
+      // hand the pass over once one of them has failed
+      rule.requester = 1;
+      rule.reads = false;
+      rule.skip = (int)rng.range(0, 1);
+    } else {
+      rule.requester = 2;
+      rule.reads = false;
+      rule.skip = (int)rng.range(0, CHD_FAULT_TOP ? 2 : 40);
+    }
+    b.fe_axi->error_rules.push_back(rule);
+    Scene s;
+    s.set_state(0, t.words());
+    if (kind == "lone_record") {
+      std::vector<md::Beat> tri = {pixel_vertex(10, 10, 0.5, t), pixel_vertex(30, 12, 0.5, t),
+                                   pixel_vertex(12, 28, 0.5, t)};
+      s.draw(kTriList, tri);
+    } else {
+      for (int i = 0; i < 12; ++i) {
+        s.nop((int)rng.range(0, 12));
+        triangles(s, rng, t, (int)rng.range(5, 30), 200.0);
+        if (i % 5 == 4) s.end_frame();
+      }
+    }
+    s.end_frame();
+    b.snapshot_counters();
+    const auto next = b.model_next();
+    b.begin_segment({next.first}, next.second, &b.model->state());
+    b.probe->arm();
+    b.submit_segment(s);
+    if (!b.env.run_until([&] { return !b.fe_axi->error_events.empty(); }, 600000, "the injected bus error")) break;
+    const AxiErrorEvent ev = b.fe_axi->error_events.front();
+    b.fe_axi->error_events.clear();
+    Expect e;
+    e.code = 7;
+    e.addrs = {(uint32_t)ev.addr};
+    e.earliest = ev.cycle;
+    e.exact = true;
+    e.what = strf("%s %s of 0x%08llx", resp == 2 ? "SLVERR" : "DECERR", kind == "ring" ? "on a ring read" :
+                  kind == "fine" ? "on a fine-segment write" : "on a record write", (unsigned long long)ev.addr);
+    std::vector<int> next_numbers;
+    if (kind == "ring") {
+      e.prims = {kNoPrim};
+      if (idle_start) {
+        e.passes = {base_number};
+        next_numbers = {base_number};
+      } else {
+        next_numbers = {};
+      }
+    } else {
+      // the pass binning into the buffer that holds the address
+      const int buffer = ev.addr >= kPassBase1 ? 1 : 0;
+      int number = -1;
+#if !CHD_FAULT_TOP
+      for (size_t i = (size_t)b.pass_index_of(b.backend->accepted); i < b.model->passes().size(); ++i) {
+        if (b.model->passes()[i].buffer == buffer) {
+          number = b.model->passes()[i].number;
+          break;
+        }
+      }
+#endif
+      if (number >= 0) {
+        e.passes = {number};
+        next_numbers = {(number + 1) & 0xff, (number + 2) & 0xff};
+      }
+      if (kind != "fine") {
+        const uint32_t base = buffer ? kPassBase1 : kPassBase0;
+        e.prims = {kNoPrim, (uint32_t)((ev.addr - base) / 64)};
+      }
+    }
+    Record r;
+    b.await_fault({e}, 4000, &r);
+    if (b.env.stopped()) break;
+    if (next_numbers.empty()) next_numbers = {(int)r.pass, ((int)r.pass + 1) & 0xff, ((int)r.pass + 2) & 0xff};
+    b.env.info(strf("%s: record %s", e.what.c_str(), r.text().c_str()));
+    b.recover(true);
+    TargetSetup t2 = target_for(b, 20 + round);
+#if CHD_FAULT_TOP
+    b.add_target_windows(t2);
+#endif
+    b.restart(clean_frame(b, t2, 2), next_numbers, nullptr, e.what);
+  }
+  return b.env.finish();
+}
+
+// every write burst of one requester errs: several faults in one abort; the
+// first record is the first error and none is lost unseen
+int test_multi_bus(FaultBench& b) {
+  Rng& rng = b.env.rng;
+  TargetSetup t = target_for(b, 1);
+#if CHD_FAULT_TOP
+  b.add_target_windows(t);
+#endif
+  AxiErrorRule rule;
+  rule.requester = 2;
+  rule.reads = false;
+  rule.count = -1;
+  rule.skip = (int)rng.range(0, 10);
+  rule.resp = 3;
+  b.fe_axi->error_rules.push_back(rule);
+  AxiErrorRule records = rule;
+  records.requester = 1;
+  records.resp = 2;
+  records.skip = (int)rng.range(10, 40);
+  b.fe_axi->error_rules.push_back(records);
+  Scene s;
+  s.set_state(0, t.words());
+  for (int i = 0; i < 6; ++i) triangles(s, rng, t, 40, 400.0);
+  s.end_frame();
+  const auto next = b.model_next();
+  b.snapshot_counters();
+  b.begin_segment({next.first}, next.second, &b.model->state());
+  b.probe->arm();
+  b.submit_segment(s);
+  if (!b.env.run_until([&] { return !b.fe_axi->error_events.empty(); }, 2000000, "the first bus error"))
+    return b.env.finish();
+  const AxiErrorEvent ev = b.fe_axi->error_events.front();
+  Expect e;
+  e.code = 7;
+  e.addrs = {(uint32_t)ev.addr};
+  e.earliest = ev.cycle;
+  e.exact = true;
+  e.what = "errors on every fine-segment and record write";
+  Record r;
+  b.await_fault({e}, 4000, &r);
+  if (b.env.stopped()) return b.env.finish();
+  const int events = (int)b.fe_axi->error_events.size();
+  b.env.info(strf("%d error responses taken by the block, %d records held, %d lost", events, r.held(), r.lost()));
+  if (r.held() + r.lost() < events)
+    b.env.error(strf("%d bus errors, but FAULT_STATUS holds %d records and counts %d lost", events, r.held(), r.lost()));
+  if (r.held() > 8) b.env.error(strf("FAULT_STATUS holds %d records, the FIFO has eight", r.held()));
+  b.fe_axi->error_events.clear();
+  b.recover(true);
+  TargetSetup t2 = target_for(b, 2);
+#if CHD_FAULT_TOP
+  b.add_target_windows(t2);
+#endif
+  b.restart(clean_frame(b, t2, 2), {(int)r.pass, ((int)r.pass + 1) & 0xff, ((int)r.pass + 2) & 0xff}, nullptr,
+            "multiple bus errors");
+  return b.env.finish();
+}
+
+// a vertex stream that stops in mid-draw: no fault while WATCHDOG is 0, a
+// watchdog fault once it is small
+int test_watchdog(FaultBench& b) {
+  Rng& rng = b.env.rng;
+  const uint32_t period = (uint32_t)b.env.args.num("period", 400);
+  for (int variant = 0; variant < 2 && !b.env.stopped(); ++variant) {
+    TargetSetup t = target_for(b, variant);
+#if CHD_FAULT_TOP
+    b.add_target_windows(t);
+#endif
+    const bool armed = variant == 1;
+    b.setup.watchdog = armed ? period : 0;
+    const auto next = b.model_next();
+    b.program();
+    b.snapshot_counters();
+    b.begin_segment({next.first}, next.second, &b.model->state());
+    Scene s;
+    s.set_state(0, t.words());
+    triangles(s, rng, t, 40, 60.0);
+    s.end_frame();
+    const size_t stop = (size_t)rng.range(30, 90);
+    b.probe->arm();
+    b.segment_scene = s;
+    b.segment_ring_offset = b.ring_tail;
+    b.submit(s, true, stop);
+    b.env.run_until([&] { return b.stream->pending() == 0; }, 100000, "the stream up to the stop");
+    const uint64_t last_beat = b.stream->last_accept_cycle();
+    if (!armed) {
+      b.env.ticks(4000);
+      if (b.probe->irq_rise || (b.rd(reg::kFaultStatus) & 0xf))
+        b.env.error("a fault with WATCHDOG 0 while the stream stopped for 4,000 cycles");
+      const uint32_t status = b.rd(reg::kStatus);
+      if ((status & reg::kStatusIdle) || !(status & reg::kStatusBusy))
+        b.env.error(strf("STATUS 0x%x while a draw waits for its beats, expected busy", status));
+      b.push_stream(s.beats, stop);
+      if (b.wait_done(400000, "watchdog disabled")) b.check_segment("watchdog disabled");
+      b.probe->disarm();
+      continue;
+    }
+    Expect e;
+    e.code = 10;
+    e.addrs = {0};
+    e.prims = {kNoPrim};
+    e.passes = {b.model->passes()[(size_t)b.seg_pass].number};
+    e.earliest = last_beat + period;
+    e.what = strf("watchdog %u, stream stopped after beat %zu", period, stop);
+    Record r;
+    uint64_t fault_cycle = 0;
+    b.await_fault({e}, 200000, &r, &fault_cycle);
+    if (b.env.stopped()) break;
+    if (b.probe->irq_rise < last_beat + period)
+      b.env.error(strf("watchdog fault %llu cycles after the last beat, WATCHDOG is %u",
+                       (unsigned long long)(b.probe->irq_rise - last_beat), period));
+    const uint64_t quiet_from = std::max(last_beat, std::max(b.fe_axi->last_activity, b.be_axi ? b.be_axi->last_activity : 0));
+    b.env.info(strf("watchdog fault logged by cycle %llu, %llu cycles after the last beat and %llu after the last "
+                    "memory handshake",
+                    (unsigned long long)b.probe->logged_by, (unsigned long long)(b.probe->logged_by - last_beat),
+                    (unsigned long long)(b.probe->logged_by - std::min(quiet_from, b.probe->logged_by))));
+    b.recover(true);
+    b.setup.watchdog = 0;
+    TargetSetup t2 = target_for(b, 9);
+#if CHD_FAULT_TOP
+    b.add_target_windows(t2);
+#endif
+    b.restart(clean_frame(b, t2, 2), {(e.passes[0] + 1) & 0xff}, nullptr, e.what);
+  }
+  return b.env.finish();
+}
+
+// more faults than the FIFO holds: eight records kept in order, the rest
+// counted as lost, FAULT_POP drops the oldest
+int test_lost(FaultBench& b) {
+  const int faults = (int)b.env.args.num("faults", 11);
+  std::vector<Record> want;
+  const auto next = b.model_next();
+  b.snapshot_counters();
+  b.begin_segment({next.first}, next.second, &b.model->state());
+  const int number = next.first;
+  for (int i = 0; i < faults && !b.env.stopped(); ++i) {
+    if (i) {
+      b.setup.ring_head = (uint32_t)b.env.rng.range(0, b.setup.ring_size / 4 - 1) * 4;
+      b.setup.context = kContext + (uint32_t)i;
+      b.program();
+    }
+    b.probe->arm();
+    Scene s;
+    const uint32_t op = 0x10u + (uint32_t)i;
+    s.nop(i % 3);
+    s.packet({op});
+    b.write_ring(s);
+    Record w;
+    w.code = 1;
+    w.pass = (uint32_t)number;
+    w.context = b.setup.context;
+    w.prim = kNoPrim;
+    w.addr = kRingBase + (b.setup.ring_head + 4u * (uint32_t)(1 + i % 3)) % b.setup.ring_size;
+    want.push_back(w);
+    Expect e;
+    e.code = 1;
+    e.any_context = true;
+    e.what = strf("fault %d of %d", i + 1, faults);
+    Record r;
+    b.await_fault({e}, 100000, &r);
+    const int held = std::min(i + 1, 8), lost = std::max(0, i + 1 - 8);
+    if (r.held() != held || r.lost() != lost)
+      b.env.error(strf("after %d faults FAULT_STATUS 0x%x: %d held %d lost, expected %d and %d", i + 1, r.status,
+                       r.held(), r.lost(), held, lost));
+    if (r.code != want[0].code || r.addr != want[0].addr || r.context != want[0].context || r.pass != want[0].pass ||
+        r.prim != want[0].prim)
+      b.env.error(strf("after %d faults the oldest record is %s, expected %s", i + 1, r.text().c_str(),
+                       want[0].text().c_str()));
+    // the fault is cleared without popping, so the records pile up
+    b.stream->flush(false);
+    b.wr(reg::kControl, 2);
+    b.wr(reg::kIrqStatus, 7);
+    if (b.rd(reg::kStatus) & reg::kStatusFault) b.env.error("STATUS.fault set after the clear");
+    b.probe->irq_rise = 0;
+  }
+  for (int i = 0; i < 8 && i < faults && !b.env.stopped(); ++i) {
+    const Record r = b.read_record();
+    const Record& w = want[(size_t)i];
+    if (r.code != w.code || r.addr != w.addr || r.context != w.context || r.pass != w.pass || r.prim != w.prim)
+      b.env.error(strf("record %d: %s, expected %s", i, r.text().c_str(), w.text().c_str()));
+    if (r.held() != std::min(faults, 8) - i)
+      b.env.error(strf("record %d: %d held, expected %d", i, r.held(), std::min(faults, 8) - i));
+    b.wr(reg::kFaultPop, (uint32_t)i, (uint32_t)(1u << (i % 4)));
+  }
+  const uint32_t fs = b.rd(reg::kFaultStatus);
+  if ((fs & 0xf) != 0) b.env.error(strf("FAULT_STATUS 0x%x after popping every record", fs));
+  b.env.info(strf("FAULT_STATUS 0x%x after popping eight records (%u lost still counted)", fs, (fs >> 8) & 0xff));
+  b.wr(reg::kFaultPop, 0);
+  if ((b.rd(reg::kFaultStatus) & 0xf) != 0) b.env.error("FAULT_POP on an empty FIFO left a record");
+  const uint32_t prim = b.rd(reg::kFaultPrim), code = b.rd(reg::kFaultCode);
+  b.env.info(strf("empty FIFO reads FAULT_CODE 0x%x FAULT_PRIM 0x%x", code, prim));
+  b.setup.context = kContext;
+  TargetSetup t = target_for(b, 3);
+#if CHD_FAULT_TOP
+  b.add_target_windows(t);
+#endif
+  b.restart(clean_frame(b, t, 2), {number}, &b.model->state(), "after the lost records");
+  return b.env.finish();
+}
+
+// an abort in mid-draw with further draws queued on the stream; the block
+// discards them until the clear, software lets them drain, and the new frame
+// must not use them (the first draw after the clear opens a new frame)
+int test_mid_draw(FaultBench& b) {
+  Rng& rng = b.env.rng;
+  const int rounds = (int)b.env.args.num("rounds", 4);
+  for (int round = 0; round < rounds && !b.env.stopped(); ++round) {
+    TargetSetup t = target_for(b, round);
+#if CHD_FAULT_TOP
+    b.add_target_windows(t);
+#endif
+    const bool decode = round % 2 == 1;
+    const auto next = b.model_next();
+    b.snapshot_counters();
+    b.begin_segment({next.first}, next.second, &b.model->state());
+    b.stream->p_valid = 0.25;
+    Scene s;
+    s.set_state(0, t.words());
+    triangles(s, rng, t, 200, 60.0);
+    Scene queued;
+    for (int i = 0; i < 3; ++i) triangles(queued, rng, t, 60, 60.0);
+    if (decode) {
+      s.nop(2);
+      s.packet({0x04u});
+    } else {
+      AxiErrorRule rule;
+      rule.requester = 1;
+      rule.reads = false;
+      rule.skip = (int)rng.range(3, 12);
+      rule.resp = 2 + (uint32_t)(round / 2 % 2);
+      b.fe_axi->error_rules.push_back(rule);
+      s.end_frame();
+    }
+    b.probe->arm();
+    b.submit_segment(s);
+    b.push_stream(queued.beats);
+    Expect e;
+    std::vector<int> next_numbers;
+    if (decode) {
+      e = b.model_expect(false);
+      e.what = "illegal opcode while the draw streams";
+      const int p = b.model_fault().pass;
+      next_numbers = {p, (p + 1) & 0xff};
+    } else {
+      if (!b.env.run_until([&] { return !b.fe_axi->error_events.empty(); }, 300000, "the record write error")) break;
+      const AxiErrorEvent ev = b.fe_axi->error_events.front();
+      b.fe_axi->error_events.clear();
+      e.code = 7;
+      e.addrs = {(uint32_t)ev.addr};
+      e.earliest = ev.cycle;
+      e.exact = true;
+      const int p = b.model->passes()[(size_t)b.seg_pass].number;
+      e.passes = {p};
+      e.what = strf("record write error at 0x%08llx while the draw streams", (unsigned long long)ev.addr);
+      next_numbers = {(p + 1) & 0xff, (p + 2) & 0xff};
+    }
+    Record r;
+    b.await_fault({e}, 400000, &r);
+    if (b.env.stopped()) break;
+    const size_t left = b.stream->pending();
+    b.env.info(strf("%s: %zu beats left on the stream at the abort", e.what.c_str(), left));
+    if (left < 60) b.env.info("fewer beats left than one queued draw; the abort came late in the stream");
+    b.stream->p_valid = 0.9;
+    b.recover(false, true);
+    TargetSetup t2 = target_for(b, 30 + round);
+#if CHD_FAULT_TOP
+    b.add_target_windows(t2);
+#endif
+    b.restart(clean_frame(b, t2, 3), next_numbers, decode ? &b.model->state() : nullptr, e.what);
+  }
+  return b.env.finish();
+}
+
+#if !CHD_FAULT_TOP
+// a back-end fault report reaches the log unchanged, with CONTEXT added
+int test_be_report(FaultBench& b) {
+  Rng& rng = b.env.rng;
+  TargetSetup t = target_for(b, 4);
+  Scene s;
+  s.set_state(0, t.words());
+  for (int i = 0; i < 8; ++i) triangles(s, rng, t, 30, 200.0);
+  s.end_frame();
+  const auto next = b.model_next();
+  b.snapshot_counters();
+  b.begin_segment({next.first}, next.second, &b.model->state());
+  b.probe->arm();
+  b.stream->p_valid = 0.3;
+  b.submit_segment(s);
+  b.env.ticks((uint64_t)rng.range(200, 1500));
+  FaultBackEnd::Report rep{8, (uint32_t)rng.range(0, 255), (uint32_t)rng.range(0, 2047), (uint32_t)rng.u32() & ~31u};
+  b.backend->report_fault(rep);
+  const uint64_t at = b.env.cycle;
+  Expect e;
+  e.code = 8;
+  e.passes = {(int)rep.pass};
+  e.prims = {rep.prim};
+  e.addrs = {rep.addr};
+  e.earliest = at;
+  e.exact = true;
+  e.what = "back-end fault report";
+  Record r;
+  b.await_fault({e}, 4000, &r);
+  b.stream->p_valid = 0.8;
+  b.recover(true);
+  TargetSetup t2 = target_for(b, 5);
+  // the front end's pass had started or not when the report came
+  const int p = b.model->passes()[(size_t)b.seg_pass].number;
+  b.restart(clean_frame(b, t2, 2), {p, (p + 1) & 0xff}, nullptr, e.what);
+  return b.env.finish();
+}
+#endif
+
+// clean frames submitted one at a time with the block idle in between; the
+// frames every restart relies on, without a fault
+int test_frames(FaultBench& b) {
+  const int frames = (int)b.env.args.num("frames", 12);
+  for (int i = 0; i < frames && !b.env.stopped(); ++i) {
+    TargetSetup t = target_for(b, i);
+#if CHD_FAULT_TOP
+    b.add_target_windows(t);
+#endif
+    if (b.env.args.has("empty")) {
+      // a frame with no primitive right behind one that draws, on the same
+      // target: the surface must end with the clear colour
+      const auto next = b.model_next();
+      b.snapshot_counters();
+      b.begin_segment({next.first}, next.second, &b.model->state());
+#if CHD_FAULT_TOP
+      b.add_target_windows(t);
+#endif
+      Scene e = clean_frame(b, t, 2);
+      e.end_frame();
+      b.submit_segment(e);
+      if (b.wait_done(400000, strf("frame %d and an empty frame", i)))
+        b.check_segment(strf("frame %d and an empty frame", i));
+    } else if (!run_clean(b, t, strf("frame %d", i))) {
+      break;
+    }
+    b.env.ticks((uint64_t)b.env.rng.range(0, 300));
+  }
+  return b.env.finish();
+}
+
+// ---------------------------------------------------------------- registers
+
+int test_regs(FaultBench& b) {
+  Rng& rng = b.env.rng;
+  struct Reset {
+    uint32_t reg, value;
+  };
+  const std::vector<Reset> resets = {
+      {reg::kId, reg::kIdValue},  {reg::kControl, 0},      {reg::kStatus, 2},       {reg::kIrqStatus, 0},
+      {reg::kIrqEnable, 0},       {reg::kRingBase, 0},     {reg::kRingSize, 0},     {reg::kRingHead, 0},
+      {reg::kRingTail, 0},        {reg::kPassBase0, 0},    {reg::kPassBase1, 0},    {reg::kBinWinBase, 0},
+      {reg::kBinWinLimit, 0},     {reg::kRtWinBase, 0},    {reg::kRtWinLimit, 0},   {reg::kContext, 0},
+      {reg::kFrameCount, 0},      {reg::kWatchdog, 0x10000}, {reg::kFaultStatus, 0}, {reg::kFaultCode, 0},
+      {reg::kFaultContext, 0},    {reg::kFaultPrim, 0},    {reg::kFaultAddr, 0},    {reg::kCntPrims, 0},
+      {reg::kCntNan, 0},          {reg::kCntCulled, 0},    {reg::kCntClipped, 0},   {reg::kCntZeroArea, 0},
+      {reg::kCntFace, 0},         {reg::kCntOffTarget, 0}, {reg::kCntPasses, 0},    {0x018, 0},
+      {0x01c, 0},                 {0x054, 0},              {0x05c, 0},              {0x078, 0},
+      {0x07c, 0},                 {0x0a0, 0},              {0x100, 0},              {0x7fc, 0},
+      {0xffc, 0}};
+  auto check_resets = [&](const char* when) {
+    for (const auto& r : resets) {
+      uint32_t resp = 0;
+      const uint32_t v = b.rd(r.reg, &resp);
+      if (v != r.value || resp != 0)
+        b.env.error(strf("%s: register 0x%03x reads 0x%08x resp %u, expected 0x%08x OKAY", when, r.reg, v, resp,
+                         r.value));
+    }
+  };
+
+  // an access in the first cycle after reset: a write, then a read of it
+  b.env.assert_reset();
+  b.env.ticks(4);
+  b.regs->present_during_reset(true);
+  const int first_write = b.regs->write(reg::kContext, 0x0badf00d);
+  b.env.ticks(2);
+  b.env.release_reset();
+  const uint64_t released = b.env.cycle;
+  b.env.run_until([&] { return b.regs->done(first_write); }, 1000, "the write in the first cycle after reset");
+  b.regs->present_during_reset(false);
+  if (b.regs->resp(first_write) != 0) b.env.error(strf("write in the first cycle after reset answered %u", b.regs->resp(first_write)));
+  if (b.rd(reg::kContext) != 0x0badf00d) b.env.error("the write in the first cycle after reset was lost");
+  b.env.info(strf("first-cycle write completed %llu cycles after reset", (unsigned long long)(b.env.cycle - released)));
+
+  // again with a read in the first cycle, then every reset value
+  b.env.assert_reset();
+  b.env.ticks(3);
+  b.regs->present_during_reset(true);
+  const int first_read = b.regs->read(reg::kStatus);
+  b.env.ticks(1);
+  b.env.release_reset();
+  b.env.run_until([&] { return b.regs->done(first_read); }, 1000, "the read in the first cycle after reset");
+  b.regs->present_during_reset(false);
+  if (b.regs->data(first_read) != 2 || b.regs->resp(first_read) != 0)
+    b.env.error(strf("STATUS read in the first cycle after reset: 0x%x resp %u", b.regs->data(first_read),
+                     b.regs->resp(first_read)));
+  check_resets("after reset");
+
+  // BUILD fields
+  int log2p = 0;
+  while ((512 << log2p) < b.build.pass_prims) ++log2p;
+  const uint32_t build_reg = b.rd(reg::kBuild);
+  const uint32_t want_build = (uint32_t)b.build.tile_size | ((uint32_t)log2p << 8) |
+                              ((uint32_t)b.build.samples << 12) | ((uint32_t)b.build.quads_per_clock << 16);
+  if (build_reg != want_build) b.env.error(strf("BUILD 0x%08x, expected 0x%08x", build_reg, want_build));
+
+  // read and write registers while idle
+  struct Rw {
+    uint32_t reg;
+    std::vector<uint32_t> values;
+  };
+  const std::vector<Rw> rws = {
+      {reg::kRingSize, {0x20, 0x01000000, 0x00012340}},
+      {reg::kRingBase, {0xffffffe0u, 0x12345660, 0x00000020}},
+      {reg::kRingHead, {0x00012334, 0x4, 0x0}},
+      {reg::kRingTail, {0x00012338, 0x8, 0x0}},
+      {reg::kPassBase0, {0xfffff000u, 0x5a5a5000, 0x00001000}},
+      {reg::kPassBase1, {0xa5a5a000u, 0x00fff000, 0x00000000}},
+      {reg::kBinWinBase, {0xffffffffu, 0x13572468, 0x00000001}},
+      {reg::kBinWinLimit, {0x87654321u, 0xfffffffeu, 0x0}},
+      {reg::kRtWinBase, {0xdeadbeefu, 0x1, 0x0}},
+      {reg::kRtWinLimit, {0xcafef00du, 0x80000000u, 0x0}},
+      {reg::kContext, {0xffffffffu, 0x00000000, 0x13579bdf}},
+      {reg::kWatchdog, {0xffffffffu, 0x0, 0x10000}},
+      {reg::kIrqEnable, {0x7, 0x5, 0x2, 0x0}},
+  };
+  for (const auto& r : rws) {
+    for (uint32_t v : r.values) {
+      const uint32_t resp = b.wr(r.reg, v);
+      const uint32_t got = b.rd(r.reg);
+      if (resp != 0 || got != v)
+        b.env.error(strf("register 0x%03x written 0x%08x while idle: resp %u, reads 0x%08x", r.reg, v, resp, got));
+    }
+  }
+  // partial strobes
+  b.wr(reg::kContext, 0x11223344);
+  b.wr(reg::kContext, 0xaabbccdd, 0x5);
+  if (b.rd(reg::kContext) != 0x11bb33dd) b.env.error(strf("CONTEXT after a strobe 0x5 write: 0x%08x", b.rd(reg::kContext)));
+  b.wr(reg::kWatchdog, 0x00000000);
+  b.wr(reg::kWatchdog, 0x12345678, 0x8);
+  if (b.rd(reg::kWatchdog) != 0x12000000) b.env.error(strf("WATCHDOG after a strobe 0x8 write: 0x%08x", b.rd(reg::kWatchdog)));
+  b.wr(reg::kPassBase1, 0x00000000);
+  b.wr(reg::kPassBase1, 0xabcde000u, 0x6);
+  if (b.rd(reg::kPassBase1) != 0x00cde000u) b.env.error(strf("PASS_BASE1 after a strobe 0x6 write: 0x%08x", b.rd(reg::kPassBase1)));
+  b.wr(reg::kContext, 0);
+  b.wr(reg::kContext, 0xffffffffu, 0x0);
+  if (b.rd(reg::kContext) != 0) b.env.error("a write with no strobe changed CONTEXT");
+
+  // read-only registers ignore writes; unmapped writes are OKAY and change nothing
+  const uint32_t ro[] = {reg::kId, reg::kBuild, reg::kStatus, reg::kFrameCount, reg::kFaultStatus, reg::kFaultCode,
+                         reg::kFaultContext, reg::kFaultPrim, reg::kFaultAddr, reg::kCntPrims, reg::kCntPasses};
+  for (uint32_t a : ro) {
+    const uint32_t before = b.rd(a);
+    const uint32_t resp = b.wr(a, ~before);
+    const uint32_t after = b.rd(a);
+    if (after != before) b.env.error(strf("read-only register 0x%03x changed by a write: 0x%x -> 0x%x", a, before, after));
+    if (resp != 0 && resp != 2) b.env.error(strf("write to read-only register 0x%03x answered %u", a, resp));
+  }
+  for (uint32_t a : {0x018u, 0x058u, 0x0a4u, 0x200u, 0xff8u}) {
+    const uint32_t resp = b.wr(a, 0x5555aaaau);
+    uint32_t rresp = 9;
+    const uint32_t v = b.rd(a, &rresp);
+    if (resp != 0 || v != 0 || rresp != 0)
+      b.env.error(strf("unmapped 0x%03x: write answered %u, reads 0x%x resp %u", a, resp, v, rresp));
+  }
+
+  // CONTROL: fault clear reads as zero, with or without a fault
+  b.wr(reg::kRingHead, 0);
+  b.wr(reg::kRingTail, 0);
+  b.wr(reg::kControl, 3);
+  if (b.rd(reg::kControl) != 1) b.env.error(strf("CONTROL written 3 reads 0x%x, expected 1", b.rd(reg::kControl)));
+  b.wr(reg::kControl, 0);
+  if (b.rd(reg::kStatus) != 2) b.env.error(strf("STATUS 0x%x with an empty ring, expected idle only", b.rd(reg::kStatus)));
+
+  // registers locked while busy: a draw waits for beats that are withheld
+  b.setup.irq_enable = 0;
+  b.program();
+  b.snapshot_counters();
+  b.begin_segment({0}, 0, nullptr);
+  TargetSetup t = target_for(b, 0);
+#if CHD_FAULT_TOP
+  b.add_target_windows(t);
+#endif
+  Scene s = clean_frame(b, t, 2);
+  b.segment_scene = s;
+  b.segment_ring_offset = b.ring_tail;
+  b.submit(s, false);
+  b.env.run_until([&] { return (b.rd(reg::kStatus) & reg::kStatusBusy) != 0; }, 20000, "STATUS busy");
+  const uint32_t busy_status = b.rd(reg::kStatus);
+  if ((busy_status & reg::kStatusIdle) || !(busy_status & reg::kStatusBusy))
+    b.env.error(strf("STATUS 0x%x while a draw waits for its beats, expected busy and not idle", busy_status));
+  if (b.rd(reg::kIrqStatus) & reg::kIrqRingEmpty)
+    b.env.error("IRQ_STATUS.ring_empty set while a draw waits for its beats");
+  struct Locked {
+    uint32_t reg, value;
+  } locked[] = {{reg::kRingBase, 0x00200000}, {reg::kRingSize, 0x8000},     {reg::kRingHead, 0x40},
+                {reg::kPassBase0, 0x03000000}, {reg::kPassBase1, 0x04000000}, {reg::kBinWinBase, 0},
+                {reg::kBinWinLimit, 0x10},    {reg::kRtWinBase, 0x10},      {reg::kRtWinLimit, 0x20},
+                {reg::kContext, 0x77},        {reg::kWatchdog, 0x5}};
+  for (const auto& l : locked) {
+    const uint32_t before = b.rd(l.reg);
+    const uint32_t resp = b.wr(l.reg, l.value, rng.chance(0.5) ? 0xf : 0x1);
+    const uint32_t after = b.rd(l.reg);
+    if (resp != 2) b.env.error(strf("write to locked register 0x%03x while busy answered %u, expected SLVERR", l.reg, resp));
+    if (after != before) b.env.error(strf("locked register 0x%03x changed while busy: 0x%x -> 0x%x", l.reg, before, after));
+  }
+  // the registers that stay writable
+  uint32_t resp = b.wr(reg::kIrqEnable, 0x4);
+  if (resp != 0 || b.rd(reg::kIrqEnable) != 4) b.env.error(strf("IRQ_ENABLE write while busy answered %u", resp));
+  resp = b.wr(reg::kIrqStatus, 0);
+  if (resp != 0) b.env.error(strf("IRQ_STATUS write while busy answered %u", resp));
+  resp = b.wr(reg::kRingTail, b.ring_tail);
+  if (resp != 0) b.env.error(strf("RING_TAIL write while busy answered %u", resp));
+  resp = b.wr(reg::kControl, 1);
+  if (resp != 0) b.env.error(strf("CONTROL write while busy answered %u", resp));
+  resp = b.wr(reg::kFaultPop, 0);
+  if (resp != 0) b.env.error(strf("FAULT_POP write while busy answered %u", resp));
+  b.env.ticks(200);
+  if (b.top->irq) b.env.error("irq high with ring empty enabled while a draw waits");
+  b.push_stream(s.beats);
+  if (b.wait_done(1000000, "frame after the locked writes")) b.check_segment("frame after the locked writes");
+  b.env.ticks(4);
+  if (!b.top->irq) b.env.error("irq low with IRQ_STATUS.ring_empty and its enable set");
+
+  // IRQ_STATUS is write-one-to-clear; irq is the OR of the enabled bits
+  const uint32_t irq_status = b.rd(reg::kIrqStatus);
+  if (irq_status != (reg::kIrqFrameDone | reg::kIrqRingEmpty))
+    b.env.error(strf("IRQ_STATUS 0x%x after a frame, expected frame done and ring empty", irq_status));
+  for (uint32_t en = 0; en < 8; ++en) {
+    b.wr(reg::kIrqEnable, en);
+    b.env.ticks(4);
+    const bool want = (irq_status & en) != 0;
+    if ((b.top->irq != 0) != want)
+      b.env.error(strf("irq %d with IRQ_STATUS 0x%x and IRQ_ENABLE 0x%x", (int)b.top->irq, irq_status, en));
+  }
+  b.wr(reg::kIrqEnable, 7);
+  b.wr(reg::kIrqStatus, 0);
+  if (b.rd(reg::kIrqStatus) != irq_status) b.env.error("IRQ_STATUS changed by a write of zero");
+  b.wr(reg::kIrqStatus, reg::kIrqFrameDone | 0xfffffff8u);
+  if (b.rd(reg::kIrqStatus) != reg::kIrqRingEmpty)
+    b.env.error(strf("IRQ_STATUS 0x%x after clearing frame done", b.rd(reg::kIrqStatus)));
+  b.env.ticks(4);
+  if (!b.top->irq) b.env.error("irq low with ring empty still set and enabled");
+  b.wr(reg::kIrqStatus, reg::kIrqRingEmpty);
+  if (b.rd(reg::kIrqStatus) != 0) b.env.error(strf("IRQ_STATUS 0x%x after clearing both", b.rd(reg::kIrqStatus)));
+  b.env.ticks(4);
+  if (b.top->irq) b.env.error("irq high with IRQ_STATUS clear");
+
+  // ring empty is raised again once new work is consumed, and the fault bit
+  // with its own enable
+  run_clean(b, target_for(b, 1), "second frame");
+  if (!(b.rd(reg::kIrqStatus) & reg::kIrqRingEmpty)) b.env.error("IRQ_STATUS.ring_empty not raised by the second frame");
+  b.wr(reg::kIrqStatus, 7);
+  b.setup.irq_enable = reg::kIrqFault;
+  b.wr(reg::kIrqEnable, reg::kIrqFault);
+  const uint32_t prims_before = b.rd(reg::kCntPrims);
+  {
+    Scene f;
+    f.packet({0xeeu});
+    fault_case(b, f, "illegal opcode in the register test", false, true);
+  }
+  if (b.rd(reg::kCntPrims) < prims_before) b.env.error("CNT_PRIMS went down across a fault clear");
+
+  // ring wrap: a small ring filled many times over; RING_HEAD only ever
+  // stops on a packet boundary
+  b.wr(reg::kControl, 0);
+  b.setup.ring_size = 256;
+  b.setup.ring_head = 0xe0;
+  b.setup.irq_enable = 7;
+  b.program();
+  b.boundaries.clear();
+  b.heads_seen.clear();
+  {
+    const auto next = b.model_next();
+    b.snapshot_counters();
+    b.begin_segment({next.first}, next.second, &b.model->state());
+    TargetSetup t2 = target_for(b, 2);
+#if CHD_FAULT_TOP
+    b.add_target_windows(t2);
+#endif
+    Scene w;
+    w.set_state(0, t2.words());
+    for (int i = 0; i < 40; ++i) {
+      if (rng.chance(0.5)) w.nop((int)rng.range(0, 20));
+      if (rng.chance(0.3)) w.set_state((int)rng.range(0, 3), {0, 1u | (1u << 3) | (1u << 4)});
+      triangles(w, rng, t2, (int)rng.range(1, 4), 50.0);
+      if (i % 13 == 12) w.end_frame();
+    }
+    w.end_frame();
+    b.submit_segment(w);
+    if (b.wait_done(2000000, "ring wrap")) b.check_segment("ring wrap");
+    int off = 0;
+    for (uint32_t h : b.heads_seen) off += b.boundaries.count(h) ? 0 : 1;
+    if (off) b.env.error(strf("%d of %zu RING_HEAD reads were not on a packet boundary", off, b.heads_seen.size()));
+    b.env.info(strf("ring wrap: %zu dwords through a 256-byte ring, %zu RING_HEAD reads, %zu distinct",
+                    w.dwords.size(), b.heads_seen.size(),
+                    std::set<uint32_t>(b.heads_seen.begin(), b.heads_seen.end()).size()));
+  }
+
+  // reset clears the counters and every register
+  b.env.reset(6);
+  check_resets("after the second reset");
+  return b.env.finish();
+}
+
+// ------------------------------------------------------------------- fuzz
+
+struct FuzzStats {
+  int streams = 0;
+  int faulted = 0;
+  int predicted = 0;
+  int injected = 0;
+  int pokes = 0;
+  std::map<uint32_t, int> first_codes;
+  std::map<uint32_t, int> predicted_codes;
+  std::vector<std::string> misses;
+  uint64_t cycles = 0;
+};
+
+uint32_t random_half(Rng& rng) {
+  for (;;) {
+    const uint32_t h = rng.u32() & 0xffff;
+    if (((h >> 10) & 0x1f) != 0x1f) return h;
+  }
+}
+
+uint32_t valid_word(Rng& rng, int word, const TargetSetup& t) {
+  switch (word) {
+    case 0: return (uint32_t)rng.range(0, 2) | (rng.chance(0.5) ? 4u : 0u);
+    case 1: return (uint32_t)rng.range(0, 127);
+    case 2: return rng.u32() & 0x0fffffffu;
+    case 3: return rng.u32() & 0x1ffu;
+    case 4:
+      return (uint32_t)rng.range(0, 1) | ((uint32_t)rng.range(0, 4) << 1) | ((uint32_t)rng.range(0, 4) << 4) |
+             ((uint32_t)rng.range(0, 14) << 7) | ((uint32_t)rng.range(0, 14) << 11) |
+             ((uint32_t)rng.range(0, 14) << 15) | ((uint32_t)rng.range(0, 14) << 19) | ((rng.u32() & 15u) << 23);
+    case 5:
+    case 6: return random_half(rng) | (random_half(rng) << 16);
+    case 7: return (uint32_t)rng.range(0x100, 0x4000);
+    default: {
+      const std::vector<uint32_t> w = t.words();
+      if (word >= 8 && word <= 11 && rng.chance(0.2)) {
+        const uint32_t specials[] = {0x00000001u, 0x80000000u, 0x7f7fffffu, 0xc1200000u, 0x3a800000u, 0};
+        return specials[rng.range(0, 5)];
+      }
+      if (word >= 19) return rng.u32();
+      return w[(size_t)word];
+    }
+  }
+}
+
+uint32_t special_float(Rng& rng) {
+  const uint32_t v[] = {0x7fc00000u, 0xffc00000u, 0x7f800001u, 0x7fbfffffu, 0x7f800000u, 0xff800000u,
+                        0x00000001u, 0x807fffffu, 0x00400000u, 0x7f7fffffu, 0xff7fffffu, 0x7e967699u,
+                        0x00000000u, 0x80000000u, 0xbf800000u, 0x4f000000u, 0xcf000000u, 0x35800000u};
+  return v[rng.range(0, (int64_t)(sizeof(v) / sizeof(v[0])) - 1)];
+}
+
+md::Beat fuzz_vertex(Rng& rng, const TargetSetup& t) {
+  md::Beat b;
+  if (rng.chance(0.85)) {
+    const double w = rng.chance(0.9) ? rng.uniform(0.5, 3.0) : rng.uniform(-2.0, 0.5);
+    b = clip_vertex(rng.uniform(-200.0, t.width + 200.0), rng.uniform(-200.0, t.height + 200.0),
+                    rng.uniform(-0.1, 1.1), w, t.width, t.height);
+  } else {
+    b = clip_vertex(rng.uniform(0, t.width), rng.uniform(0, t.height), 0.5, 1.0, t.width, t.height);
+    uint32_t* c[4] = {&b.x, &b.y, &b.z, &b.w};
+    const int n = (int)rng.range(1, 4);
+    for (int i = 0; i < n; ++i) *c[rng.range(0, 3)] = special_float(rng);
+  }
+  return b;
+}
+
+// draws near each other, so that triangles are small and mostly valid
+std::vector<md::Beat> fuzz_beats(Rng& rng, const TargetSetup& t, int count) {
+  std::vector<md::Beat> v;
+  double cx = rng.uniform(0, t.width), cy = rng.uniform(0, t.height);
+  const double size = rng.chance(0.1) ? rng.uniform(100, 2000) : rng.uniform(2, 80);
+  for (int i = 0; i < count; ++i) {
+    if (rng.chance(0.03)) {
+      v.push_back(restart_beat());
+      continue;
+    }
+    if (rng.chance(0.9)) {
+      const double px = cx + rng.uniform(-size, size), py = cy + rng.uniform(-size, size);
+      v.push_back(clip_vertex(px, py, rng.uniform(0.02, 0.98), rng.uniform(0.6, 2.5), t.width, t.height));
+      if (rng.chance(0.2)) {
+        cx = rng.uniform(0, t.width);
+        cy = rng.uniform(0, t.height);
+      }
+    } else {
+      v.push_back(fuzz_vertex(rng, t));
+    }
+  }
+  return v;
+}
+
+struct FuzzStream {
+  Scene scene;
+  std::vector<md::Beat> framed;  // the beats with every TLAST where its count puts it
+  TargetSetup target;
+  bool bus = false;
+  AxiErrorRule rule;
+  bool be_bus = false;
+  std::vector<std::pair<uint32_t, uint32_t>> pokes;  // address, value; value ~0 is a read
+  std::string summary;
+};
+
+FuzzStream make_stream(uint64_t seed, int index, bool top_level) {
+  Rng rng(seed * 0x2545f4914f6cdd1dULL + 7);
+  FuzzStream f;
+  TargetSetup& t = f.target;
+  if (top_level) {
+    t.width = (int)rng.range(8, 128);
+    t.height = (int)rng.range(8, 96);
+  } else {
+    t.width = rng.chance(0.3) ? 2048 : (int)rng.range(1, 2048);
+    t.height = rng.chance(0.3) ? 2048 : (int)rng.range(1, 2048);
+  }
+  t.format = (int)rng.range(0, 2);
+  // 16 MB per stream, a 2 MB slot per render target
+  const uint32_t base = kSurfaceBase + (uint32_t)(index % 100) * 0x01000000u;
+  int slot = 0;
+  auto place = [&](TargetSetup& x) {
+    const uint32_t b = base + (uint32_t)(slot++ % 8) * 0x00200000u;
+    x.color_base = b;
+    x.depth_base = b + 0x00080000;
+    x.scratch_color_base = b + 0x00100000;
+    x.scratch_depth_base = b + 0x00180000;
+  };
+  place(t);
+  Scene& s = f.scene;
+  std::vector<uint32_t> words = t.words();
+  for (int i = 0; i < 12; ++i) words[(size_t)i] = valid_word(rng, i, t);
+  words[8] = t.words()[8];
+  words[10] = t.words()[10];
+  s.set_state(0, words);
+  const int packets = (int)rng.range(1, 12);
+  bool truncated = false;
+  std::string sum;
+  for (int i = 0; i < packets && !truncated; ++i) {
+    const double r = rng.uniform();
+    if (r < 0.45) {
+      const double tr = rng.uniform();
+      const int topology = tr < 0.5 ? 0 : tr < 0.7 ? 1 : tr < 0.85 ? 2 : (int)rng.range(3, 5);
+      const int count = (int)rng.range(1, 60);
+      std::vector<md::Beat> beats = fuzz_beats(rng, t, count);
+      for (auto& x : beats) x.last = false;
+      beats.back().last = true;
+      f.framed.insert(f.framed.end(), beats.begin(), beats.end());
+      if (rng.chance(0.035) && count > 1) {
+        beats.back().last = false;
+        beats[(size_t)rng.range(0, count - 2)].last = true;
+        sum += "E";
+      } else if (rng.chance(0.025)) {
+        beats.back().last = false;
+        const int extra = (int)rng.range(1, 3);
+        for (int k = 0; k < extra; ++k) {
+          md::Beat x = fuzz_vertex(rng, t);
+          x.last = k == extra - 1;
+          beats.push_back(x);
+        }
+        sum += "M";
+      } else {
+        sum += "D";
+      }
+      s.packet({0x02u | ((uint32_t)topology << 8), (uint32_t)count});
+      s.beats.insert(s.beats.end(), beats.begin(), beats.end());
+    } else if (r < 0.65) {
+      const int first = (int)rng.range(0, 11);
+      const int count = (int)rng.range(1, 12 - first);
+      std::vector<uint32_t> v;
+      for (int k = 0; k < count; ++k) v.push_back(valid_word(rng, first + k, t));
+      if (rng.chance(0.08)) {
+        const std::vector<BadWord> bad = bad_words(t);
+        const BadWord& bw = bad[(size_t)rng.range(0, (int64_t)bad.size() - 1)];
+        s.set_state(bw.word, {bw.value});
+        sum += "x";
+      } else {
+        s.set_state(first, v);
+        sum += "s";
+      }
+      if (rng.chance(0.1)) {
+        std::vector<uint32_t> v2;
+        for (int k = 19; k < 22; ++k) v2.push_back(valid_word(rng, k, t));
+        s.set_state(19, v2);
+      }
+    } else if (r < 0.73) {
+      std::vector<uint32_t> p(1 + (size_t)rng.range(0, 8));
+      for (auto& x : p) x = rng.u32();
+      p[0] = (uint32_t)(p.size() - 1) << 8;
+      s.packet(p);
+      sum += "n";
+    } else if (r < 0.86) {
+      s.end_frame();
+      sum += "F";
+    } else if (r < 0.885) {
+      if (rng.chance(0.5)) {
+        s.packet({(uint32_t)rng.range(4, 255) | (rng.u32() & 0xffffff00u)});
+      } else {
+        const uint32_t hdr[] = {0x00u | (1u << 24), 0x01u | (1u << 16) | (1u << 27), 0x02u | (1u << (11 + rng.range(0, 20))),
+                                0x03u | (1u << (8 + rng.range(0, 23)))};
+        s.packet({hdr[rng.range(0, 3)], 0, 0});
+      }
+      sum += "I";
+    } else if (r < 0.91) {
+      const uint32_t topology = rng.chance(0.5) ? (uint32_t)rng.range(6, 7) : (uint32_t)rng.range(0, 5);
+      const uint32_t count = topology >= 6 ? 3u : (rng.chance(0.5) ? 0u : (uint32_t)rng.range(1 << 24, 0xffffffff));
+      s.packet({0x02u | (topology << 8), count});
+      sum += "T";
+    } else if (r < 0.93) {
+      const uint32_t first = (uint32_t)rng.range(0, 30), count = rng.chance(0.3) ? 0u : (uint32_t)rng.range(23 - std::min<uint32_t>(first, 22), 30);
+      std::vector<uint32_t> p{0x01u | (first << 8) | (count << 16)};
+      for (uint32_t k = 0; k < count; ++k) p.push_back(0);
+      s.packet(p);
+      sum += "R";
+    } else if (r < 0.945) {
+      // a packet cut short by the tail
+      const int kind = (int)rng.range(0, 2);
+      if (kind == 0) s.dwords.push_back((uint32_t)rng.range(2, 40) << 8);
+      else if (kind == 1) s.dwords.push_back(0x01u | (3u << 16));
+      else s.dwords.push_back(0x02u);
+      s.packet_ends.push_back(s.dwords.size());
+      truncated = true;
+      sum += "P";
+    } else {
+      // a new render target
+      TargetSetup t2 = t;
+      place(t2);
+      if (top_level) {
+        t2.width = (int)rng.range(8, 128);
+        t2.height = (int)rng.range(8, 96);
+      } else {
+        t2.width = (int)rng.range(1, 2048);
+        t2.height = (int)rng.range(1, 2048);
+      }
+      t2.format = (int)rng.range(0, 2);
+      std::vector<uint32_t> w2 = t2.words();
+      s.set_state(12, std::vector<uint32_t>(w2.begin() + 12, w2.end()));
+      sum += "t";
+    }
+  }
+  if (!truncated) s.end_frame();
+  if (rng.chance(0.15)) {
+    f.bus = true;
+    f.rule.resp = rng.chance(0.5) ? 2 : 3;
+    f.rule.skip = (int)rng.range(0, 25);
+    f.rule.count = rng.chance(0.8) ? 1 : 2;
+    f.be_bus = top_level && rng.chance(0.4);
+    f.rule.requester = f.be_bus ? (int)rng.range(0, 1) : (int)rng.range(0, 2);
+    sum += f.be_bus ? "+be" : "+fe";
+  }
+  if (rng.chance(0.3)) {
+    const int n = (int)rng.range(1, 6);
+    for (int i = 0; i < n; ++i) {
+      const uint32_t choices[] = {reg::kId, reg::kStatus, reg::kIrqEnable, reg::kContext, reg::kWatchdog, 0x0f0, 0x3fc,
+                                  reg::kCntPrims, reg::kFaultStatus, reg::kControl};
+      const uint32_t a = choices[rng.range(0, 9)];
+      f.pokes.push_back({a, rng.chance(0.5) ? ~0u : rng.u32()});
+    }
+    sum += "+p";
+  }
+  f.summary = sum;
+  return f;
+}
+
+// one fuzzed stream from a clean block; returns false when the block must be reset
+bool run_stream(FaultBench& b, FuzzStats& st, uint64_t seed, int index) {
+  const FuzzStream f = make_stream(seed, index, CHD_FAULT_TOP != 0);
+  const int errors_before = b.env.errors();
+  const uint64_t viol_before = b.violations();
+  const uint64_t start = b.env.cycle;
+  std::string miss;
+  auto add_miss = [&](const std::string& m) {
+    if (miss.empty()) miss = m;
+  };
+  ++st.streams;
+
+  const auto next = b.model_next();
+  b.snapshot_counters();
+  b.begin_segment({next.first}, next.second, nullptr);
+#if CHD_FAULT_TOP
+  // the surfaces of earlier streams are no longer written
+  b.windows_added.clear();
+  FaultBench::reset_windows(b.be_axi, {});
+#endif
+  b.segment_scene = f.scene;
+  b.segment_ring_offset = b.ring_tail;
+  b.dump = b.env.args.num("dump_stream", 0) == (long long)seed;
+  if (b.dump) {
+    std::string d;
+    for (uint32_t w : f.scene.dwords) d += strf(" %08x", w);
+    b.env.info(strf("stream %llu [%s] %zu beats, dwords:%s", (unsigned long long)seed, f.summary.c_str(),
+                    f.scene.beats.size(), d.c_str()));
+  }
+#if CHD_FAULT_TOP
+  if (b.dump) {
+    const uint32_t watch = f.target.color_base;
+    b.be_axi->on_write = [&b, watch](const AxiWriteEvent& ev) {
+      if (ev.addr <= watch && watch < ev.addr + 32 && ((ev.strb >> (watch - ev.addr)) & 1u))
+        b.env.info(strf("  be write response at cycle %llu: id %u addr 0x%llx strobes 0x%08x resp %u first dword 0x%08x",
+                        (unsigned long long)ev.cycle, ev.id, (unsigned long long)ev.addr, ev.strb, ev.resp,
+                        ev.data[(watch - ev.addr) / 4]));
+    };
+    b.be_axi->on_read = [&b, watch](uint64_t addr, uint32_t id, int len, uint32_t resp) {
+      if (addr <= watch && watch < addr + 32ull * (uint64_t)len)
+        b.env.info(strf("  be read of 0x%llx (%d beats) id %u done at cycle %llu resp %u", (unsigned long long)addr, len,
+                        id, (unsigned long long)b.env.cycle, resp));
+    };
+  } else {
+    b.be_axi->on_write = nullptr;
+    b.be_axi->on_read = nullptr;
+  }
+#endif
+  if (b.dump) {
+    md::Model m(b.build);
+    m.run(std::vector<uint32_t>(f.scene.dwords.begin(), f.scene.dwords.begin() + 23), 0, {});
+    for (size_t i = 0; i < f.scene.beats.size(); ++i) {
+      const md::Beat& x = f.scene.beats[i];
+      const md::Model::VertexResult r = m.transform(x);
+      b.env.info(strf("  beat %zu: %08x %08x %08x %08x%s%s -> bad %d outcode 0x%x guard %d screen %d,%d z %u", i, x.x,
+                      x.y, x.z, x.w, x.restart ? " restart" : "", x.last ? " last" : "", (int)r.bad, r.outcode,
+                      (int)r.outside_guard, r.screen.x, r.screen.y, r.screen.z));
+    }
+  }
+  for (AxiSlave* s : b.masters()) s->error_events.clear();
+  if (f.bus) {
+    (f.be_bus ? b.be_axi : b.fe_axi)->error_rules.push_back(f.rule);
+    ++st.injected;
+  }
+  b.probe->arm();
+  b.submit(f.scene);
+  const bool predicted = b.model_faulted();
+  Expect model_e;
+  if (predicted) {
+    ++st.predicted;
+    // a fault right after a pass ends in the model may name that pass
+    model_e = b.model_expect(true);
+    ++st.predicted_codes[model_e.code];
+    if (b.env.args.has("list"))
+      b.env.info(strf("stream %llu [%s] predicts %s", (unsigned long long)seed, f.summary.c_str(),
+                      b.expect_text(model_e).c_str()));
+  }
+
+  // pokes: reads anywhere, writes that leave the run undisturbed
+  std::vector<int> poke_handles;
+  for (const auto& p : f.pokes) {
+    ++st.pokes;
+    if (p.second == ~0u) {
+      poke_handles.push_back(b.regs->read(p.first));
+    } else if (p.first == reg::kIrqEnable) {
+      // irq times the abort, so it stays the fault alone
+      poke_handles.push_back(b.regs->write(p.first, reg::kIrqFault));
+    } else if (p.first == reg::kContext) {
+      poke_handles.push_back(b.regs->write(p.first, b.setup.context));
+    } else if (p.first == reg::kWatchdog) {
+      poke_handles.push_back(b.regs->write(p.first, b.setup.watchdog));
+    } else if (p.first == reg::kControl) {
+      poke_handles.push_back(b.regs->write(p.first, 1));
+    } else {
+      poke_handles.push_back(b.regs->write(p.first, p.second));
+    }
+  }
+
+  // until the fault interrupt, or the stream done with the block idle
+  const int passes = (int)b.model->passes().size() - b.seg_pass;
+  bool done = false;
+  const uint64_t limit = 300000;
+  while (!b.env.stopped() && !done) {
+    b.env.ticks(50);
+    if (b.probe->irq_rise) break;
+    if (b.env.cycle - start > limit) {
+      add_miss(strf("hang: neither a fault nor the end of the stream after %llu cycles (STATUS 0x%x); outstanding: %s",
+                    (unsigned long long)limit, b.rd(reg::kStatus), b.env.outstanding().c_str()));
+      break;
+    }
+    // with a fault predicted, beats past it stay queued and passes are dropped
+    bool quiet = predicted || b.stream->pending() == 0;
+#if CHD_FAULT_TOP
+    quiet = quiet && b.shader->answerable_count() == 0;
+#else
+    quiet = quiet && (predicted || b.backend->released >= passes) && b.backend->idle();
+#endif
+    if (!quiet || (predicted && b.env.cycle - start < 5000)) continue;
+    const uint32_t status = b.rd(reg::kStatus);
+    const uint32_t irq = b.rd(reg::kIrqStatus);
+    int frames = 0;
+    for (size_t i = (size_t)b.seg_frame; i < b.model->frames().size(); ++i) frames += b.model->frames()[i].ended ? 1 : 0;
+    if (b.probe->irq_rise) break;
+    if ((status & reg::kStatusIdle) && (irq & reg::kIrqRingEmpty) && !(status & reg::kStatusFault) &&
+        (predicted || b.rd(reg::kFrameCount) - b.frame_base >= (uint32_t)frames))
+      done = true;
+  }
+  for (const int h : poke_handles) {
+    b.env.run_until([&] { return b.regs->done(h); }, 20000, "register poke");
+  }
+  for (size_t i = 0; i < f.pokes.size(); ++i) {
+    const auto& p = f.pokes[i];
+    const uint32_t resp = b.regs->resp(poke_handles[i]), data = b.regs->data(poke_handles[i]);
+    if (p.second == ~0u) {
+      if (resp != 0) add_miss(strf("poke: read of 0x%03x answered %u", p.first, resp));
+      if (p.first == reg::kId && data != reg::kIdValue) add_miss(strf("poke: ID read 0x%x", data));
+      if ((p.first == 0x0f0 || p.first == 0x3fc) && data != 0) add_miss(strf("poke: unmapped 0x%03x read 0x%x", p.first, data));
+    } else if ((p.first == 0x0f0 || p.first == 0x3fc || p.first == reg::kIrqEnable || p.first == reg::kControl) &&
+               resp != 0) {
+      add_miss(strf("poke: write of 0x%03x answered %u", p.first, resp));
+    }
+  }
+  if (b.rd(reg::kContext) != b.setup.context) add_miss("poke: CONTEXT changed");
+  b.wr(reg::kIrqEnable, b.setup.irq_enable);
+
+  if (b.dump) {
+    b.env.info(strf("rule: requester %d skip %d count %d resp %u; %llu injected on fe; %zu error events", f.rule.requester,
+                    f.rule.skip, f.rule.count, f.rule.resp, (unsigned long long)b.fe_axi->errors_injected,
+                    b.fe_axi->error_events.size()));
+    for (const AxiErrorEvent& ev : b.fe_axi->error_events)
+      b.env.info(strf("  error event cycle %llu addr 0x%llx id %u %s resp %u", (unsigned long long)ev.cycle,
+                      (unsigned long long)ev.addr, ev.id, ev.write ? "write" : "read", ev.resp));
+  }
+  // bus errors the block took, with the code each should log
+  std::vector<std::pair<AxiErrorEvent, uint32_t>> events;
+  for (const AxiErrorEvent& ev : b.fe_axi->error_events) events.push_back({ev, 7u});
+  if (b.be_axi)
+    for (const AxiErrorEvent& ev : b.be_axi->error_events) events.push_back({ev, 8u});
+  std::sort(events.begin(), events.end(), [](const std::pair<AxiErrorEvent, uint32_t>& x,
+                                              const std::pair<AxiErrorEvent, uint32_t>& y) {
+    return x.first.cycle < y.first.cycle;
+  });
+  bool reset_after = false;
+  if (b.probe->irq_rise) {
+    ++st.faulted;
+    std::vector<Expect> expects;
+    if (predicted) {
+      model_e.what = strf("stream %llu", (unsigned long long)seed);
+      expects.push_back(model_e);
+      // cmd decodes ahead of the stream, so a bad packet further down the
+      // ring may be logged before the framing fault of an earlier draw
+      if (model_e.code == 4) {
+        std::unique_ptr<md::Model> alt = b.make_model_at(b.seg_first_number, b.seg_first_buffer, nullptr);
+        const size_t base = alt->faults().size();
+        try {
+          alt->run(f.scene.dwords, b.segment_ring_offset, f.framed);
+        } catch (const std::exception&) {
+        }
+        if (alt->faults().size() > base) {
+          const md::Fault& af = alt->faults()[base];
+          Expect e;
+          e.code = af.code;
+          e.addrs.push_back(af.addr);
+          e.addrs.insert(e.addrs.end(), af.alt_addr.begin(), af.alt_addr.end());
+          e.passes = b.lagging_passes(af.pass, true);
+          e.prims = {af.prim};
+          e.what = model_e.what;
+          expects.push_back(e);
+        }
+      }
+    }
+    for (const auto& ev : events) {
+      Expect e;
+      e.code = ev.second;
+      e.addrs = {(uint32_t)ev.first.addr};
+      e.earliest = ev.first.cycle;
+      e.exact = true;
+      e.what = strf("stream %llu", (unsigned long long)seed);
+      expects.push_back(e);
+    }
+    if (expects.empty()) {
+      Expect any;
+      any.code = 0xff;
+      any.what = strf("stream %llu", (unsigned long long)seed);
+      expects.push_back(any);
+    }
+    Record r;
+    b.verbose = false;
+    const int before = b.env.errors();
+    b.await_fault(expects, 10, &r);
+    b.verbose = true;
+    ++st.first_codes[r.code];
+    if (!predicted && events.empty()) add_miss(strf("unexpected fault: %s", r.text().c_str()));
+    else if (b.env.errors() != before) add_miss(strf("fault record or abort wrong: %s", r.text().c_str()));
+    const int faults = (int)events.size() + (predicted ? 1 : 0);
+    if (r.held() + r.lost() < std::min<int>(faults, 1) || r.held() + r.lost() < (int)events.size())
+      add_miss(strf("faults not all logged: %zu bus errors%s, %d records held and %d lost", events.size(),
+                    predicted ? " and a predicted fault" : "", r.held(), r.lost()));
+    b.recover(true);
+    reset_after = true;
+  } else if (done) {
+    if (predicted) add_miss(strf("predicted fault %s not raised", b.expect_text(model_e).c_str()));
+    else if (!events.empty()) add_miss(strf("%zu bus errors taken without a fault", events.size()));
+    else b.check_segment(strf("stream %llu", (unsigned long long)seed));
+  } else {
+    reset_after = true;
+  }
+  b.probe->disarm();
+  if (b.violations() != viol_before) add_miss(strf("%llu memory rule breaches or writes outside the windows",
+                                                  (unsigned long long)(b.violations() - viol_before)));
+  if (miss.empty() && b.env.errors() != errors_before) add_miss("checks failed, see the errors above");
+  if (!miss.empty()) {
+    st.misses.push_back(strf("stream %llu [%s]: %s", (unsigned long long)seed, f.summary.c_str(), miss.c_str()));
+    reset_after = true;
+  }
+  for (AxiSlave* s : b.masters()) s->error_rules.clear();
+  st.cycles += b.env.cycle - start;
+  return !reset_after;
+}
+
+int test_fuzz(FaultBench& b) {
+  const uint64_t first = (uint64_t)b.env.args.num("first", 1);
+  const int count = (int)b.env.args.num("count", 100);
+  FuzzStats st;
+  b.setup.watchdog = 20000;
+  b.verbose = false;
+#if !CHD_FAULT_TOP
+  b.backend->p_read_rows = b.env.args.real("rows", 0.3);
+#endif
+  bool fresh = true;
+  for (int i = 0; i < count && !b.env.stopped(); ++i) {
+    if (fresh) {
+      b.stream->flush(true);
+      b.env.reset(6);
+      for (int k = 0; k < 2; ++k) {
+        b.written[k].clear();
+        b.write_error[k] = 0;
+      }
+      b.setup.ring_size = 0x1000;
+      b.setup.ring_head = (uint32_t)b.env.rng.range(0, 1023) * 4;
+      b.program();
+      b.new_model_at(0, 0, nullptr);
+      b.seg_first_number = 0;
+    }
+    fresh = !run_stream(b, st, first + (uint64_t)i, i);
+  }
+  b.env.figure("fuzz_streams", strf("%d (seeds %llu to %llu)", st.streams, (unsigned long long)first,
+                                    (unsigned long long)(first + (uint64_t)count - 1)));
+  b.env.figure("fuzz_faulted", strf("%d (model predicted %d, bus errors injected in %d, register pokes %d)", st.faulted,
+                                    st.predicted, st.injected, st.pokes));
+  std::string codes;
+  for (const auto& kv : st.first_codes) codes += strf("%s%u %s: %d", codes.empty() ? "" : ", ", kv.first, code_name(kv.first), kv.second);
+  b.env.figure("fuzz_first_record_codes", codes.empty() ? "none" : codes);
+  codes.clear();
+  for (const auto& kv : st.predicted_codes) codes += strf("%s%u %s: %d", codes.empty() ? "" : ", ", kv.first, code_name(kv.first), kv.second);
+  b.env.figure("fuzz_predicted_codes", codes.empty() ? "none" : codes);
+  b.env.figure("fuzz_abort_cycles_max", strf("%llu", (unsigned long long)b.abort_cycles_max));
+  b.env.figure("fuzz_cycles", strf("%llu", (unsigned long long)st.cycles));
+  b.env.figure("fuzz_misses", strf("%zu", st.misses.size()));
+  for (const auto& m : st.misses) std::printf("MISS %s\n", m.c_str());
+  if (!st.misses.empty()) b.env.error(strf("%zu of %d streams missed", st.misses.size(), st.streams));
+  return b.env.finish();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  FaultBench bench(argc, argv);
+  Env& env = bench.env;
+  env.info(strf("%s fault test %s seed %llu build tile %d prims %d samples %d lanes %d",
+                CHD_FAULT_TOP ? "chd_top" : "chd_fe", env.test.c_str(), (unsigned long long)env.seed,
+                bench.build.tile_size, bench.build.pass_prims, bench.build.samples, bench.build.quads_per_clock));
+  env.reset(10);
+  if (env.test == "regs") return test_regs(bench);
+  if (env.test == "fuzz") return test_fuzz(bench);
+  bench.program();
+  if (env.test == "frames") return test_frames(bench);
+  if (env.test == "illegal_opcode") return test_illegal_opcode(bench);
+  if (env.test == "reserved_header") return test_reserved_header(bench);
+  if (env.test == "past_tail") return test_past_tail(bench);
+  if (env.test == "set_state_range") return test_set_state_range(bench);
+  if (env.test == "state_words") return test_state_words(bench);
+  if (env.test == "pitch") return test_pitch(bench);
+  if (env.test == "draw_bad") return test_draw_bad(bench);
+  if (env.test == "framing") return test_framing(bench);
+  if (env.test == "bin_window") return test_bin_window(bench);
+  if (env.test == "bus") return test_bus(bench);
+  if (env.test == "multi_bus") return test_multi_bus(bench);
+  if (env.test == "watchdog") return test_watchdog(bench);
+  if (env.test == "lost") return test_lost(bench);
+  if (env.test == "mid_draw") return test_mid_draw(bench);
+#if !CHD_FAULT_TOP
+  if (env.test == "be_report") return test_be_report(bench);
+#endif
+  env.error("unknown test '" + env.test + "'");
+  return env.finish();
+}
