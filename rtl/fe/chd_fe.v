@@ -497,6 +497,7 @@ module chd_fe (
   wire bin_quiet;
   wire bin_progress;
 
+  wire [3:0] fault_sources;
   wire fault_report;
 
   chd_bin #(
@@ -632,7 +633,8 @@ module chd_fe (
       .mask_progress         (mask_progress)
   );
 
-  assign fault_report = clip_fault_valid | setup_fault_valid | mask_fault_valid | be_fault_valid;
+  assign fault_sources = {be_fault_valid, mask_fault_valid, setup_fault_valid, clip_fault_valid};
+  assign fault_report = |fault_sources;
 
   // ring reads on the read arbiter; cmd never writes and setup never reads
   assign req_arvalid[FE_REQ_CMD] = cmd_arvalid;
@@ -768,7 +770,7 @@ module chd_fe (
   ) u_faults (
       .clk         (clk),
       .rst_n       (rst_n),
-      .source_valid({be_fault_valid, mask_fault_valid, setup_fault_valid, clip_fault_valid}),
+      .source_valid(fault_sources),
       .source_code ({be_fault_code, mask_fault_code, setup_fault_code, clip_fault_code}),
       .source_pass ({be_fault_pass, mask_fault_pass, setup_fault_pass, clip_pass}),
       .source_prim ({be_fault_prim, mask_fault_prim, setup_fault_prim, clip_fault_prim}),
