@@ -17,6 +17,11 @@ fe/chd_cmd_fetch.v
 fe/chd_cmd_decode.v
 fe/chd_clip.v
 fe/chd_clip_assemble.v
+fe/chd_clip_expand.v
+fe/chd_clip_polygon.v
+fe/chd_clip_intersect.v
+fe/chd_clip_distance.v
+fe/chd_clip_project.v
 fe/chd_clip_vertex.v
 fe/chd_setup.v
 fe/chd_setup_cross.v

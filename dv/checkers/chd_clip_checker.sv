@@ -37,15 +37,17 @@ module chd_clip_checker #(
       clip_tok_data
   ));
 
-  // unclipped triangles carry the unit weights and no no-cull flag
+  // every corner weight lies within the source primitive; the unit weights of
+  // untouched triangles are checked at the clipper
   triangle_source :
   assert property (@(posedge clk) disable iff (!rst_n)
       clip_tok_valid && kind == STOK_TRI |->
-      weights[0+:SRC_WEIGHT_W] == 0 && weights[SRC_WEIGHT_W+:SRC_WEIGHT_W] == 0 &&
-      weights[2*SRC_WEIGHT_W+:SRC_WEIGHT_W] == SRC_WEIGHT_ONE &&
-      weights[3*SRC_WEIGHT_W+:SRC_WEIGHT_W] == 0 && weights[4*SRC_WEIGHT_W+:SRC_WEIGHT_W] == 0 &&
-      weights[5*SRC_WEIGHT_W+:SRC_WEIGHT_W] == SRC_WEIGHT_ONE &&
-      !clip_tok_data[STOK_NO_CULL]);
+      weights[0+:SRC_WEIGHT_W] <= SRC_WEIGHT_ONE &&
+      weights[SRC_WEIGHT_W+:SRC_WEIGHT_W] <= SRC_WEIGHT_ONE &&
+      weights[2*SRC_WEIGHT_W+:SRC_WEIGHT_W] <= SRC_WEIGHT_ONE &&
+      weights[3*SRC_WEIGHT_W+:SRC_WEIGHT_W] <= SRC_WEIGHT_ONE &&
+      weights[4*SRC_WEIGHT_W+:SRC_WEIGHT_W] <= SRC_WEIGHT_ONE &&
+      weights[5*SRC_WEIGHT_W+:SRC_WEIGHT_W] <= SRC_WEIGHT_ONE);
 
   // other tokens carry only their index and value
   token_fields :

@@ -8,4 +8,9 @@
 ../../rtl/fp/chd_fp_recip.v
 ../../rtl/fe/chd_clip_vertex.v
 ../../rtl/fe/chd_clip_assemble.v
+../../rtl/fe/chd_clip_expand.v
+../../rtl/fe/chd_clip_polygon.v
+../../rtl/fe/chd_clip_intersect.v
+../../rtl/fe/chd_clip_distance.v
+../../rtl/fe/chd_clip_project.v
 ../../rtl/fe/chd_clip.v

@@ -40,7 +40,7 @@ module chd_clip (
   localparam [1:0] ITEM_RESTART = 2'd1;
   localparam [1:0] ITEM_TOKEN = 2'd2;
   localparam OUTCODE_W = 7;
-  localparam SIDE_W = 2 + 2 + 5 + 32 + 1 + OUTCODE_W;
+  localparam SIDE_W = 2 + 2 + 5 + 32 + 1 + OUTCODE_W + 3 * FP32_W;
   localparam BEATS_W = 24;
   localparam VS_BEAT_W = VS_DATA_W + 2;
   localparam [FP32_W-1:0] W_PLANE = 32'h35800000;
@@ -193,13 +193,31 @@ module chd_clip (
   end
   assign token_ready = take_token | (token_valid & cmd_abort);
 
+  // the framing report waits until the primitives assembled ahead of the
+  // failing beat have left clip, so it follows them into setup
+  wire stages_empty;
+  reg framing_report;
+  wire report_now = framing_report & stages_empty & ~cmd_abort;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beats_left       <= {BEATS_W{1'b0}};
-      framing_hold     <= 1'b0;
+      framing_report   <= 1'b0;
       clip_fault_valid <= 1'b0;
     end else begin
-      clip_fault_valid <= framing_error;
+      clip_fault_valid <= report_now;
+      if (cmd_abort || report_now) begin
+        framing_report <= 1'b0;
+      end else if (framing_error) begin
+        framing_report <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_left   <= {BEATS_W{1'b0}};
+      framing_hold <= 1'b0;
+    end else begin
       if (cmd_abort) begin
         beats_left   <= {BEATS_W{1'b0}};
         framing_hold <= 1'b0;
@@ -224,9 +242,9 @@ module chd_clip (
   wire pipe_in_valid = (take_beat & ~framing_error) | take_token;
   wire [1:0] pipe_item = take_token ? ITEM_TOKEN : (beat_restart ? ITEM_RESTART : ITEM_VERTEX);
   wire [SIDE_W-1:0] pipe_side = take_token ?
-      {{(OUTCODE_W + 1) {1'b0}}, token_data[CTOK_VALUE_LSB+:32], token_data[CTOK_INDEX_LSB+:5],
-       token_data[CTOK_KIND_LSB+:2], pipe_item} :
-      {outcode, bad, w_flushed, 5'd0, 2'd0, pipe_item};
+      {{(3 * FP32_W + OUTCODE_W + 1) {1'b0}}, token_data[CTOK_VALUE_LSB+:32],
+       token_data[CTOK_INDEX_LSB+:5], token_data[CTOK_KIND_LSB+:2], pipe_item} :
+      {z, y, x, outcode, bad, w_flushed, 5'd0, 2'd0, pipe_item};
 
   wire pipe_out_valid;
   wire [SIDE_W-1:0] pipe_out_side;
@@ -265,6 +283,11 @@ module chd_clip (
   // assembly and decisions
   wire assembled_valid;
   wire [STOK_W-1:0] assembled_data;
+  wire [1:0] assembled_kind;
+  wire assembled_clip;
+  wire [3*4*FP32_W-1:0] assembled_clip_vertices;
+  wire assembled_clip_segment;
+  wire expand_ready;
   wire output_ready;
 
   chd_clip_assemble #(
@@ -286,37 +309,100 @@ module chd_clip (
       .in_outside_band   (pipe_out_band),
       .out_valid         (assembled_valid),
       .out_data          (assembled_data),
+      .out_kind          (assembled_kind),
+      .out_clip          (assembled_clip),
+      .out_clip_vertices (assembled_clip_vertices),
+      .out_clip_segment  (assembled_clip_segment),
       .clip_count_nan    (clip_count_nan),
       .clip_count_culled (clip_count_culled),
       .clip_count_clipped(clip_count_clipped)
   );
 
-  // the whole pipeline moves when the output skid has room, so the enable
-  // comes straight from a register
-  assign advance = output_ready;
+  // clipper, with the items that need none passing in order
+  wire polygon_ready;
+  wire polygon_valid;
+  wire [STOK_W-1:0] polygon_data;
+  wire [1:0] polygon_kind;
+  wire polygon_busy;
+
+  chd_clip_polygon #(
+      .TILE_SIZE      (TILE_SIZE),
+      .PASS_PRIMS     (PASS_PRIMS),
+      .SAMPLES        (SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) polygon (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (cmd_abort),
+      .in_valid        (assembled_valid),
+      .in_ready        (polygon_ready),
+      .in_data         (assembled_data),
+      .in_kind         (assembled_kind),
+      .in_clip         (assembled_clip),
+      .in_clip_vertices(assembled_clip_vertices),
+      .in_clip_segment (assembled_clip_segment),
+      .out_valid       (polygon_valid),
+      .out_ready       (expand_ready),
+      .out_data        (polygon_data),
+      .out_kind        (polygon_kind),
+      .busy            (polygon_busy)
+  );
+
+  // points and lines to two triangles each
+  wire expanded_valid;
+  wire [STOK_W-1:0] expanded_data;
+  wire expand_busy;
+
+  chd_clip_expand #(
+      .TILE_SIZE      (TILE_SIZE),
+      .PASS_PRIMS     (PASS_PRIMS),
+      .SAMPLES        (SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) expand (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (cmd_abort),
+      .in_valid (polygon_valid),
+      .in_ready (expand_ready),
+      .in_kind  (polygon_kind),
+      .in_data  (polygon_data),
+      .out_valid(expanded_valid),
+      .out_ready(output_ready),
+      .out_data (expanded_data),
+      .busy     (expand_busy)
+  );
+
+  // the whole pipeline moves when the output skid has room, expansion is not
+  // sending the second triangle of a pair and the clipper is idle, all
+  // registers, so the enable stays short
+  assign advance = polygon_ready;
 
   chd_skid #(
       .WIDTH(STOK_W)
   ) output_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (assembled_valid & ~cmd_abort),
+      .in_valid (expanded_valid & ~cmd_abort),
       .in_ready (output_ready),
-      .in_data  (assembled_data),
+      .in_data  (expanded_data),
       .out_valid(clip_tok_valid),
       .out_ready(clip_tok_ready),
       .out_data (clip_tok_data)
   );
 
   // status
+  assign stages_empty = ~pipe_occupied & ~assembled_valid & ~polygon_busy & ~polygon_valid &
+      ~expand_busy & ~expanded_valid & ~clip_tok_valid;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clip_quiet    <= 1'b1;
       clip_progress <= 1'b0;
       clip_draining <= 1'b0;
     end else begin
-      clip_quiet <= ~draw_open & ~pipe_occupied & ~assembled_valid & ~clip_tok_valid & ~token_valid;
-      clip_progress <= take_beat | take_token | (clip_tok_valid & clip_tok_ready);
+      clip_quiet <= ~draw_open & stages_empty & ~token_valid & ~framing_report & ~clip_fault_valid;
+      clip_progress <= take_beat | take_token | (clip_tok_valid & clip_tok_ready) |
+          (polygon_busy & ~polygon_valid);
       clip_draining <= discard_beats;
     end
   end

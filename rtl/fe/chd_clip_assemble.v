@@ -11,6 +11,10 @@ module chd_clip_assemble (
     in_outside_band,
     out_valid,
     out_data,
+    out_kind,
+    out_clip,
+    out_clip_vertices,
+    out_clip_segment,
     clip_count_nan,
     clip_count_culled,
     clip_count_clipped
@@ -35,17 +39,27 @@ module chd_clip_assemble (
   localparam SIDE_VALUE_LSB = 9;
   localparam SIDE_BAD = 41;
   localparam SIDE_OUTCODE_LSB = 42;
+  localparam SIDE_RAW_LSB = 49;
+  localparam RAW_W = 3 * FP32_W;
+  localparam CLIP_CORNER_W = 4 * FP32_W;
   localparam OUTCODE_W = 7;
   localparam [OUTCODE_W-1:0] CLIP_PLANES = 7'b1110000;
   localparam PRIM_INDEX_W = 24;
   localparam DRAW_INDEX_W = 8;
+  localparam [1:0] KIND_PASS = 2'd0;
+  localparam [1:0] KIND_SEGMENT = 2'd1;
+  localparam [1:0] KIND_POINT = 2'd2;
+  localparam NARROW_LSB = FIX_W - 7;
 
-  // a held vertex: x, y, z, w, bad, outcode, outside band
-  localparam HELD_W = VERTEX_W + FP32_W + 1 + OUTCODE_W + 1;
+  // a held vertex: x, y, z, w, bad, outcode, outside band, outside the
+  // narrower band of points and lines, clip-space x, y, z
+  localparam HELD_W = VERTEX_W + FP32_W + 1 + OUTCODE_W + 2 + RAW_W;
   localparam HELD_W_LSB = VERTEX_W;
   localparam HELD_BAD = VERTEX_W + FP32_W;
   localparam HELD_OUTCODE_LSB = HELD_BAD + 1;
   localparam HELD_BAND = HELD_OUTCODE_LSB + OUTCODE_W;
+  localparam HELD_NARROW = HELD_BAND + 1;
+  localparam HELD_RAW_LSB = HELD_NARROW + 1;
 
   input wire clk;
   input wire rst_n;
@@ -59,6 +73,10 @@ module chd_clip_assemble (
   input wire in_outside_band;
   output reg out_valid;
   output reg [STOK_W-1:0] out_data;
+  output reg [1:0] out_kind;
+  output reg out_clip;
+  output reg [3*CLIP_CORNER_W-1:0] out_clip_vertices;
+  output reg out_clip_segment;
   output reg clip_count_nan;
   output reg clip_count_culled;
   output reg clip_count_clipped;
@@ -74,7 +92,24 @@ module chd_clip_assemble (
   wire take_draw = take_token & (token_kind == CTOK_DRAW);
   wire take_end = take_token & (token_kind == CTOK_END_FRAME);
 
+  // the corners of points and lines stay inside the guard band when their
+  // vertices keep 64 pixels inside it
+  function outside_narrow;
+    input [FIX_W-1:0] value;
+    begin
+      if (value[FIX_W-1]) begin
+        outside_narrow = (value[FIX_W-2:NARROW_LSB] == 0);
+      end else begin
+        outside_narrow = &value[FIX_W-2:NARROW_LSB];
+      end
+    end
+  endfunction
+
+  wire current_narrow = in_outside_band | outside_narrow(in_x) | outside_narrow(in_y);
+
   wire [HELD_W-1:0] current = {
+    in_side[SIDE_RAW_LSB+:RAW_W],
+    current_narrow,
     in_outside_band,
     in_side[SIDE_OUTCODE_LSB+:OUTCODE_W],
     in_side[SIDE_BAD],
@@ -98,6 +133,7 @@ module chd_clip_assemble (
   // which primitive the current vertex completes, and its corners
   reg make_triangle;
   reg make_small;
+  reg make_point;
   reg [HELD_W-1:0] corner0;
   reg [HELD_W-1:0] corner1;
   reg [HELD_W-1:0] corner2;
@@ -109,6 +145,7 @@ module chd_clip_assemble (
   always @(*) begin
     make_triangle = 1'b0;
     make_small    = 1'b0;
+    make_point    = 1'b0;
     corner0       = held_a;
     corner1       = held_b;
     corner2       = current;
@@ -141,34 +178,41 @@ module chd_clip_assemble (
       end
       TOPO_POINT_LIST: begin
         make_small = 1'b1;
+        make_point = 1'b1;
+        corner0    = current;
+        corner1    = current;
       end
       TOPO_LINE_LIST: begin
         make_small = odd_vertex;
+        corner1    = current;
         load_a     = ~odd_vertex;
       end
       default: begin
         make_small = (vertex_count != 2'd0);
+        corner1    = current;
         load_a     = 1'b1;
       end
     endcase
   end
 
-  // decisions
+  // decisions; a point or line repeats its last vertex as the third corner
   wire [OUTCODE_W-1:0] outcode0 = corner0[HELD_OUTCODE_LSB+:OUTCODE_W];
   wire [OUTCODE_W-1:0] outcode1 = corner1[HELD_OUTCODE_LSB+:OUTCODE_W];
   wire [OUTCODE_W-1:0] outcode2 = corner2[HELD_OUTCODE_LSB+:OUTCODE_W];
   wire triangle_bad = corner0[HELD_BAD] | corner1[HELD_BAD] | corner2[HELD_BAD];
   wire triangle_culled = (outcode0 & outcode1 & outcode2) != 0;
-  wire triangle_clipped = ((outcode0 | outcode1 | outcode2) & CLIP_PLANES) != 0 |
-      corner0[HELD_BAND] | corner1[HELD_BAND] | corner2[HELD_BAND];
+  wire triangle_outside = make_small ?
+      (corner0[HELD_NARROW] | corner1[HELD_NARROW] | corner2[HELD_NARROW]) :
+      (corner0[HELD_BAND] | corner1[HELD_BAND] | corner2[HELD_BAND]);
+  wire triangle_clipped = ((outcode0 | outcode1 | outcode2) & CLIP_PLANES) != 0 | triangle_outside;
 
-  // points and lines are counted as clipped whatever their vertices hold
   wire make_primitive = take_vertex & (make_triangle | make_small);
-  wire primitive_bad = make_triangle & triangle_bad;
-  wire primitive_culled = make_triangle & ~triangle_bad & triangle_culled;
-  wire primitive_clipped = make_small | (~triangle_bad & ~triangle_culled & triangle_clipped);
-  wire emit_triangle = make_primitive & make_triangle & ~triangle_bad & ~triangle_culled &
-      ~triangle_clipped;
+  wire primitive_bad = triangle_bad;
+  wire primitive_culled = ~triangle_bad & triangle_culled;
+  wire primitive_clipped = ~triangle_bad & ~triangle_culled & triangle_clipped;
+  wire emit_triangle = make_primitive & ~triangle_bad & ~triangle_culled & ~triangle_clipped;
+  wire emit_clip = make_primitive & ~make_point & primitive_clipped;
+  wire [1:0] primitive_kind = ~make_small ? KIND_PASS : make_point ? KIND_POINT : KIND_SEGMENT;
 
   // setup token
   reg [255:0] source;
@@ -202,10 +246,24 @@ module chd_clip_assemble (
     end
   end
 
+  // clipper corners as {w, z, y, x}; a segment has no third corner
+  wire [CLIP_CORNER_W-1:0] clip_corner0 = {
+    corner0[HELD_W_LSB+:FP32_W], corner0[HELD_RAW_LSB+:RAW_W]
+  };
+  wire [CLIP_CORNER_W-1:0] clip_corner1 = {
+    corner1[HELD_W_LSB+:FP32_W], corner1[HELD_RAW_LSB+:RAW_W]
+  };
+  wire [CLIP_CORNER_W-1:0] clip_corner2 = make_small ? {CLIP_CORNER_W{1'b0}} :
+      {corner2[HELD_W_LSB+:FP32_W], corner2[HELD_RAW_LSB+:RAW_W]};
+
   // the output register holds while the stage is stalled
   always @(posedge clk) begin
-    if (take_token || emit_triangle) begin
-      out_data <= token;
+    if (take_token || emit_triangle || emit_clip) begin
+      out_data          <= token;
+      out_kind          <= take_token ? KIND_PASS : primitive_kind;
+      out_clip          <= ~take_token & emit_clip;
+      out_clip_segment  <= ~take_token & make_small;
+      out_clip_vertices <= {clip_corner2, clip_corner1, clip_corner0};
     end
   end
 
@@ -219,7 +277,7 @@ module chd_clip_assemble (
       if (flush) begin
         out_valid <= 1'b0;
       end else if (advance) begin
-        out_valid <= take_token | emit_triangle;
+        out_valid <= take_token | emit_triangle | emit_clip;
       end
       clip_count_nan     <= ~flush & make_primitive & primitive_bad;
       clip_count_culled  <= ~flush & make_primitive & primitive_culled;

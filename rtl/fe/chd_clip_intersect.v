@@ -1,0 +1,122 @@
+module chd_clip_intersect (
+    clk,
+    distance_near,
+    distance_far,
+    diff_near,
+    diff_far,
+    sum_near,
+    q,
+    result
+);
+
+  parameter TILE_SIZE = 32;
+  parameter PASS_PRIMS = 2048;
+  parameter SAMPLES = 4;
+  parameter QUADS_PER_CLOCK = 2;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "chd_params.vh"
+  `include "chd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam COMPONENTS = 6;
+  localparam ENTRY_W = COMPONENTS * FP32_W;
+  localparam SIGN = FP32_W - 1;
+
+  // positions, in cycles after the distances are presented; the endpoints
+  // are presented again for the differences and for the final sums
+  localparam Q_AT = FP_ADD_LATENCY;
+  localparam R_AT = Q_AT + FP_RECIP_LATENCY;
+
+  input wire clk;
+  input wire [FP32_W-1:0] distance_near;
+  input wire [FP32_W-1:0] distance_far;
+  input wire [ENTRY_W-1:0] diff_near;
+  input wire [ENTRY_W-1:0] diff_far;
+  input wire [ENTRY_W-1:0] sum_near;
+  output wire [FP32_W-1:0] q;
+  output wire [ENTRY_W-1:0] result;
+
+  function [FP32_W-1:0] negated;
+    input [FP32_W-1:0] value;
+    begin
+      negated = {~value[SIGN], value[SIGN-1:0]};
+    end
+  endfunction
+
+  reg [FP32_W-1:0] distance_at[1:R_AT];
+  integer i;
+
+  always @(posedge clk) begin
+    distance_at[1] <= distance_near;
+    for (i = 2; i <= R_AT; i = i + 1) begin
+      distance_at[i] <= distance_at[i-1];
+    end
+  end
+
+  // t = dE / (dE - dF)
+  wire [FP32_W-1:0] reciprocal;
+  wire [FP32_W-1:0] t;
+
+  chd_fp_add q_add (
+      .clk(clk),
+      .en (1'b1),
+      .a  (distance_near),
+      .b  (negated(distance_far)),
+      .y  (q)
+  );
+
+  chd_fp_recip #(
+      .TILE_SIZE      (TILE_SIZE),
+      .PASS_PRIMS     (PASS_PRIMS),
+      .SAMPLES        (SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) divide (
+      .clk(clk),
+      .en (1'b1),
+      .a  (q),
+      .y  (reciprocal)
+  );
+
+  chd_fp_mul t_mul (
+      .clk(clk),
+      .en (1'b1),
+      .a  (distance_at[R_AT]),
+      .b  (reciprocal),
+      .y  (t)
+  );
+
+  // c = cE + t (cF - cE) for each component
+  wire [ENTRY_W-1:0] diff;
+  wire [ENTRY_W-1:0] product;
+  genvar k;
+
+  generate
+    for (k = 0; k < COMPONENTS; k = k + 1) begin : gen_lerp
+      chd_fp_add diff_add (
+          .clk(clk),
+          .en (1'b1),
+          .a  (diff_far[k*FP32_W+:FP32_W]),
+          .b  (negated(diff_near[k*FP32_W+:FP32_W])),
+          .y  (diff[k*FP32_W+:FP32_W])
+      );
+
+      chd_fp_mul step_mul (
+          .clk(clk),
+          .en (1'b1),
+          .a  (t),
+          .b  (diff[k*FP32_W+:FP32_W]),
+          .y  (product[k*FP32_W+:FP32_W])
+      );
+
+      chd_fp_add sum_add (
+          .clk(clk),
+          .en (1'b1),
+          .a  (sum_near[k*FP32_W+:FP32_W]),
+          .b  (product[k*FP32_W+:FP32_W]),
+          .y  (result[k*FP32_W+:FP32_W])
+      );
+    end
+  endgenerate
+
+endmodule
