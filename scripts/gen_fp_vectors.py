@@ -3,7 +3,9 @@
 
 The block's FP32 rules (denormal inputs flushed, results rounded to 24 bits
 with an unbounded exponent and then flushed or overflowed, one quiet NaN) are
-applied around softfloat's IEEE operations.  Usage:
+applied around softfloat's IEEE operations.  The file holds the operations,
+the per-vertex arithmetic, the clipper's polygons and its output corners.
+Usage:
 
     gen_fp_vectors.py [--seed N] [--count N] [--out FILE]
 
@@ -11,6 +13,7 @@ softfloatpy 1.2.3.post1 must be importable (install it into a venv).
 """
 
 import argparse
+import math
 import os
 import random
 import struct
@@ -208,6 +211,257 @@ def vertex(x, y, z, w, vp):
         zi = 0 if is_nan(zf) or (zf >> 31) else 16777215
     out["Z"] = min(max(zi, 0), 16777215)
     return out
+
+
+CLIP_BAND = from_value(4096.0)
+CLIP_BAND_SEGMENT = from_value(4032.0)
+CLIP_MAX = 10
+ONE = 0x3F800000
+
+
+def clip_distance(v, plane, vp, band):
+    x, y, z, w = v[:4]
+    sx, ox, sy, oy = vp
+    if plane == 0:
+        return fadd(w, fneg(from_value(W_PLANE)))
+    if plane == 1:
+        return z
+    if plane == 2:
+        return fadd(w, fneg(z))
+    if plane == 3:
+        return fadd(fmul(x, sx), fmul(w, fadd(ox, band)))
+    if plane == 4:
+        return fadd(fmul(x, fneg(sx)), fmul(w, fadd(band, fneg(ox))))
+    if plane == 5:
+        return fadd(fmul(y, sy), fmul(w, fadd(oy, band)))
+    return fadd(fmul(y, fneg(sy)), fmul(w, fadd(band, fneg(oy))))
+
+
+def outside(d):
+    return (d >> 31) == 1 and (d & 0x7FFFFFFF) != 0
+
+
+def clip_intersect(a, da, b, db):
+    """Edge intersection from the endpoints in key order; None when not finite."""
+    key_a = tuple(a[:4])
+    key_b = tuple(b[:4])
+    if key_b < key_a:
+        a, da, b, db = b, db, a, da
+    q = fadd(da, fneg(db))
+    if not is_finite(q):
+        return None
+    t = fmul(da, recip(q))
+    out = tuple(fadd(ce, fmul(t, fadd(cf, fneg(ce)))) for ce, cf in zip(a, b))
+    if not all(is_finite(c) for c in out):
+        return None
+    return out
+
+
+def clip(poly, segment, vp, band):
+    """Returns ("kept", vertices), ("empty", []) or ("dropped", [])."""
+    for plane in range(7):
+        dist = [clip_distance(v, plane, vp, band) for v in poly]
+        if not all(is_finite(d) for d in dist):
+            return "dropped", []
+        outs = [outside(d) for d in dist]
+        if not any(outs):
+            continue
+        if all(outs):
+            return "empty", []
+        if segment:
+            cut = clip_intersect(poly[0], dist[0], poly[1], dist[1])
+            if cut is None:
+                return "dropped", []
+            poly = [cut if outs[0] else poly[0], cut if outs[1] else poly[1]]
+            continue
+        result = []
+        for i in range(len(poly)):
+            j = (i + 1) % len(poly)
+            if not outs[i]:
+                result.append(poly[i])
+            if outs[i] != outs[j]:
+                cut = clip_intersect(poly[i], dist[i], poly[j], dist[j])
+                if cut is None:
+                    return "dropped", []
+                result.append(cut)
+        if len(result) > CLIP_MAX:
+            return "dropped", []
+        poly = result
+    return "kept", poly
+
+
+def clip_corner(v, vp):
+    """Divide, viewport and fixed point of an output corner; None drops it."""
+    x, y, z, w, b1, b2 = v
+    sx, ox, sy, oy = vp
+    rw = recip(w)
+    xs = fadd(fmul(fmul(x, rw), sx), ox)
+    ys = fadd(fmul(fmul(y, rw), sy), oy)
+    if not (is_finite(xs) and is_finite(ys)):
+        return None
+
+    def clamp_int(f, lo, hi):
+        n = f2i(f)
+        if n is None:
+            n = 0 if is_nan(f) else (lo if f >> 31 else hi)
+        return min(max(n, lo), hi)
+
+    scale = 0x43800000
+    big = from_value(2.0 ** 20)
+    xi = clamp_int(fmul(xs, scale), GUARD_LO, GUARD_HI)
+    yi = clamp_int(fmul(ys, scale), GUARD_LO, GUARD_HI)
+    zi = clamp_int(fmul(fmul(z, rw), from_value(16777215.0)), 0, 16777215)
+    return xi, yi, zi, w, clamp_int(fmul(b1, big), 0, 2 ** 20), clamp_int(fmul(b2, big), 0, 2 ** 20)
+
+
+def clip_space(px, py, depth, w, vp):
+    """Clip-space vertex that lands on screen (px, py) under vp."""
+    sx, ox, sy, oy = (value(c) for c in vp)
+    return (from_value((px - ox) / sx * w), from_value((py - oy) / sy * w),
+            from_value(depth * w), from_value(w))
+
+
+def clip_cases(rng, count):
+    cases = []
+    pixel_vp = (from_value(512.0), from_value(512.0), from_value(384.0), from_value(384.0))
+
+    def corner(px, py, depth, w, vp=pixel_vp):
+        return clip_space(px, py, depth, w, vp)
+
+    # one plane at a time: w, near, far and each side of the band
+    for _ in range(count // 8):
+        vp = pixel_vp if rng.random() < 0.7 else viewport(rng)
+        kind = rng.randrange(6)
+        tri = []
+        for _ in range(3):
+            px = rng.uniform(-500, 1500)
+            py = rng.uniform(-500, 1200)
+            depth = rng.uniform(0.05, 0.95)
+            w = rng.uniform(0.2, 40.0)
+            tri.append(list(corner(px, py, depth, w, vp)))
+        k = rng.randrange(3)
+        if kind == 0:
+            tri[k][3] = from_value(rng.choice([-1.0, -rng.uniform(0, 5), 0.0, 2.0 ** -21, 2.0 ** -30]))
+        elif kind == 1:
+            tri[k][2] = from_value(-rng.uniform(0, 3) * value(tri[k][3]))
+        elif kind == 2:
+            tri[k][2] = from_value(rng.uniform(1.01, 3) * value(tri[k][3]))
+        elif kind in (3, 4):
+            axis = rng.randrange(2)
+            reach = rng.choice([-1, 1]) * rng.uniform(4100, 60000)
+            sx, ox, sy, oy = (value(c) for c in vp)
+            w = value(tri[k][3])
+            if axis == 0:
+                tri[k][0] = from_value((reach - ox) / sx * w)
+            else:
+                tri[k][1] = from_value((reach - oy) / sy * w)
+        else:
+            for v in tri:
+                v[2] = from_value(rng.uniform(-1, 2) * value(v[3]))
+                v[3] = from_value(rng.choice([1.0, -1.0]) * rng.uniform(0, 10))
+        cases.append(([tuple(v) for v in tri], False, vp))
+
+    # the reversed-depth floor: one corner behind the eye at w = -1
+    for _ in range(count // 16):
+        n = rng.uniform(0.01, 0.5)
+        far = rng.uniform(5, 100)
+        tri = [(from_value(-far), from_value(-1.0), from_value(n), from_value(far)),
+               (from_value(far), from_value(-1.0), from_value(n), from_value(far)),
+               (from_value(rng.uniform(-2, 2)), from_value(-1.0), from_value(n), from_value(-1.0))]
+        rng.shuffle(tri)
+        cases.append((tri, False, pixel_vp))
+
+    # many planes at once, up to the largest polygon
+    for _ in range(count // 8):
+        tri = []
+        for _ in range(3):
+            w = rng.uniform(-2, 6)
+            tri.append((from_value(rng.uniform(-12, 12) * abs(w)), from_value(rng.uniform(-12, 12) * abs(w)),
+                        from_value(rng.uniform(-1, 2) * abs(w)), from_value(w)))
+        cases.append((tri, False, (from_value(400.0), from_value(0.0), from_value(400.0), from_value(0.0))))
+
+    # the largest polygon: a triangle around the guard-band square cuts three of
+    # its corners, and the near and far planes each cut one more vertex
+    band_vp = (from_value(400.0), from_value(0.0), from_value(400.0), from_value(0.0))
+    reach = 4096.0 / 400.0
+    for _ in range(count // 32):
+        radius = rng.uniform(2.05, 2.7) * reach
+        turn = rng.uniform(0, 2 * math.pi)
+        tri = [(radius * math.cos(turn + 2 * math.pi * k / 3), radius * math.sin(turn + 2 * math.pi * k / 3))
+               for k in range(3)]
+        flat = [(from_value(px), from_value(py), from_value(0.5), ONE) for px, py in tri]
+        _, ring = clip(weights_of(flat), False, band_vp, CLIP_BAND)
+        angle = rng.uniform(0, 2 * math.pi)
+        along = sorted(value(v[0]) * math.cos(angle) + value(v[1]) * math.sin(angle) for v in ring)
+        if len(along) < 4:
+            continue
+        near = along[0] + rng.uniform(0.2, 0.8) * (along[1] - along[0])
+        far = along[-1] - rng.uniform(0.2, 0.8) * (along[-1] - along[-2])
+        corners = []
+        for px, py in tri:
+            depth = (px * math.cos(angle) + py * math.sin(angle) - near) / (far - near)
+            corners.append((from_value(px), from_value(py), from_value(depth), ONE))
+        cases.append((corners, False, band_vp))
+
+    # segments through the same planes
+    for _ in range(count // 8):
+        seg = []
+        for _ in range(2):
+            w = rng.uniform(-1, 8)
+            seg.append((from_value(rng.uniform(-15, 15) * abs(w)), from_value(rng.uniform(-15, 15) * abs(w)),
+                        from_value(rng.uniform(-0.5, 1.5) * abs(w)), from_value(w)))
+        cases.append((seg, True, (from_value(400.0), from_value(0.0), from_value(400.0), from_value(0.0))))
+
+    # special values: zero distances, signed zeros, denormals, huge and non-finite results
+    specials = [0x00000000, 0x80000000, 0x00000001, 0x80000001, from_value(W_PLANE),
+                from_value(W_PLANE) - 1, 0x7F7FFFFF, 0xFF7FFFFF, 0x7E000000, ONE]
+    for _ in range(count // 8):
+        tri = []
+        for _ in range(3):
+            v = [from_value(rng.uniform(-3, 3)), from_value(rng.uniform(-3, 3)), from_value(rng.uniform(-1, 2)),
+                 from_value(rng.uniform(-1, 3))]
+            for _ in range(rng.randrange(3)):
+                v[rng.randrange(4)] = rng.choice(specials)
+            tri.append(tuple(v))
+        segment = rng.random() < 0.2
+        cases.append((tri[:2] if segment else tri, segment, (from_value(400.0), from_value(0.0), from_value(400.0),
+                                                from_value(0.0))))
+
+    # two triangles on one edge, in both orders, must give the same cut
+    for _ in range(count // 16):
+        p = corner(rng.uniform(0, 1000), rng.uniform(0, 700), -0.3, rng.uniform(0.5, 4))
+        q = corner(rng.uniform(0, 1000), rng.uniform(0, 700), 0.5, rng.uniform(0.5, 4))
+        r = corner(rng.uniform(0, 1000), rng.uniform(0, 700), 0.5, rng.uniform(0.5, 4))
+        s = corner(rng.uniform(0, 1000), rng.uniform(0, 700), 0.5, rng.uniform(0.5, 4))
+        cases.append(([p, q, r], False, pixel_vp))
+        cases.append(([q, p, s], False, pixel_vp))
+    return cases
+
+
+def weights_of(corners):
+    zero = 0
+    base = [(zero, zero), (ONE, zero), (zero, ONE)]
+    return [tuple(flush(c) for c in v) + base[i] for i, v in enumerate(corners)]
+
+
+def clip_line(corners, segment, vp):
+    poly = weights_of(corners)
+    outcome, result = clip(poly, segment, vp, CLIP_BAND_SEGMENT if segment else CLIP_BAND)
+    fields = ["S" if segment else "T"] + [hex32(c) for c in vp]
+    for v in corners:
+        fields += [hex32(c) for c in v]
+    out = [outcome, str(len(result))]
+    for v in result:
+        out += [hex32(c) for c in v]
+    return "clip " + " ".join(fields) + " : " + " ".join(out), result if outcome == "kept" else []
+
+
+def corner_line(v, vp):
+    out = clip_corner(v, vp)
+    fields = [hex32(c) for c in v] + [hex32(c) for c in vp]
+    result = "drop" if out is None else " ".join(str(out[i]) for i in range(3)) + " " + hex32(out[3]) + \
+        " " + " ".join(str(out[i]) for i in (4, 5))
+    return "corner " + " ".join(fields) + " : " + result
 
 
 def hex32(b):
@@ -409,11 +663,21 @@ def main():
         " GUARD XI YI ZI",
         "# outcode bits: 0 left, 1 right, 2 bottom, 3 top, 4 near, 5 far, 6 w-plane;"
         " '-' where the specification computes no value",
+        "# clip T|S SCALE_X OFFSET_X SCALE_Y OFFSET_Y (X Y Z W) per corner : kept|empty|dropped N"
+        " (X Y Z W B1 B2) per output vertex",
+        "# corner X Y Z W B1 B2 SCALE_X OFFSET_X SCALE_Y OFFSET_Y : XI YI ZI W WEIGHT1 WEIGHT2 | drop",
     ]
     lines += op_vectors(rng, args.count)
     cases = special_vertices(rng) + guard_edge_vertices(rng) + random_vertices(rng, args.count)
     for v, vp in cases:
         lines.append(vertex_line(v, vp))
+    corners = []
+    for polygon, segment, vp in clip_cases(rng, args.count):
+        line, result = clip_line(polygon, segment, vp)
+        lines.append(line)
+        corners += [(v, vp) for v in result]
+    for v, vp in corners:
+        lines.append(corner_line(v, vp))
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")
     print("wrote %d lines to %s" % (len(lines), args.out))

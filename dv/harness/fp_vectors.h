@@ -185,6 +185,114 @@ inline void check_vertex(const std::string& line, model::Model& m, uint32_t& rin
   }
 }
 
+// clipper polygons of the model against the vectors
+inline void check_clip(const std::string& line, FpVectorResult& res) {
+  std::istringstream in(line);
+  std::string tag, kind, word;
+  in >> tag >> kind;
+  const bool segment = kind == "S";
+  uint32_t vp[4];
+  for (auto& x : vp) {
+    in >> word;
+    x = fpv_hex(word);
+  }
+  std::vector<model::ClipVertex> poly;
+  while (in >> word && word != ":") {
+    model::ClipVertex v;
+    v.x = model::flush_denormal(fpv_hex(word));
+    in >> word;
+    v.y = model::flush_denormal(fpv_hex(word));
+    in >> word;
+    v.z = model::flush_denormal(fpv_hex(word));
+    in >> word;
+    v.w = model::flush_denormal(fpv_hex(word));
+    poly.push_back(v);
+  }
+  if (poly.size() > 1) poly[1].b1 = fp::kOne;
+  if (poly.size() > 2) poly[2].b2 = fp::kOne;
+  std::string outcome;
+  size_t count = 0;
+  in >> outcome >> count;
+  std::vector<uint32_t> want;
+  while (in >> word) want.push_back(fpv_hex(word));
+
+  const model::Viewport viewport{vp[0], vp[1], vp[2], vp[3]};
+  const model::ClipOutcome got =
+      model::clip_polygon(&poly, segment, viewport, segment ? model::kGuardBandSegment : model::kGuardBand);
+  const char* got_name = got == model::ClipOutcome::kKept ? "kept" : (got == model::ClipOutcome::kEmpty ? "empty" : "dropped");
+  ++res.checked;
+  char buf[200];
+  if (outcome != got_name) {
+    std::snprintf(buf, sizeof buf, "clip: model %s, vectors %s", got_name, outcome.c_str());
+    res.fail(line, buf);
+    return;
+  }
+  if (got != model::ClipOutcome::kKept) return;
+  if (poly.size() != count || want.size() != 6 * count) {
+    std::snprintf(buf, sizeof buf, "clip: model %zu vertices, vectors %zu", poly.size(), count);
+    res.fail(line, buf);
+    return;
+  }
+  for (size_t i = 0; i < count; ++i) {
+    const uint32_t seen[6] = {poly[i].x, poly[i].y, poly[i].z, poly[i].w, poly[i].b1, poly[i].b2};
+    for (int c = 0; c < 6; ++c) {
+      if (seen[c] != want[6 * i + size_t(c)]) {
+        std::snprintf(buf, sizeof buf, "clip: vertex %zu component %d model 0x%08x, vectors 0x%08x", i, c, seen[c],
+                      want[6 * i + size_t(c)]);
+        res.fail(line, buf);
+        return;
+      }
+    }
+  }
+}
+
+// divide, viewport and fixed point of a clipped corner
+inline void check_corner(const std::string& line, FpVectorResult& res) {
+  std::istringstream in(line);
+  std::string tag, word;
+  in >> tag;
+  uint32_t v[6], vp[4];
+  for (auto& x : v) {
+    in >> word;
+    x = fpv_hex(word);
+  }
+  for (auto& x : vp) {
+    in >> word;
+    x = fpv_hex(word);
+  }
+  in >> word;
+  std::string first;
+  in >> first;
+  model::ClipVertex cv;
+  cv.x = v[0];
+  cv.y = v[1];
+  cv.z = v[2];
+  cv.w = v[3];
+  cv.b1 = v[4];
+  cv.b2 = v[5];
+  model::ClipCorner corner;
+  const bool kept = model::clip_corner(cv, model::Viewport{vp[0], vp[1], vp[2], vp[3]}, &corner);
+  ++res.checked;
+  char buf[200];
+  if (first == "drop") {
+    if (kept) res.fail(line, "corner: model keeps a corner the vectors drop");
+    return;
+  }
+  if (!kept) {
+    res.fail(line, "corner: model drops the corner");
+    return;
+  }
+  long long want_x = std::atoll(first.c_str()), want_y, want_z, want_w1, want_w2;
+  std::string w_hex;
+  in >> want_y >> want_z >> w_hex >> want_w1 >> want_w2;
+  if (corner.screen.x != want_x || corner.screen.y != want_y || (long long)corner.screen.z != want_z ||
+      corner.w != fpv_hex(w_hex) || (long long)corner.weight1 != want_w1 || (long long)corner.weight2 != want_w2) {
+    std::snprintf(buf, sizeof buf, "corner: model %d %d %u %08x %u %u", corner.screen.x, corner.screen.y,
+                  corner.screen.z, corner.w, corner.weight1, corner.weight2);
+    res.fail(line, buf);
+  }
+}
+
 // returns false when the file is missing; res holds the tally
 inline bool check_fp_vector_file(model::Model* m, FpVectorResult& res,
                                  const std::string& name = "fp32_vertex_vectors.txt") {
@@ -206,6 +314,10 @@ inline bool check_fp_vector_file(model::Model* m, FpVectorResult& res,
     ++res.lines;
     if (line.compare(0, 7, "vertex ") == 0) {
       if (m) check_vertex(line, *m, ring_offset, viewport, res);
+    } else if (line.compare(0, 5, "clip ") == 0) {
+      check_clip(line, res);
+    } else if (line.compare(0, 7, "corner ") == 0) {
+      check_corner(line, res);
     } else {
       check_fp_ops(line, res);
     }

@@ -224,6 +224,100 @@ inline void random_triangle(Rng& rng, int width, int height, double max_size, mo
   }
 }
 
+// a corner that needs the clipper, placed around pixel (px, py): behind the
+// near plane, past the far plane, behind the eye, at w close to zero, or
+// beyond the guard band
+inline model::Beat clipped_vertex(Rng& rng, double px, double py, int width, int height) {
+  const double w = rng.uniform(0.5, 3.0);
+  switch (rng.range(0, 4)) {
+    case 0: {
+      model::Beat b = clip_vertex(px, py, 0.5, w, width, height);
+      b.z = fbits((float)(-rng.uniform(0.02, 2.0) * w));
+      return b;
+    }
+    case 1: {
+      model::Beat b = clip_vertex(px, py, 0.5, w, width, height);
+      b.z = fbits((float)(rng.uniform(1.02, 3.0) * w));
+      return b;
+    }
+    case 2: {
+      model::Beat b = clip_vertex(px, py, 0.5, w, width, height);
+      const double behind = -rng.uniform(0.05, 3.0);
+      b.x = fbits((float)(bitsf(b.x) / w * -behind));
+      b.y = fbits((float)(bitsf(b.y) / w * -behind));
+      b.z = fbits((float)(rng.uniform(0.0, 1.0) * -behind));
+      b.w = fbits((float)behind);
+      return b;
+    }
+    case 3: {
+      static const uint32_t tiny[] = {0x35800000u, 0x357fffffu, 0x35800001u, 0x34800000u, 0x30000000u,
+                                      0x00000000u, 0x80000000u, 0xb5800000u, 0x00400000u};
+      model::Beat b = clip_vertex(px, py, 0.5, 1.0, width, height);
+      b.w = tiny[rng.range(0, (int64_t)(sizeof(tiny) / sizeof(tiny[0])) - 1)];
+      b.z = fbits(bitsf(b.w) * 0.5f);
+      return b;
+    }
+    default: {
+      const double reach = rng.uniform(4100.0, 60000.0) * (rng.chance(0.5) ? 1.0 : -1.0);
+      return rng.chance(0.5) ? clip_vertex(reach, py, rng.uniform(0.1, 0.9), w, width, height)
+                             : clip_vertex(px, reach, rng.uniform(0.1, 0.9), w, width, height);
+    }
+  }
+}
+
+// random triangle that needs the clipper and keeps a corner inside the
+// target, so part of it is usually drawn
+inline void random_clipped_triangle(Rng& rng, int width, int height, model::Beat out[3]) {
+  const double cx = rng.uniform(0, width), cy = rng.uniform(0, height);
+  const double spread = rng.uniform(4.0, 200.0);
+  const int keep = (int)rng.range(0, 2);
+  const int clipped = (int)rng.range(1, 2);
+  for (int i = 0; i < 3; ++i) {
+    const double px = cx + rng.uniform(-spread, spread), py = cy + rng.uniform(-spread, spread);
+    const bool cut = i != keep && (clipped == 2 || i == (keep + 1) % 3);
+    out[i] = cut ? clipped_vertex(rng, px, py, width, height)
+                 : clip_vertex(px, py, rng.uniform(0.05, 0.95), rng.uniform(0.5, 3.0), width, height);
+  }
+}
+
+// a draw of any topology with restarts, in which about clip_share of the
+// vertices need the clipper; POINT_SIZE is drawn anew for points and lines
+inline void random_mixed_draw(Scene& s, Rng& rng, const TargetSetup& t, int vertices, double clip_share) {
+  const int topology = (int)rng.range(0, 5);
+  if (topology >= kPointList) {
+    const uint32_t size = (uint32_t)rng.range(0x100, rng.chance(0.8) ? 0x800 : 0x4000);
+    const uint32_t width = rng.chance(0.2) ? 0u : (uint32_t)rng.range(0x100, rng.chance(0.8) ? 0x600 : 0x4000);
+    s.set_word(7, size | (width << 16));
+  }
+  std::vector<model::Beat> beats;
+  double cx = rng.uniform(0, t.width), cy = rng.uniform(0, t.height);
+  const double spread = rng.uniform(3.0, 120.0);
+  for (int i = 0; i < vertices; ++i) {
+    if (rng.chance(0.04)) beats.push_back(restart_beat());
+    if (rng.chance(0.15)) {
+      cx = rng.uniform(0, t.width);
+      cy = rng.uniform(0, t.height);
+    }
+    double px, py;
+    if (topology == kTriFan && (beats.empty() || beats.back().restart)) {
+      px = cx;
+      py = cy;
+    } else if (topology == kTriFan) {
+      const double a = 6.2831853 * rng.uniform();
+      px = cx + spread * std::cos(a);
+      py = cy + spread * std::sin(a);
+    } else {
+      px = cx + rng.uniform(-spread, spread);
+      py = cy + rng.uniform(-spread, spread);
+    }
+    beats.push_back(rng.chance(clip_share)
+                        ? clipped_vertex(rng, px, py, t.width, t.height)
+                        : clip_vertex(px, py, rng.uniform(0.05, 0.95), rng.uniform(0.5, 3.0), t.width, t.height));
+  }
+  if (beats.empty() || beats.back().restart) beats.push_back(clip_vertex(cx, cy, 0.5, 1.0, t.width, t.height));
+  s.draw(topology, beats);
+}
+
 }  // namespace chd
 
 #endif

@@ -135,7 +135,6 @@ struct PrimRecord {
   uint32_t rarea = 0;
   int state_index = 0;
   bool no_cull = false;  // from a point or line
-  bool exact = true;     // false when the clipper or point/line expansion made it
   // source record
   uint32_t prim_in_draw = 0;
   uint32_t draw_in_frame = 0;
@@ -157,6 +156,8 @@ struct Fault {
   uint16_t prim = 0xFFFF;
   uint32_t addr = 0;
   uint32_t context = 0;
+  // ring offset of the packet being decoded when the fault was raised
+  uint32_t packet_offset = 0;
   // other addresses that the specification also allows for this fault
   std::vector<uint32_t> alt_addr;
 };
@@ -182,7 +183,6 @@ struct Pass {
   bool first = false;
   bool last = false;
   bool flushed = false;  // ended; an open pass at the end of input is not
-  bool exact = true;     // false when a record came from the clipper or a point/line
   uint32_t base = 0;
   RtState rt;
   std::vector<PrimRecord> prims;      // index = primitive ID
@@ -203,6 +203,68 @@ struct Pass {
   // every byte the front end must write for this pass: records, state records
   // and the nonzero fine words
   void for_each_write(const Build& b, const std::function<void(uint32_t, uint8_t)>& fn) const;
+};
+
+// clipper vertex: flushed position and the weights of source vertices 1 and 2
+
+struct ClipVertex {
+  uint32_t x = 0;
+  uint32_t y = 0;
+  uint32_t z = 0;
+  uint32_t w = 0;
+  uint32_t b1 = 0;
+  uint32_t b2 = 0;
+};
+
+// a corner of the clipped polygon after the divide and viewport
+struct ClipCorner {
+  ScreenVertex screen;
+  uint32_t w = 0;
+  uint32_t weight1 = 0;  // 20 fraction bits
+  uint32_t weight2 = 0;
+};
+
+struct Viewport {
+  uint32_t scale_x = 0;
+  uint32_t offset_x = 0;
+  uint32_t scale_y = 0;
+  uint32_t offset_y = 0;
+};
+
+enum class ClipOutcome { kKept, kEmpty, kDropped };
+
+// planes that cut (bit per plane: w, near, far, x low, x high, y low, y high)
+// and the largest polygon, for tests that must reach a case
+struct ClipTrace {
+  uint32_t planes_cut = 0;
+  int max_vertices = 0;
+};
+
+// guard band of the clipper planes in pixels, FP32; segments are clipped
+// closer in so that their expansion stays inside the band
+const uint32_t kGuardBand = 0x45800000u;         // 4096.0
+const uint32_t kGuardBandSegment = 0x457C0000u;  // 4032.0
+
+inline uint32_t flush_denormal(uint32_t a) { return ((a >> 23) & 0xFF) == 0 ? (a & 0x80000000u) : a; }
+
+// Sutherland-Hodgman over the seven planes; a triangle's polygon or a
+// segment's two ends, replaced by the result
+ClipOutcome clip_polygon(std::vector<ClipVertex>* polygon, bool segment, const Viewport& vp, uint32_t band,
+                         ClipTrace* trace = nullptr);
+
+// divide, viewport and fixed point of an output corner; false drops the primitive
+bool clip_corner(const ClipVertex& v, const Viewport& vp, ClipCorner* corner);
+
+// what the clipper did over a run, out of every primitive assembled
+struct ClipStats {
+  uint64_t assembled = 0;
+  uint64_t kept = 0;
+  uint64_t empty = 0;
+  uint64_t dropped = 0;
+  uint64_t fan_triangles = 0;
+  uint64_t segments = 0;
+  uint32_t planes_cut = 0;
+  int max_vertices = 0;
 };
 
 // shader request seen by the model
@@ -252,7 +314,6 @@ struct Surface {
 struct Frame {
   int index = 0;
   bool ended = false;  // END_FRAME seen
-  bool exact = true;
   std::vector<int> passes;  // indexes into the pass list
   RtState rt;
   Surface color;          // resolved render target
@@ -289,9 +350,14 @@ class Model {
   // render every frame that has ended and is not yet rendered
   void render();
 
-  // software clears the fault: the next draw opens a new frame, buffers
-  // restart at 0, and open work is dropped
+  // software clears the fault: state words return to their reset values,
+  // open work is dropped, and the next draw or END_FRAME opens a new frame
+  // whose first pass takes number 0 in buffer 0
   void clear_fault();
+
+  // number and buffer of the next pass, for a model that takes over from a
+  // block that has already run passes without a fault
+  void set_next_pass(int number, int buffer);
 
   const std::vector<Pass>& passes() const { return passes_; }
   const std::vector<Frame>& frames() const { return frames_; }
@@ -300,6 +366,10 @@ class Model {
   bool faulted() const { return faulted_; }
   const StateVector& state() const { return state_; }
   uint32_t frame_count() const { return frames_done_; }
+  const ClipStats& clip_stats() const { return clip_stats_; }
+  Viewport viewport() const {
+    return Viewport{state_[kVpScaleX], state_[kVpOffsetX], state_[kVpScaleY], state_[kVpOffsetY]};
+  }
 
   // pieces the tests also use directly
 
@@ -325,10 +395,14 @@ class Model {
   void latch_frame();
   void open_pass();
   void end_pass(bool last);
-  void emit_triangle(const ScreenVertex v[3], bool no_cull, bool exact, const uint32_t w[3],
+  void emit_triangle(const ScreenVertex v[3], bool no_cull, const uint32_t w[3],
                      const uint32_t weight1[3], const uint32_t weight2[3]);
   void assemble_draw(int topology, const std::vector<Beat>& beats);
   void primitive(int topology, const std::vector<const Beat*>& verts);
+  void clip_triangle(const std::vector<const Beat*>& verts);
+  void clip_segment(const std::vector<const Beat*>& verts);
+  // point (a == b) or line from a to b, expanded to two triangles
+  void expand(const ClipCorner& a, const ClipCorner& b, bool point);
   uint32_t ring_address(uint32_t dword_index) const;
 
   void render_frame(Frame& frame);
@@ -343,6 +417,7 @@ class Model {
   // front-end progress
   std::vector<uint32_t> pending_dwords_;
   uint32_t pending_offset_ = 0;
+  uint32_t packet_offset_ = 0;
   std::vector<Beat> pending_beats_;
   size_t beat_pos_ = 0;
   bool faulted_ = false;
@@ -363,6 +438,7 @@ class Model {
   std::vector<Frame> frames_;
   Counters counters_;
   std::vector<Fault> faults_;
+  ClipStats clip_stats_;
 };
 
 // rasterization pieces shared by the model and the invariant checks

@@ -149,6 +149,7 @@ void Model::fault(uint8_t code, uint32_t addr, uint16_t prim) {
   f.prim = prim;
   f.addr = addr;
   f.context = regs_.context;
+  f.packet_offset = packet_offset_;
   faults_.push_back(f);
   faulted_ = true;
 }
@@ -177,8 +178,11 @@ bool Model::state_word_ok(int index, uint32_t value) const {
     case kBlendConstRg:
     case kBlendConstBa:
       return half_finite(value & 0xFFFF) && half_finite(value >> 16);
-    case kPointSize:
-      return (value >> 16) == 0 && value >= 0x100 && value <= 0x4000;
+    case kPointSize: {
+      const uint32_t size = value & 0xFFFF;
+      const uint32_t width = value >> 16;
+      return size >= 0x100 && size <= 0x4000 && (width == 0 || (width >= 0x100 && width <= 0x4000));
+    }
     case kVpScaleX:
     case kVpOffsetX:
     case kVpScaleY:
@@ -256,8 +260,6 @@ void Model::end_pass(bool last) {
 }
 
 // per-vertex arithmetic
-
-static uint32_t flush_denormal(uint32_t a) { return ((a >> 23) & 0xFF) == 0 ? (a & 0x80000000u) : a; }
 
 Model::VertexResult Model::transform(const Beat& beat) const {
   VertexResult r;
@@ -399,7 +401,7 @@ std::vector<std::pair<int, int>> Model::bin_tiles(const PrimRecord& rec, const R
 
 // primitives to setup, ids and records
 
-void Model::emit_triangle(const ScreenVertex v[3], bool no_cull, bool exact, const uint32_t w[3],
+void Model::emit_triangle(const ScreenVertex v[3], bool no_cull, const uint32_t w[3],
                           const uint32_t weight1[3], const uint32_t weight2[3]) {
   if (faulted_) return;
   PrimRecord rec;
@@ -446,17 +448,12 @@ void Model::emit_triangle(const ScreenVertex v[3], bool no_cull, bool exact, con
   }
   rec.state = pass.state_records.back();
   rec.state_index = int(pass.state_records.size()) - 1;
-  rec.exact = exact;
   rec.prim_in_draw = prim_in_draw_;
   rec.draw_in_frame = draw_in_frame_ - 1;
   for (int k = 0; k < 3; ++k) {
     rec.corner_w[k] = w[k];
     rec.weight1[k] = weight1[k];
     rec.weight2[k] = weight2[k];
-  }
-  if (!exact) {
-    pass.exact = false;
-    frames_[size_t(pass.frame)].exact = false;
   }
 
   int id = int(pass.prims.size());
@@ -474,14 +471,17 @@ void Model::emit_triangle(const ScreenVertex v[3], bool no_cull, bool exact, con
 static const uint32_t kWeightOne = 0x100000;
 
 void Model::primitive(int topology, const std::vector<const Beat*>& verts) {
-  // no clipper, point or line expansion in this revision: counted and dropped
-  if (topology >= 3) {
-    ++counters_.clipped;
-    return;
-  }
-
+  ++clip_stats_.assembled;
   std::vector<VertexResult> r;
   for (const Beat* b : verts) r.push_back(transform(*b));
+
+  // points and lines keep their expansion inside the guard band
+  const bool small = topology >= 3;
+  const int32_t narrow_lo = -(1 << 20) + (1 << 14);
+  const int32_t narrow_hi = (1 << 20) - (1 << 14) - 1;
+  auto outside_narrow = [&](const VertexResult& v) {
+    return v.screen.x < narrow_lo || v.screen.x > narrow_hi || v.screen.y < narrow_lo || v.screen.y > narrow_hi;
+  };
 
   bool bad = false;
   uint32_t all = 0x7F;
@@ -489,7 +489,7 @@ void Model::primitive(int topology, const std::vector<const Beat*>& verts) {
   for (const auto& v : r) {
     bad = bad || v.bad;
     all &= v.outcode;
-    to_clipper = to_clipper || (v.outcode & (16 | 32 | 64)) || v.outside_guard;
+    to_clipper = to_clipper || (v.outcode & (16 | 32 | 64)) || v.outside_guard || (small && outside_narrow(v));
   }
   if (bad) {
     ++counters_.nan;
@@ -501,6 +501,25 @@ void Model::primitive(int topology, const std::vector<const Beat*>& verts) {
   }
   if (to_clipper) {
     ++counters_.clipped;
+    if (topology == 3) return;
+    if (small)
+      clip_segment(verts);
+    else
+      clip_triangle(verts);
+    return;
+  }
+
+  if (small) {
+    ClipCorner end[2];
+    for (size_t k = 0; k < verts.size(); ++k) {
+      end[k].screen = r[k].screen;
+      end[k].w = flush_denormal(verts[k]->w);
+    }
+    end[1].weight1 = kWeightOne;
+    if (topology == 3)
+      expand(end[0], end[0], true);
+    else
+      expand(end[0], end[1], false);
     return;
   }
 
@@ -508,7 +527,7 @@ void Model::primitive(int topology, const std::vector<const Beat*>& verts) {
   uint32_t w[3] = {flush_denormal(verts[0]->w), flush_denormal(verts[1]->w), flush_denormal(verts[2]->w)};
   uint32_t w1[3] = {0, kWeightOne, 0};
   uint32_t w2[3] = {0, 0, kWeightOne};
-  emit_triangle(v, false, true, w, w1, w2);
+  emit_triangle(v, false, w, w1, w2);
 }
 
 // primitive assembly
@@ -569,6 +588,7 @@ bool Model::run(const std::vector<uint32_t>& dwords, uint32_t ring_offset, const
   while (i < n && !faulted_) {
     uint32_t header = dwords[i];
     uint32_t addr = ring_address(uint32_t(i));
+    packet_offset_ = addr - regs_.ring_base;
     uint32_t op = header & 0xFF;
     if (op == 0x00) {
       if (header >> 24) return fault(1, addr), false;
@@ -641,18 +661,24 @@ bool Model::run(const std::vector<uint32_t>& dwords, uint32_t ring_offset, const
 
 void Model::clear_fault() {
   faulted_ = false;
-  // an aborted pass keeps its number
-  if (pass_started_) ++pass_number_;
+  pass_number_ = 0;
   pass_started_ = false;
   pass_open_ = false;
   if (frame_open_) frame_open_ = false;
   next_buffer_ = 0;
+  state_.fill(0);
+  state_[kPointSize] = 0x100;
   state_dirty_ = true;
   window_fault_ = false;
   // frames not rendered by now were abandoned by the abort
   rendered_frames_ = int(frames_.size());
   pending_beats_.clear();
   beat_pos_ = 0;
+}
+
+void Model::set_next_pass(int number, int buffer) {
+  pass_number_ = uint32_t(number) & 0xFF;
+  next_buffer_ = buffer & 1;
 }
 
 }  // namespace model

@@ -794,8 +794,8 @@ void test_fe(const Build& build) {
     expect_eq(c.zero_area, 1u, "CNT_ZERO_AREA");
     expect_eq(c.face, 1u, "CNT_FACE");
     expect_eq(c.off_target, 1u, "CNT_OFF_TARGET");
-    expect_eq(c.prims, 1u, "CNT_PRIMS counts the drawn triangle alone");
-    expect_eq(uint32_t(m.passes()[0].prims.size()), 1u, "the clipped primitive is dropped");
+    expect_eq(c.prims, 3u, "CNT_PRIMS counts the two fan triangles of the clipped one and the drawn one");
+    expect_eq(uint32_t(m.passes()[0].prims.size()), 3u, "the near plane cuts one corner off, leaving a fan of two");
   }
 
   // faults
@@ -1036,6 +1036,189 @@ void test_passes(uint64_t seed) {
   expect(a.frames()[0].depth_samples == b.frames()[0].depth_samples, "split frame depth as one pass");
 }
 
+// clipper and point and line expansion
+
+// hits of every sample of a width x height target in a frame's requests
+std::vector<int> sample_hits(const Frame& f, int samples, int width, int height) {
+  std::vector<int> hits(size_t(width * height * samples), 0);
+  for (const auto& r : f.requests) {
+    for (int p = 0; p < 4; ++p) {
+      const int px = int(r.x) + (p & 1), py = int(r.y) + (p >> 1);
+      for (int s = 0; s < samples; ++s)
+        if ((r.coverage >> (4 * p + s)) & 1) ++hits[size_t((py * width + px) * samples + s)];
+    }
+  }
+  return hits;
+}
+
+void test_clip(const Build& build) {
+  Target t;
+  const int n = build.samples;
+  auto sample_at = [&](int px, int py, int s, int64_t* x, int64_t* y) {
+    int dx, dy;
+    sample_offset(n, s, &dx, &dy);
+    *x = 256 * int64_t(px) + dx;
+    *y = 256 * int64_t(py) + dy;
+  };
+
+  // a point covers exactly its square, a size of 3.5 pixels at a quarter-pixel centre
+  {
+    Program p;
+    p.standard(t);
+    p.set(7, {0x380});
+    p.draw(3, {vertex(20.25, 30.75, 0.5)});
+    p.end_frame();
+    Model m = run_program(build, p);
+    expect_eq(uint32_t(m.passes()[0].prims.size()), 2u, "a point is two triangles");
+    expect(m.passes()[0].prims.size() == 2 && m.passes()[0].prims[0].no_cull && m.passes()[0].prims[1].no_cull,
+           "point triangles are never face-culled");
+    const std::vector<int> hits = sample_hits(m.frames()[0], n, t.width, t.height);
+    const int64_t x = 256 * 20 + 64, y = 256 * 30 + 192, h = 0x380 >> 1;
+    bool exact = true;
+    for (int py = 0; py < t.height; ++py)
+      for (int px = 0; px < t.width; ++px)
+        for (int s = 0; s < n; ++s) {
+          int64_t sx, sy;
+          sample_at(px, py, s, &sx, &sy);
+          const bool in = sx >= x - h && sx < x - h + 0x380 && sy >= y - h && sy < y - h + 0x380;
+          exact = exact && hits[size_t((py * t.width + px) * n + s)] == (in ? 1 : 0);
+        }
+    expect(exact, "point covers the samples of its square once each");
+  }
+
+  // lines: x-major, y-major and the 45-degree tie, two pixels wide; the
+  // diagonal of the two triangles covers nothing twice
+  {
+    Program p;
+    p.standard(t);
+    p.set(7, {0x02000100});
+    p.draw(5, {vertex(5.5, 5.5), vertex(40.25, 17.75), vertex(33.0, 60.0), vertex(3.0, 30.0)});
+    p.end_frame();
+    Model m = run_program(build, p);
+    const Pass& pass = m.passes()[0];
+    expect_eq(uint32_t(pass.prims.size()), 6u, "three lines of a strip are six triangles");
+    if (pass.prims.size() == 6) {
+      const ScreenVertex* a = pass.prims[0].v;
+      expect(a[0].x == 256 * 5 + 128 && a[0].y == 256 * 5 + 128 - 256 && a[1].x == 256 * 40 + 64 &&
+                 a[1].y == 256 * 17 + 192 - 256 && a[2].y == 256 * 17 + 192 + 256,
+             "x-major line widened in y from its ends");
+      const ScreenVertex* b = pass.prims[2].v;
+      expect(b[0].x == 256 * 40 + 64 - 256 && b[0].y == 256 * 17 + 192 && b[2].x == 256 * 33 + 256,
+             "y-major line widened in x");
+      const ScreenVertex* c = pass.prims[4].v;
+      expect(c[0].y == 256 * 60 - 256 && c[0].x == 256 * 33, "a 45-degree line is x-major");
+      expect_eq(pass.prims[1].weight1[2], 0u, "corner Q3 takes the first end's weight");
+      expect_eq(pass.prims[0].weight1[1], 0x100000u, "corner Q1 takes the second end's weight");
+      for (int k = 0; k < 3; ++k)
+        expect(check_watertight(pass.prims[2 * k].v, pass.prims[2 * k + 1].v, n, 0, 0, t.width - 1, t.height - 1)
+                   .empty(),
+               "the two triangles of a line share their diagonal watertight");
+    }
+    expect_eq(m.counters().clipped, 0u, "lines inside the band are not clipped");
+  }
+
+  // a triangle with one corner behind the near plane becomes a fan of two
+  // whose new corners lie on z = 0
+  {
+    Program p;
+    p.standard(t);
+    p.draw(0, {vertex(4, 4, -1.0), vertex(60, 8, 1.0), vertex(8, 60, 1.0)});
+    p.end_frame();
+    Model m = run_program(build, p);
+    expect_eq(m.counters().clipped, 1u, "near-plane triangle counted in CNT_CLIPPED");
+    const Pass& pass = m.passes()[0];
+    expect_eq(uint32_t(pass.prims.size()), 2u, "fan of two");
+    if (pass.prims.size() == 2) {
+      const PrimRecord& a = pass.prims[0];
+      const PrimRecord& b = pass.prims[1];
+      // corners P0 = cut on (V0, V1), V1, V2, cut on (V2, V0): fan (P0 P1 P2), (P0 P2 P3)
+      expect(a.v[0].x == 256 * 32 && a.v[0].y == 256 * 6, "cut of the edge (V0, V1) at its midpoint");
+      expect(b.v[2].x == 256 * 6 && b.v[2].y == 256 * 32, "cut of the edge (V2, V0) at its midpoint");
+      expect(a.v[0].z == 0 && b.v[2].z == 0, "new corners at depth 0");
+      expect_eq(a.weight1[0], 0x80000u, "weight of source vertex 1 at the first cut is one half");
+      expect_eq(b.weight2[2], 0x80000u, "weight of source vertex 2 at the second cut is one half");
+      expect(a.prim_in_draw == 0 && b.prim_in_draw == 0, "fan triangles carry their source's index");
+    }
+  }
+
+  // two triangles sharing an edge that crosses the near plane, the edge given
+  // in opposite directions, get the same cut
+  {
+    Program p;
+    p.standard(t);
+    const Beat q0 = vertex(10.3, 3.7, -0.7), q1 = vertex(50.1, 55.9, 0.9);
+    p.draw(0, {q0, q1, vertex(60.2, 2.1, 0.8), q1, q0, vertex(2.5, 61.4, 0.3)});
+    p.end_frame();
+    Model m = run_program(build, p);
+    const Pass& pass = m.passes()[0];
+    int shared = 0;
+    for (size_t i = 0; i < pass.prims.size(); ++i)
+      for (size_t j = 0; j < pass.prims.size(); ++j)
+        for (int a = 0; a < 3; ++a)
+          for (int b = 0; b < 3; ++b)
+            if (pass.prims[i].prim_in_draw == 0 && pass.prims[j].prim_in_draw == 1 &&
+                pass.prims[i].v[a].x == pass.prims[j].v[b].x && pass.prims[i].v[a].y == pass.prims[j].v[b].y &&
+                pass.prims[i].v[a].z == 0)
+              ++shared;
+    expect(shared > 0, "the cut of the shared edge is the same corner in both triangles");
+    const std::vector<int> hits = sample_hits(m.frames()[0], n, t.width, t.height);
+    int twice = 0;
+    for (int h : hits) twice += h > 1;
+    expect_eq(twice, 0, "no sample covered twice across the clipped shared edge");
+  }
+
+  // the reversed-depth floor: a corner behind the eye at w = -1 is cut by the
+  // far plane (z <= w) and most of the floor is drawn
+  {
+    Program p;
+    p.standard(t);
+    p.set(8, {bits(32.0f), bits(32.0f), bits(-32.0f), bits(32.0f)});
+    auto floor_vertex = [](float x, float w) {
+      Beat b;
+      b.x = bits(x);
+      b.y = bits(-1.0f);
+      b.z = bits(0.05f);
+      b.w = bits(w);
+      return b;
+    };
+    p.draw(0, {floor_vertex(-40, 20), floor_vertex(40, 20), floor_vertex(0, -1)});
+    p.end_frame();
+    Model m = run_program(build, p);
+    expect_eq(m.counters().clipped, 1u, "floor triangle sent to the clipper");
+    expect_eq(m.counters().nan, 0u, "floor triangle not dropped as infinite");
+    const std::vector<int> hits = sample_hits(m.frames()[0], n, t.width, t.height);
+    int covered = 0, below = 0;
+    for (int py = 34; py < t.height; ++py)
+      for (int px = 0; px < t.width; ++px) {
+        ++below;
+        covered += hits[size_t((py * t.width + px) * n)] ? 1 : 0;
+      }
+    expect(covered * 10 > below * 7, "the floor covers most of the target below its horizon");
+  }
+
+  // points and lines against the band and the planes
+  {
+    Program p;
+    p.standard(t);
+    // a viewport twice as wide puts a point inside the clip volume at 4040 pixels
+    p.set(8, {bits(2 * kW), 0});
+    p.draw(3, {vertex(2020, 10), vertex(5, 10, -0.5), vertex(5, 10, 0.5)});
+    p.set(8, {bits(kW), 0});
+    p.draw(4, {vertex(10, 10, 0.5), vertex(4050, 30, 0.5), vertex(10, 10, -0.5), vertex(40, 40, 1.0)});
+    p.end_frame();
+    Model m = run_program(build, p);
+    expect_eq(m.counters().clipped, 3u, "a point past 4032 pixels and two clipped lines counted");
+    expect_eq(m.counters().culled, 1u, "a point in front of the near plane culled");
+    expect_eq(uint32_t(m.passes()[0].prims.size()), 6u, "one point and two clipped lines drawn");
+    if (m.passes()[0].prims.size() == 6) {
+      const PrimRecord& r = m.passes()[0].prims[2];
+      expect(r.v[1].x == 4032 * 256 && r.v[2].x == 4032 * 256, "line clipped at 4032 pixels");
+      const PrimRecord& s = m.passes()[0].prims[4];
+      expect(s.v[0].z == 0 && s.weight1[0] == 0x55555u, "line cut by the near plane a third of the way");
+    }
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1055,6 +1238,7 @@ int main(int argc, char** argv) {
   if (all || test == "fe") known = true, test_fe(build);
   if (all || test == "invariants") known = true, test_invariants(build, seed);
   if (all || test == "passes") known = true, test_passes(seed);
+  if (all || test == "clip") known = true, test_clip(build);
 
   if (!known) {
     std::printf("unknown test %s\n", test.c_str());
