@@ -245,6 +245,7 @@ module chd_top (
   wire [7:0] be_fault_pass;
   wire [15:0] be_fault_prim;
   wire [31:0] be_fault_addr;
+  wire [1:0] be_fault_dropped;
   wire fe_abort;
   wire be_quiet;
   wire be_progress;
@@ -333,6 +334,7 @@ module chd_top (
       .be_fault_pass(be_fault_pass),
       .be_fault_prim(be_fault_prim),
       .be_fault_addr(be_fault_addr),
+      .be_fault_dropped(be_fault_dropped),
       .fe_abort(fe_abort),
       .be_quiet(be_quiet),
       .be_progress(be_progress)
@@ -414,6 +416,7 @@ module chd_top (
       .be_fault_pass(be_fault_pass),
       .be_fault_prim(be_fault_prim),
       .be_fault_addr(be_fault_addr),
+      .be_fault_dropped(be_fault_dropped),
       .fe_abort(fe_abort),
       .be_quiet(be_quiet),
       .be_progress(be_progress)

@@ -69,6 +69,13 @@
 #define CHD_FAULT_PASS(v)       (((v) >> 8) & 0xFFu)
 #define CHD_FAULT_NO_PRIM       0xFFFFu
 
+/* low address bits the registers drop; RING_HEAD takes a write only with
+   CONTROL.enable clear */
+#define CHD_RING_BASE_MASK      0xFFFFFFE0u
+#define CHD_RING_SIZE_MASK      0x01FFFFE0u
+#define CHD_RING_OFFSET_MASK    0x00FFFFFCu
+#define CHD_PASS_BASE_MASK      0xFFFFF000u
+
 /* fault codes */
 #define CHD_FAULT_ILLEGAL_OPCODE  1u
 #define CHD_FAULT_PAST_TAIL       2u
@@ -126,6 +133,9 @@
 #define CHD_SW_CLEAR_COLOR_BA   20u
 #define CHD_SW_CLEAR_DEPTH      21u
 #define CHD_STATE_WORDS         22u
+
+/* every state word resets to zero, also at a fault clear, except POINT_SIZE */
+#define CHD_POINT_SIZE_RESET    0x00000100u
 
 /* RASTER */
 #define CHD_RASTER(cull, front_negative) \

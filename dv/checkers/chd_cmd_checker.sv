@@ -23,7 +23,9 @@ module chd_cmd_checker #(
     input logic        cmd_tok_valid,
     input logic        cmd_tok_ready,
     input logic [38:0] cmd_tok_data,
-    input logic        cmd_abort
+    input logic        cmd_abort,
+    input logic        ahead_quiet,
+    input logic        decode_fault_valid
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -83,6 +85,12 @@ module chd_cmd_checker #(
       cmd_tok_valid && cmd_tok_data[CTOK_KIND_LSB+:2] == CTOK_STATE |->
       cmd_tok_data[CTOK_INDEX_LSB+:5] < STATE_WORDS);
 
+  // a packet fault leaves decode only after everything ahead of it has
+  // left clip and setup
+  fault_in_ring_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decode_fault_valid |-> $past(ahead_quiet, 2) && $past(ahead_quiet, 3));
+
   cover_abort :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(cmd_abort));
 
@@ -113,5 +121,7 @@ bind chd_cmd chd_cmd_checker #(
     .cmd_tok_valid (cmd_tok_valid),
     .cmd_tok_ready (cmd_tok_ready),
     .cmd_tok_data  (cmd_tok_data),
-    .cmd_abort     (cmd_abort)
+    .cmd_abort     (cmd_abort),
+    .ahead_quiet   (ahead_quiet),
+    .decode_fault_valid(decode_fault_valid)
 );

@@ -5,12 +5,15 @@ module chd_fe_faults_checker #(
     input logic rst_n,
     input logic [SOURCES-1:0] source_valid,
     input logic [SOURCES-1:0] queue_room,
-    input logic fault_valid
+    input logic fault_valid,
+    input logic [1:0] source_dropped,
+    input logic [2:0] fault_dropped
 );
 
-  // every report finds room in its queue
-  a_no_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) (source_valid & ~queue_room) == 0);
+  // a report refused by a full queue, or lost before it, is counted the next cycle
+  a_drop_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1 |=> fault_dropped == 3'($countones($past(source_valid & ~queue_room))) + 3'($past(source_dropped)));
 
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !fault_valid);

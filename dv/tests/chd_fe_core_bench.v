@@ -189,6 +189,7 @@ module chd_fe_core_bench (
   wire setup_records_done_valid;
   wire setup_records_done_buffer;
   wire setup_quiet;
+  wire mask_quiet;
   wire setup_progress;
 
   // requester ports of the master arbiters, FE_REQ_CMD, FE_REQ_RECORD, FE_REQ_MASK
@@ -355,12 +356,12 @@ module chd_fe_core_bench (
       .bin_frame_done           (bin_frame_done),
       .fe_abort                 (fe_abort),
       .fe_fault_report          (setup_fault_valid | mask_fault_valid),
+      .abort_drained            (setup_quiet & mask_quiet),
       .bin_quiet                (bin_quiet),
       .bin_progress             (bin_progress)
   );
 
   // masks
-  wire mask_quiet;
   wire mask_progress;
 
   chd_mask #(

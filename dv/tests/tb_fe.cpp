@@ -286,6 +286,7 @@ class FeBench {
     bb.fault_pass = Sig(top->be_fault_pass);
     bb.fault_prim = Sig(top->be_fault_prim);
     bb.fault_addr = Sig(top->be_fault_addr);
+    top->be_fault_dropped = 0;
     bb.abort = Sig(top->fe_abort);
     bb.quiet = Sig(top->be_quiet);
     bb.progress = Sig(top->be_progress);
@@ -346,8 +347,8 @@ class FeBench {
     for (const auto& p : model->passes()) {
       uint64_t marks = 0;
       for (uint64_t w : p.fine) marks += (uint64_t)__builtin_popcountll(w);
-      env.info(strf("  pass %d buffer %d first %d last %d flushed %d exact %d prims %zu states %zu tile marks %llu",
-                    p.number, p.buffer, (int)p.first, (int)p.last, (int)p.flushed, (int)p.exact, p.prims.size(),
+      env.info(strf("  pass %d buffer %d first %d last %d flushed %d prims %zu states %zu tile marks %llu",
+                    p.number, p.buffer, (int)p.first, (int)p.last, (int)p.flushed, p.prims.size(),
                     p.state_records.size(), (unsigned long long)marks));
     }
     if (!model->faults().empty())
@@ -523,7 +524,6 @@ class FeBench {
         return;
       }
       const md::PrimRecord& rec = pass.prims[id];
-      if (!rec.exact || !exact_prefix(pass, id)) return;
       const md::Bits256 want = beat == 0 ? rec.beat0() : rec.beat1();
       if (data != want && write_reports++ < 10)
         env.error(strf("pass %d id %d record beat %d written as %s, expected %s", pass.number, id, beat,
@@ -557,19 +557,12 @@ class FeBench {
       const uint64_t value = data[w];
       if (value == 0 && write_reports++ < 10)
         env.error(strf("pass %d: zero fine word written for tile %d,%d group %d", pass.number, tx, ty, g));
-      if (!pass.exact) continue;
       const uint64_t want = pass.fine_word(build, tx, ty, g);
       if ((value & ~want) != 0 && write_reports++ < 10)
         env.error(strf("pass %d tile %d,%d group %d: fine word written as %016llx, holds bits outside the "
                        "pass's %016llx",
                        pass.number, tx, ty, g, (unsigned long long)value, (unsigned long long)want));
     }
-  }
-
-  bool exact_prefix(const md::Pass& pass, int id) const {
-    for (int i = 0; i <= id && i < (int)pass.prims.size(); ++i)
-      if (!pass.prims[i].exact) return false;
-    return true;
   }
 
   // coarse rows and memory of one pass against the model
@@ -617,7 +610,7 @@ class FeBench {
           if ((want[bit / 64] >> (bit % 64)) & 1u) expect |= 1u << g;
         }
         coarse[(size_t)row * 8 + k] = seen;
-        if (pass.exact && seen != expect) {
+        if (seen != expect) {
           int tx, ty;
           tile_of(row, k, &tx, &ty);
           report(strf("pass %d tile %d,%d (row %d): coarse word seen 0x%08x, expected 0x%08x", pass.number, tx, ty,
@@ -627,12 +620,8 @@ class FeBench {
     }
 
     // records and state records
-    const int exact_ids = [&] {
-      int n = 0;
-      while (n < (int)pass.prims.size() && pass.prims[n].exact) ++n;
-      return n;
-    }();
-    for (int id = 0; id < exact_ids; ++id) {
+    const int ids = std::min((int)pass.prims.size(), d.prims);
+    for (int id = 0; id < ids; ++id) {
       const md::Bits256 b0 = read256(mem, pass.record_address(id));
       const md::Bits256 b1 = read256(mem, pass.record_address(id) + 32);
       if (b0 != pass.prims[id].beat0())
@@ -642,7 +631,6 @@ class FeBench {
         report(strf("pass %d id %d record beat 1: seen %s, expected %s", pass.number, id, hex256(b1).c_str(),
                     hex256(pass.prims[id].beat1()).c_str()));
     }
-    if (exact_ids < (int)pass.prims.size()) ++inexact_passes;
     for (size_t i = 0; i < pass.state_records.size(); ++i) {
       const md::Bits256 s = read256(mem, pass.state_address(build, (int)i));
       if (s != pass.state_records[i])
@@ -667,19 +655,12 @@ class FeBench {
           seen.fine[((size_t)ty * tiles + tx) * groups + g] = got;
           if (got == 0) report(strf("pass %d tile %d,%d group %d: coarse bit set, fine word zero", pass.number, tx,
                                     ty, g));
-          if (!pass.exact) continue;
           const uint64_t want = pass.fine_word(build, tx, ty, g);
           if (got != want)
             report(strf("pass %d tile %d,%d group %d: fine word seen %016llx, expected %016llx", pass.number, tx, ty,
                         g, (unsigned long long)got, (unsigned long long)want));
         }
       }
-    }
-    if (exact_ids < (int)seen.prims.size()) {
-      // records past the model's exact ones are taken from memory, so the
-      // block's masks are checked against the block's own triangles
-      seen.prims.resize((size_t)d.prims);
-      for (int id = exact_ids; id < d.prims; ++id) seen.prims[id] = decode_record(read256(mem, pass.base + 64u * id));
     }
     const std::string conservative = md::check_conservative(*model, seen);
     if (!conservative.empty()) report(strf("pass %d binning not conservative: %s", pass.number, conservative.c_str()));
@@ -688,29 +669,7 @@ class FeBench {
     for (uint32_t cw : coarse) fine_words += (size_t)__builtin_popcount(cw);
     env.info(strf("pass %d (buffer %d, %d primitives): %d rows, %zu fine words, %d records and %zu state records "
                   "compared",
-                  pass.number, pass.buffer, d.prims, build.blocks(), fine_words, exact_ids, pass.state_records.size()));
-  }
-
-  static int32_t sext21(uint64_t v) { return (int32_t)((v & 0x1fffff) ^ 0x100000) - 0x100000; }
-
-  static md::PrimRecord decode_record(const md::Bits256& b) {
-    md::PrimRecord r;
-    r.v[0].x = sext21(md::get_bits(b, 0, 21));
-    r.v[0].y = sext21(md::get_bits(b, 21, 21));
-    r.v[1].x = sext21(md::get_bits(b, 42, 21));
-    r.v[1].y = sext21(md::get_bits(b, 63, 21));
-    r.v[2].x = sext21(md::get_bits(b, 84, 21));
-    r.v[2].y = sext21(md::get_bits(b, 105, 21));
-    r.z0 = (uint32_t)md::get_bits(b, 126, 24);
-    r.dzdx = (uint32_t)md::get_bits(b, 150, 32);
-    r.dzdy = (uint32_t)md::get_bits(b, 182, 32);
-    r.rarea = (uint32_t)md::get_bits(b, 214, 32);
-    r.state_index = (int)md::get_bits(b, 246, 8);
-    const int64_t dx1 = r.v[1].x - r.v[0].x, dy1 = r.v[1].y - r.v[0].y;
-    const int64_t dx2 = r.v[2].x - r.v[0].x, dy2 = r.v[2].y - r.v[0].y;
-    r.area2 = dx1 * dy2 - dx2 * dy1;
-    r.exact = false;
-    return r;
+                  pass.number, pass.buffer, d.prims, build.blocks(), fine_words, ids, pass.state_records.size()));
   }
 
   void finish_checks() {
@@ -719,10 +678,6 @@ class FeBench {
                      model->passes().size() - (size_t)pass_base_index));
     for (const auto& p : model->passes())
       if (!p.flushed) env.error(strf("model pass %d never flushed (scene ends without END_FRAME)", p.number));
-    if (inexact_passes)
-      env.info(strf("%d passes hold clipped primitives: their records past the first clipped one are checked "
-                    "for consistency only",
-                    inexact_passes));
   }
 
   Env env;
@@ -745,7 +700,6 @@ class FeBench {
   size_t ring_fed = 0;
   int pass_base_index = 0;
   int passes_checked = 0;
-  int inexact_passes = 0;
   int frames_expected = 0;
   int write_reports = 0;
   uint32_t counter_base[8] = {0};
@@ -854,6 +808,51 @@ int test_tri_mix(FeBench& b) {
   }
   b.frames_expected = frames;
   run_scene(b, s, 3000000);
+  return b.env.finish();
+}
+
+// every topology with restarts and a fair share of primitives that need the
+// clipper, records compared bit for bit
+int test_geom_mix(FeBench& b) {
+  Rng& rng = b.env.scene_rng;
+  Scene s;
+  const int frames = 3;
+  const int per_frame = (int)b.env.args.num("vertices", 2000);
+  for (int f = 0; f < frames; ++f) {
+    TargetSetup t = b.target;
+    if (f == 1) {
+      t.width = (int)rng.range(200, 2048);
+      t.height = (int)rng.range(200, 2048);
+    }
+    full_state(s, t);
+    int made = 0;
+    while (made < per_frame) {
+      if (rng.chance(0.15)) s.set_word(0, (uint32_t)rng.range(0, 2) | (rng.chance(0.5) ? 4u : 0u));
+      if (rng.chance(0.3)) s.set_word(1, (uint32_t)rng.range(0, 7) | ((uint32_t)rng.range(0, 3) << 3));
+      const int n = (int)rng.range(3, 90);
+      if (rng.chance(0.3)) {
+        std::vector<md::Beat> list;
+        for (int i = 0; i < n / 3 + 1; ++i) {
+          md::Beat tri[3];
+          random_clipped_triangle(rng, t.width, t.height, tri);
+          list.insert(list.end(), tri, tri + 3);
+        }
+        s.draw(kTriList, list);
+      } else {
+        random_mixed_draw(s, rng, t, n, 0.12);
+      }
+      made += n;
+    }
+    s.end_frame();
+  }
+  b.frames_expected = frames;
+  run_scene(b, s, 4000000);
+  const md::ClipStats& k = b.model->clip_stats();
+  b.env.figure("primitives sent to the clipper", strf("%u of %llu assembled", b.model->counters().clipped,
+                                                      (unsigned long long)k.assembled));
+  if (k.kept < 100 || k.segments == 0)
+    b.env.error(strf("test scene: %llu clipped primitives drawn and %llu clipped lines, the test needs 100 and one",
+                     (unsigned long long)k.kept, (unsigned long long)k.segments));
   return b.env.finish();
 }
 
@@ -986,9 +985,7 @@ int test_bad_w(FeBench& b) {
   s.end_frame();
 
   // second frame: primitives that go to the clipper (w zero, negative, huge
-  // coordinates against good vertices); they must neither hang nor break
-  // the masks, and records past the first clipped one are checked for
-  // consistency only
+  // coordinates against good vertices), compared with the model's fans
   full_state(s, t);
   list.clear();
   for (int i = 0; i < 20; ++i) {
@@ -1288,6 +1285,22 @@ int test_fault_bus(FeBench& b) {
                      fs, code, addr, ctx, (unsigned long long)ev.addr, b.context_value));
   if (!b.be->idle()) b.env.error("back end still holds a pass after the abort");
 
+  // the primitive a bus error names, from the failing burst's address
+  const uint32_t prim = b.regs->read_now(reg::kFaultPrim) & 0xffff;
+  const uint32_t base = ev.addr >= kPassBase1 ? kPassBase1 : kPassBase0;
+  const uint32_t offset = (uint32_t)ev.addr - base;
+  int64_t want_prim = -1;
+  if (kind == "ring") {
+    want_prim = 0xffff;
+  } else if (offset >= b.build.fine_offset()) {
+    want_prim = (int64_t)((offset - b.build.fine_offset()) / 64 / (uint32_t)b.build.blocks()) * 64;
+  } else if (offset < b.build.state_offset()) {
+    want_prim = offset / 64;
+  }
+  if (want_prim >= 0 && prim != (uint32_t)want_prim)
+    b.env.error(strf("FAULT_PRIM 0x%x for a bus error at 0x%08llx, expected 0x%llx", prim,
+                     (unsigned long long)ev.addr, (unsigned long long)want_prim));
+
   // software stops and drains its source, clears the fault and restarts
   // the source delivers what it holds and clip discards it
   b.env.run_until([&] { return b.stream->pending() == 0; }, 200000, "stream drain during the fault");
@@ -1354,6 +1367,34 @@ int test_regs(FeBench& b) {
   v = b.regs->read_now(reg::kWatchdog);
   b.regs->write_now(reg::kId, 0);
   if (b.regs->read_now(reg::kId) != reg::kIdValue) b.env.error("ID changed by a write");
+
+  // the registers drop the alignment bits
+  const struct {
+    uint32_t reg, write, read;
+  } aligned[] = {{reg::kRingBase, 0x1234567f, 0x12345660}, {reg::kRingSize, 0xffe0103f, 0x01e01020},
+                 {reg::kRingHead, 0x00012337, 0x00012334}, {reg::kRingTail, 0xff00004b, 0x00000048},
+                 {reg::kPassBase0, 0x01234fff, 0x01234000}, {reg::kPassBase1, 0x0abcd123, 0x0abcd000}};
+  for (const auto& a : aligned) {
+    const uint32_t wr = b.regs->write_now(a.reg, a.write);
+    const uint32_t rd = b.regs->read_now(a.reg);
+    if (wr != 0 || rd != a.read)
+      b.env.error(strf("register 0x%03x written 0x%08x: answered %u, reads 0x%08x, expected OKAY and 0x%08x", a.reg,
+                       a.write, wr, rd, a.read));
+  }
+
+  // RING_HEAD takes no write while fetching is enabled, even with the ring empty
+  b.regs->write_now(reg::kRingHead, 0x40);
+  b.regs->write_now(reg::kRingTail, 0x40);
+  b.regs->write_now(reg::kControl, 1);
+  uint32_t head_resp = b.regs->write_now(reg::kRingHead, 0x80);
+  if (head_resp != 2 || b.regs->read_now(reg::kRingHead) != 0x40)
+    b.env.error(strf("RING_HEAD written with CONTROL.enable set: answered %u, reads 0x%x; expected SLVERR, 0x40",
+                     head_resp, b.regs->read_now(reg::kRingHead)));
+  b.regs->write_now(reg::kControl, 0);
+  head_resp = b.regs->write_now(reg::kRingHead, 0x80);
+  if (head_resp != 0 || b.regs->read_now(reg::kRingHead) != 0x80)
+    b.env.error(strf("RING_HEAD written with CONTROL.enable clear: answered %u, reads 0x%x; expected OKAY, 0x80",
+                     head_resp, b.regs->read_now(reg::kRingHead)));
   return b.env.finish();
 }
 
@@ -1382,6 +1423,7 @@ int main(int argc, char** argv) {
   if (env.test == "fp_vectors") return test_fp_vectors(bench);
   if (!bench.dry) env.reset(10);
   if (env.test == "tri_mix") return test_tri_mix(bench);
+  if (env.test == "geom_mix") return test_geom_mix(bench);
   if (env.test == "pass_full_strip") return test_pass_full_strip(bench);
   if (env.test == "state_256") return test_state_256(bench);
   if (env.test == "bad_w") return test_bad_w(bench);

@@ -759,6 +759,64 @@ int test_fault_bus(CoreBench& b) {
   return b.env.finish();
 }
 
+// an error response on the last write of a pass: bin must not offer that pass
+// to the back end between the fault report and the abort, which comes a few
+// cycles later in the block and is held back here
+int test_fault_last(CoreBench& b) {
+  Rng& rng = b.env.rng;
+  const int rounds = (int)b.env.args.num("rounds", 4);
+  const int hold = (int)b.env.args.num("hold", 24);
+  b.axi->cfg.reorder = false;
+  Scene s;
+  big_scene(s, rng, (int)b.env.args.num("prims", 40));
+  uint64_t last_cycle = 0;
+  b.axi->on_write = [&](const AxiWriteEvent& e) { last_cycle = e.cycle; };
+  b.frames = 1;
+  b.run(s, 2000000);
+  // responses come back in issue order, so the pass's last burst answers last
+  const int bursts = (int)b.axi->write_bursts;
+  int on_last = 0;
+  for (int round = 0; round < rounds && !b.env.stopped(); ++round) {
+    restart_model(b);
+    AxiErrorRule rule;
+    rule.lo = kPassBase0;
+    rule.hi = kPassBase0 + b.build.region_bytes();
+    rule.reads = false;
+    rule.skip = bursts - 1;
+    rule.resp = rng.chance(0.5) ? 2 : 3;
+    b.axi->error_rules.push_back(rule);
+    b.expect_faults = true;
+    b.faults_seen = 0;
+    b.make_tokens(s);
+    b.env.reset(10);
+    b.env.run_until([&] {
+      b.count();
+      return b.faults_seen > 0;
+    }, 200000, "bus fault on the last write");
+    bool offered = false;
+    for (int i = 0; i < hold && !b.env.stopped(); ++i) {
+      offered |= b.top->fe_pass_valid != 0;
+      b.count();
+      b.env.tick();
+    }
+    if (b.fault_code != 7) b.env.error(strf("round %d: fault code %d, expected 7", round, b.fault_code));
+    if (offered) b.env.error(strf("round %d: the pass was offered after its last write failed", round));
+    if (!b.axi->error_events.empty() && b.axi->error_events.back().cycle >= last_cycle) ++on_last;
+    b.axi->error_rules.clear();
+    b.axi->error_events.clear();
+    drain_abort(b);
+    b.expect_faults = false;
+  }
+  b.env.figure("rounds with the error on the last write response", strf("%d of %d", on_last, rounds));
+  if (on_last == 0) b.env.error("no round put the error on the pass's last write response");
+  restart_model(b);
+  Scene after;
+  big_scene(after, rng, 200);
+  b.frames = 1;
+  b.run(after, 2000000, false);
+  return b.env.finish();
+}
+
 // a pass region outside the bin window faults before any write
 int test_window(CoreBench& b) {
   Rng& rng = b.env.rng;
@@ -803,6 +861,7 @@ int main(int argc, char** argv) {
   if (env.test == "rate") return test_rate(bench);
   if (env.test == "abort") return test_abort(bench);
   if (env.test == "fault_bus") return test_fault_bus(bench);
+  if (env.test == "fault_last") return test_fault_last(bench);
   if (env.test == "window") return test_window(bench);
   env.error("unknown test '" + env.test + "'");
   return env.finish();

@@ -26,6 +26,7 @@ module chd_be (
     be_fault_pass,
     be_fault_prim,
     be_fault_addr,
+    be_fault_dropped,
     be_quiet,
     be_progress,
     m_be_awvalid,
@@ -130,6 +131,7 @@ module chd_be (
   output reg [7:0] be_fault_pass;
   output reg [15:0] be_fault_prim;
   output reg [AXI_ADDR_W-1:0] be_fault_addr;
+  output reg [1:0] be_fault_dropped;
   input wire fe_abort;
   output wire be_quiet;
   output reg be_progress;
@@ -1078,10 +1080,9 @@ module chd_be (
   wire [FAULT_SOURCES-1:0] fault_valid;
   wire [FAULT_SOURCES-1:0] fault_pop;
   wire [FAULT_SOURCES*FAULT_W-1:0] fault_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // a source never reports faster than one a clock, and the queues drain one a clock
+  // a report refused by a full queue is counted as lost
   wire [FAULT_SOURCES-1:0] fault_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [FAULT_SOURCES-1:0] fault_refused = fault_push & ~fault_push_ready;
 
   genvar s;
   generate
@@ -1129,9 +1130,12 @@ module chd_be (
     if (!rst_n) begin
       last_fault <= 2'd0;
       be_fault_valid <= 1'b0;
+      be_fault_dropped <= 2'd0;
     end else begin
       if (|fault_valid) last_fault <= fault_pick;
       be_fault_valid <= |fault_valid;
+      be_fault_dropped <= {1'b0, fault_refused[0]} + {1'b0, fault_refused[1]} +
+          {1'b0, fault_refused[2]};
     end
   end
 
@@ -1144,7 +1148,7 @@ module chd_be (
 
   // quiet and progress
   assign be_quiet = walk_quiet & pfetch_quiet & rast_quiet & zs_quiet & ord_quiet & blend_quiet &
-      wb_quiet & ~|fault_valid & ~be_fault_valid;
+      wb_quiet & ~|fault_push & ~|fault_valid & ~be_fault_valid & (be_fault_dropped == 2'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -45,6 +45,7 @@ module chd_bin (
     bin_frame_done,
     fe_abort,
     fe_fault_report,
+    abort_drained,
     bin_quiet,
     bin_progress
 );
@@ -126,6 +127,7 @@ module chd_bin (
 
   input wire fe_abort;
   input wire fe_fault_report;
+  input wire abort_drained;
   output wire bin_quiet;
   output wire bin_progress;
 
@@ -246,17 +248,17 @@ module chd_bin (
   wire [DESC_W-1:0] release_desc = desc[be_release_buffer];
   wire release_last = release_desc[DESC_W-10];
 
-  // nothing is granted while in reset. An abort frees both buffers as it
-  // ends, when no burst of either master is left outstanding.
+  // nothing is granted while in reset. An abort frees both buffers once no
+  // other unit holds work or has a burst outstanding, and does not end before.
   reg running;
-  reg abort_seen;
-  wire abort_ending = abort_seen & ~fe_abort;
+  reg abort_freed;
+  wire abort_free = fe_abort & abort_drained & ~abort_freed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abort_seen <= 1'b0;
+      abort_freed <= 1'b0;
     end else begin
-      abort_seen <= fe_abort;
+      abort_freed <= fe_abort & (abort_freed | abort_drained);
     end
   end
 
@@ -268,7 +270,7 @@ module chd_bin (
     end
   end
 
-  assign bin_grant_ready  = running & (state[next_grant] == BUF_FREE) & ~fe_abort & ~abort_ending;
+  assign bin_grant_ready  = running & (state[next_grant] == BUF_FREE) & ~fe_abort;
   assign bin_grant_buffer = next_grant;
 
   always @(posedge clk or negedge rst_n) begin
@@ -286,13 +288,13 @@ module chd_bin (
       records_done <= 2'b00;
       bin_free <= 2'b00;
       bin_frame_done <= 1'b0;
-    end else if (abort_ending) begin
-      state[0] <= BUF_FREE;
-      state[1] <= BUF_FREE;
-      next_grant <= 1'b0;
-      next_render <= 1'b0;
-      bin_free <= {state[1] != BUF_FREE, state[0] != BUF_FREE};
-      bin_frame_done <= 1'b0;
+      if (abort_free) begin
+        state[0] <= BUF_FREE;
+        state[1] <= BUF_FREE;
+        next_grant <= 1'b0;
+        next_render <= 1'b0;
+        bin_free <= {state[1] != BUF_FREE, state[0] != BUF_FREE};
+      end
     end else begin
       bin_free <= 2'b00;
       bin_frame_done <= 1'b0;
@@ -352,7 +354,7 @@ module chd_bin (
 
   // an offer already made is held, as the handshake requires
   reg pass_offered;
-  wire pass_ready_state = (state[next_render] == BUF_READY) & ~fe_abort & ~abort_ending;
+  wire pass_ready_state = (state[next_render] == BUF_READY) & ~fe_abort;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -381,7 +383,8 @@ module chd_bin (
     end
   end
 
-  assign bin_quiet = ~token_valid & cover_quiet & (flush_pending == 2'b00);
+  assign bin_quiet = ~token_valid & cover_quiet & (flush_pending == 2'b00) &
+      ~(fe_abort & ~abort_freed);
   assign bin_progress = token_fire | (mrec_valid & mrec_ready) | pass_fire | release_ok;
 
 endmodule

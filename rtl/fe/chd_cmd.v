@@ -48,10 +48,12 @@ module chd_cmd (
     fault_pass,
     fault_prim,
     fault_addr,
+    fault_dropped,
     current_pass,
     units_quiet,
     units_progress,
     clip_draining,
+    ahead_quiet,
     cmd_abort,
     irq,
     cmd_pass_base0,
@@ -130,10 +132,12 @@ module chd_cmd (
   input wire [7:0] fault_pass;
   input wire [15:0] fault_prim;
   input wire [31:0] fault_addr;
+  input wire [2:0] fault_dropped;
   input wire [7:0] current_pass;
   input wire units_quiet;
   input wire units_progress;
   input wire clip_draining;
+  input wire ahead_quiet;
 
   // abort, interrupt and register values
   output wire cmd_abort;
@@ -209,6 +213,7 @@ module chd_cmd (
       .fault_pass            (fault_pass),
       .fault_prim            (fault_prim),
       .fault_addr            (fault_addr),
+      .fault_dropped         (fault_dropped),
       .current_pass          (current_pass),
       .units_quiet           (units_quiet),
       .units_progress        (units_progress),
@@ -287,6 +292,7 @@ module chd_cmd (
       .rst_n             (rst_n),
       .decode_enable     (regs_enable),
       .cmd_abort         (cmd_abort),
+      .ahead_quiet       (ahead_quiet),
       .ring_base         (regs_ring_base),
       .ring_size         (regs_ring_size),
       .ring_tail         (regs_ring_tail),

@@ -3,6 +3,7 @@ module chd_cmd_decode (
     rst_n,
     decode_enable,
     cmd_abort,
+    ahead_quiet,
     ring_base,
     ring_size,
     ring_tail,
@@ -42,6 +43,7 @@ module chd_cmd_decode (
   // ring registers
   input wire decode_enable;
   input wire cmd_abort;
+  input wire ahead_quiet;
   input wire [31:0] ring_base;
   input wire [24:0] ring_size;
   input wire [23:0] ring_tail;
@@ -79,6 +81,8 @@ module chd_cmd_decode (
   localparam [2:0] TOPO_LAST = TOPO_LINE_STRIP;
   localparam integer LAST_WORD_VALUE = STATE_WORDS - 1;
   localparam [4:0] LAST_WORD = LAST_WORD_VALUE[4:0];
+  localparam [31:0] POINT_SIZE_RESET = 32'h00000100;
+  localparam [1:0] QUIET_WAIT = 2'd3;
 
   reg  [23:0] read_offset;
   reg         halted;
@@ -175,8 +179,8 @@ module chd_cmd_decode (
       end
       SW_BLEND_CONST_RG, SW_BLEND_CONST_BA: word_bad = half_not_finite;
       SW_POINT_SIZE: begin
-        word_bad = (dword_s0[31:16] != 0) | (dword_s0[15:0] < 16'h0100) |
-            (dword_s0[15:0] > 16'h4000);
+        word_bad = (dword_s0[15:0] < 16'h0100) | (dword_s0[15:0] > 16'h4000) |
+            ((dword_s0[31:16] != 0) & ((dword_s0[31:16] < 16'h0100) | (dword_s0[31:16] > 16'h4000)));
       end
       SW_VP_SCALE_X, SW_VP_OFFSET_X, SW_VP_SCALE_Y, SW_VP_OFFSET_Y: begin
         word_bad = (dword_s0[30:23] == 8'hFF);
@@ -267,43 +271,27 @@ module chd_cmd_decode (
 
   assign stage_free = ~dword_valid_s0 | (consume & ~fault_now);
 
-  // state replay
-  // An abort drops state tokens still on their way although the words keep
-  // their values, so every word sent since reset is sent again ahead of the
-  // first packet after the abort. Waiting for that packet keeps the block
-  // busy, so no locked register write can meet the replay.
-  reg [STATE_WORDS-1:0] state_written;
-  reg [31:0] state_shadow[0:STATE_WORDS-1];
+  // state reset after an abort
+  // The state words return to their reset values at a fault clear. The units
+  // that hold them see this as SET_STATE tokens of every word, sent ahead of
+  // the first packet after the abort.
   reg [4:0] replay_index;
   wire replay_active = replay_pending & running & dword_ready & ~head_write;
-  wire replay_word = state_written[replay_index];
-  wire replay_push = replay_active & replay_word & token_ready;
-  wire replay_step = replay_active & (~replay_word | token_ready);
-  wire [CTOK_W-1:0] token_in = replay_push ? {state_shadow[replay_index], replay_index, CTOK_STATE} :
+  wire replay_push = replay_active & token_ready;
+  wire [31:0] replay_value = (replay_index == SW_POINT_SIZE) ? POINT_SIZE_RESET : 32'd0;
+  wire [CTOK_W-1:0] token_in = replay_push ? {replay_value, replay_index, CTOK_STATE} :
       {emit_value, emit_index, emit_kind};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_written  <= {STATE_WORDS{1'b0}};
       replay_pending <= 1'b0;
       replay_index   <= 5'd0;
-    end else begin
-      if (token_push && emit_kind == CTOK_STATE) begin
-        state_written[state_index] <= 1'b1;
-      end
-      if (cmd_abort) begin
-        replay_pending <= (state_written != 0);
-        replay_index   <= 5'd0;
-      end else if (replay_step) begin
-        replay_pending <= (replay_index != LAST_WORD);
-        replay_index   <= (replay_index == LAST_WORD) ? 5'd0 : replay_index + 5'd1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (token_push && emit_kind == CTOK_STATE) begin
-      state_shadow[state_index] <= dword_s0;
+    end else if (cmd_abort) begin
+      replay_pending <= 1'b1;
+      replay_index   <= 5'd0;
+    end else if (replay_push) begin
+      replay_pending <= (replay_index != LAST_WORD);
+      replay_index   <= (replay_index == LAST_WORD) ? 5'd0 : replay_index + 5'd1;
     end
   end
 
@@ -322,6 +310,32 @@ module chd_cmd_decode (
 
   assign cmd_tok_valid = token_out_valid;
 
+  // fault hold
+  // A packet fault waits until clip and setup have finished everything ahead
+  // of the packet, so faults reach the log in ring order. An abort started by
+  // another fault meanwhile drops it.
+  reg fault_held;
+  reg [1:0] quiet_count;
+  wire fault_release = fault_held & ~cmd_abort & (quiet_count == QUIET_WAIT);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_held  <= 1'b0;
+      quiet_count <= 2'd0;
+    end else begin
+      if (cmd_abort || fault_release) begin
+        fault_held <= 1'b0;
+      end else if (consume && fault_now) begin
+        fault_held <= 1'b1;
+      end
+      if (!fault_held || !ahead_quiet || token_out_valid) begin
+        quiet_count <= 2'd0;
+      end else if (quiet_count != QUIET_WAIT) begin
+        quiet_count <= quiet_count + 2'd1;
+      end
+    end
+  end
+
   // packet state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -339,10 +353,12 @@ module chd_cmd_decode (
       decode_progress    <= 1'b0;
     end else begin
       decode_head_valid  <= consume & ~fault_now & packet_done;
-      decode_fault_valid <= consume & fault_now;
+      decode_fault_valid <= fault_release;
       decode_progress    <= consume | replay_push;
       if (consume) begin
-        decode_head       <= next_offset_s0;
+        decode_head <= next_offset_s0;
+      end
+      if (consume && fault_now) begin
         decode_fault_code <= fault_code_now;
         decode_fault_addr <= address_s0;
       end
@@ -388,10 +404,14 @@ module chd_cmd_decode (
       rt_format          <= FMT_RGBA8;
       required_pitch     <= 16'd4;
     end else begin
-      if (token_push && packet == PACKET_STATE && state_index == SW_RT_SIZE) begin
+      if (cmd_abort) begin
+        rt_width_minus_one <= 11'd0;
+      end else if (token_push && packet == PACKET_STATE && state_index == SW_RT_SIZE) begin
         rt_width_minus_one <= dword_s0[10:0];
       end
-      if (token_push && packet == PACKET_STATE && state_index == SW_RT_FORMAT) begin
+      if (cmd_abort) begin
+        rt_format <= FMT_RGBA8;
+      end else if (token_push && packet == PACKET_STATE && state_index == SW_RT_FORMAT) begin
         rt_format <= dword_s0[1:0];
       end
       case (rt_format)
@@ -402,7 +422,7 @@ module chd_cmd_decode (
     end
   end
 
-  assign decode_quiet = ~dword_valid_s0 & ~token_out_valid &
+  assign decode_quiet = ~dword_valid_s0 & ~token_out_valid & ~fault_held &
       ((packet == PACKET_HEADER) | ~decode_enable | cmd_abort);
 
 endmodule

@@ -32,6 +32,7 @@ module chd_cmd_regs (
     fault_pass,
     fault_prim,
     fault_addr,
+    fault_dropped,
     current_pass,
     units_quiet,
     units_progress,
@@ -115,6 +116,7 @@ module chd_cmd_regs (
   input wire [7:0] fault_pass;
   input wire [15:0] fault_prim;
   input wire [31:0] fault_addr;
+  input wire [2:0] fault_dropped;
   input wire [7:0] current_pass;
   input wire units_quiet;
   input wire units_progress;
@@ -238,7 +240,9 @@ module chd_cmd_regs (
       (write_offset == REG_BIN_WIN_LIMIT) | (write_offset == REG_RT_WIN_BASE) |
       (write_offset == REG_RT_WIN_LIMIT) | (write_offset == REG_CONTEXT) |
       (write_offset == REG_WATCHDOG);
-  wire write_refused = write_locked_reg & ~idle_now;
+  // a new head with fetching enabled would open the ring up to the old tail
+  wire write_refused = (write_locked_reg & ~idle_now) |
+      ((write_offset == REG_RING_HEAD) & regs_enable);
   wire write_open = write_fire & ~write_refused;
 
 
@@ -310,16 +314,22 @@ module chd_cmd_regs (
     cmd_context, fault_addr, fault_prim, external_pass, fault_code
   };
 
+  // a packet or framing fault that reaches the log after another fault has
+  // started the abort is not raised, as the packets behind a fault are not
+  wire external_valid = fault_valid & ((fault_code != FAULT_STREAM_FRAMING) | (abort_state == RUN));
+
   wire [FAULT_COUNT_W-1:0] fault_count_after_pop = fault_count -
       {{(FAULT_COUNT_W - 1) {1'b0}}, fault_pop & (fault_count != 0)};
   wire internal_logged = internal_valid & (fault_count_after_pop != FAULT_DEPTH);
   wire [FAULT_COUNT_W-1:0] fault_count_after_internal = fault_count_after_pop +
       {{(FAULT_COUNT_W - 1) {1'b0}}, internal_logged};
-  wire external_logged = fault_valid & (fault_count_after_internal != FAULT_DEPTH);
-  wire [1:0] lost_now = {1'b0, internal_valid & ~internal_logged} +
-      {1'b0, fault_valid & ~external_logged};
-  wire [8:0] lost_sum = {1'b0, fault_lost} + {7'd0, lost_now};
-  wire any_fault = internal_valid | fault_valid;
+  wire external_logged = external_valid & (fault_count_after_internal != FAULT_DEPTH);
+  wire [2:0] lost_now = {2'b00, internal_valid & ~internal_logged} +
+      {2'b00, external_valid & ~external_logged};
+  wire [7:0] lost_kept = fault_clear ? 8'd0 : fault_lost;
+  wire [8:0] lost_sum = {1'b0, lost_kept} + {6'd0, lost_now} + {6'd0, fault_dropped};
+  wire any_fault = internal_valid | external_valid;
+  wire decode_raised = decode_fault_valid & (abort_state == RUN) & ~any_fault;
   wire [FAULT_PTR_W-1:0] external_slot = fault_write_ptr +
       {{(FAULT_PTR_W - 1) {1'b0}}, internal_logged};
 
@@ -336,7 +346,7 @@ module chd_cmd_regs (
       fault_count         <= {FAULT_COUNT_W{1'b0}};
       fault_lost          <= 8'd0;
     end else begin
-      if (decode_fault_valid) begin
+      if (decode_raised) begin
         decode_pending      <= 1'b1;
         decode_pending_code <= decode_fault_code;
         decode_pending_addr <= decode_fault_addr;
@@ -538,7 +548,9 @@ module chd_cmd_regs (
   reg  [31:0] watchdog_count;
   wire        watchdog_active = (abort_state == RUN) & ~status_idle & (watchdog_limit != 0);
   wire        watchdog_progress = units_progress | decode_progress;
-  assign watchdog_fire = watchdog_active & ~watchdog_progress & (watchdog_count == 32'd1);
+  // one expiry is one fault, also in the cycles before the abort starts
+  assign watchdog_fire = watchdog_active & ~watchdog_progress & (watchdog_count == 32'd1) &
+      ~watchdog_pending & ~any_fault;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -77,6 +77,7 @@ module chd_fe (
     be_fault_pass,
     be_fault_prim,
     be_fault_addr,
+    be_fault_dropped,
     fe_abort,
     be_quiet,
     be_progress
@@ -190,6 +191,7 @@ module chd_fe (
   input wire [7:0] be_fault_pass;
   input wire [15:0] be_fault_prim;
   input wire [AXI_ADDR_W-1:0] be_fault_addr;
+  input wire [1:0] be_fault_dropped;
   output wire fe_abort;
   input wire be_quiet;
   input wire be_progress;
@@ -225,10 +227,13 @@ module chd_fe (
   wire [7:0] fault_pass;
   wire [15:0] fault_prim;
   wire [AXI_ADDR_W-1:0] fault_addr;
+  wire [2:0] fault_dropped;
   wire [7:0] current_pass;
   wire units_quiet;
   wire units_progress;
   wire clip_draining;
+  wire ahead_quiet;
+  wire faults_quiet;
   wire cmd_abort;
   wire [AXI_ADDR_W-1:0] cmd_pass_base0;
   wire [AXI_ADDR_W-1:0] cmd_pass_base1;
@@ -295,10 +300,12 @@ module chd_fe (
       .fault_pass            (fault_pass),
       .fault_prim            (fault_prim),
       .fault_addr            (fault_addr),
+      .fault_dropped         (fault_dropped),
       .current_pass          (current_pass),
       .units_quiet           (units_quiet),
       .units_progress        (units_progress),
       .clip_draining         (clip_draining),
+      .ahead_quiet           (ahead_quiet),
       .cmd_abort             (cmd_abort),
       .irq                   (irq),
       .cmd_pass_base0        (cmd_pass_base0),
@@ -310,7 +317,38 @@ module chd_fe (
       .cmd_context           (cmd_context)
   );
 
-  assign fe_abort = cmd_abort;
+  // back-end abort
+  // The back end leaves its abort as soon as it is quiet, inside the front
+  // end's abort, so the clean-up it runs at the end of an abort is over
+  // before the block reads idle. No pass reaches it until the fault clear.
+  // Each step waits for the back end to stay quiet for three cycles.
+  reg be_abort_done;
+  reg be_settled;
+  reg [1:0] be_quiet_count;
+  wire be_step = be_quiet_count == 2'd3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_abort_done  <= 1'b0;
+      be_settled     <= 1'b0;
+      be_quiet_count <= 2'd0;
+    end else begin
+      if (!cmd_abort) begin
+        be_abort_done <= 1'b0;
+        be_settled    <= 1'b0;
+      end else if (be_step) begin
+        be_abort_done <= 1'b1;
+        be_settled    <= be_abort_done;
+      end
+      if (!cmd_abort || be_settled || be_step || !be_quiet) begin
+        be_quiet_count <= 2'd0;
+      end else begin
+        be_quiet_count <= be_quiet_count + 2'd1;
+      end
+    end
+  end
+
+  assign fe_abort = cmd_abort & ~be_abort_done;
 
   // primitive assembly, cull and viewport
   wire clip_tok_valid;
@@ -499,6 +537,7 @@ module chd_fe (
 
   wire [3:0] fault_sources;
   wire fault_report;
+  wire abort_drained;
 
   chd_bin #(
       .TILE_SIZE      (TILE_SIZE),
@@ -552,6 +591,7 @@ module chd_fe (
       .bin_frame_done           (bin_frame_done),
       .fe_abort                 (cmd_abort),
       .fe_fault_report          (fault_report),
+      .abort_drained            (abort_drained),
       .bin_quiet                (bin_quiet),
       .bin_progress             (bin_progress)
   );
@@ -633,7 +673,32 @@ module chd_fe (
       .mask_progress         (mask_progress)
   );
 
-  assign fault_sources = {be_fault_valid, mask_fault_valid, setup_fault_valid, clip_fault_valid};
+  // framing report, held until setup has decided every primitive ahead of it
+  reg framing_pending;
+  reg [1:0] setup_quiet_count;
+  wire framing_release = framing_pending & ~cmd_abort & (setup_quiet_count == 2'd3);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      framing_pending   <= 1'b0;
+      setup_quiet_count <= 2'd0;
+    end else begin
+      if (cmd_abort || framing_release) begin
+        framing_pending <= 1'b0;
+      end else if (clip_fault_valid) begin
+        framing_pending <= 1'b1;
+      end
+      if (!framing_pending || !setup_quiet) begin
+        setup_quiet_count <= 2'd0;
+      end else if (setup_quiet_count != 2'd3) begin
+        setup_quiet_count <= setup_quiet_count + 2'd1;
+      end
+    end
+  end
+
+  assign ahead_quiet = clip_quiet & setup_quiet & ~framing_pending & faults_quiet;
+  assign abort_drained = clip_quiet & setup_quiet & mask_quiet & be_quiet & be_settled;
+  assign fault_sources = {be_fault_valid, mask_fault_valid, setup_fault_valid, framing_release};
   assign fault_report = |fault_sources;
 
   // ring reads on the read arbiter; cmd never writes and setup never reads
@@ -757,7 +822,6 @@ module chd_fe (
   );
 
   // fault reports from clip, setup, mask and the back end
-  wire faults_quiet;
   wire [7:0] clip_pass = current_pass;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -780,11 +844,14 @@ module chd_fe (
       .fault_pass  (fault_pass),
       .fault_prim  (fault_prim),
       .fault_addr  (fault_addr),
+      .source_dropped(be_fault_dropped),
+      .fault_dropped(fault_dropped),
       .faults_quiet(faults_quiet)
   );
 
   // status for cmd: busy, idle, watchdog progress
-  assign units_quiet = clip_quiet & setup_quiet & bin_quiet & mask_quiet & be_quiet & faults_quiet;
+  assign units_quiet = clip_quiet & setup_quiet & bin_quiet & mask_quiet & be_quiet & faults_quiet &
+      ~framing_pending;
   assign units_progress = clip_progress | setup_progress | bin_progress | mask_progress |
       be_progress;
 

@@ -10,6 +10,8 @@ module chd_fe_faults #(
     input wire [ SOURCES*8-1:0] source_pass,
     input wire [SOURCES*16-1:0] source_prim,
     input wire [SOURCES*32-1:0] source_addr,
+    // reports a source lost before they reached it
+    input wire [         1:0] source_dropped,
 
     // one record per clock to the fault log
     output reg         fault_valid,
@@ -17,6 +19,7 @@ module chd_fe_faults #(
     output reg  [ 7:0] fault_pass,
     output reg  [15:0] fault_prim,
     output reg  [31:0] fault_addr,
+    output reg  [ 2:0] fault_dropped,
     output wire        faults_quiet
 );
 
@@ -30,10 +33,7 @@ module chd_fe_faults #(
   wire [SOURCES-1:0] held_pop;
   wire [SOURCES*RECORD_W-1:0] held_record;
   wire [SOURCES-1:0] held_empty;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // read by the bound checker only
   wire [SOURCES-1:0] queue_room;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [INDEX_W-1:0] last_served;
 
   genvar s;
@@ -41,7 +41,7 @@ module chd_fe_faults #(
     for (s = 0; s < SOURCES; s = s + 1) begin : g_source
       wire [$clog2(DEPTH):0] level;
 
-      // a full queue drops the report, which only a storm of bus errors can cause
+      // a full queue drops the report and counts it as lost
       wire push_ready;
 
       assign queue_room[s] = push_ready;
@@ -95,6 +95,26 @@ module chd_fe_faults #(
     end
   endgenerate
 
+  // reports refused by a full queue
+  wire [SOURCES-1:0] refused = source_valid & ~queue_room;
+  reg [2:0] refused_count;
+  integer r;
+
+  always @(*) begin
+    refused_count = {1'b0, source_dropped};
+    for (r = 0; r < SOURCES; r = r + 1) begin
+      refused_count = refused_count + {2'b00, refused[r]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_dropped <= 3'd0;
+    end else begin
+      fault_dropped <= refused_count;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_served <= {INDEX_W{1'b0}};
@@ -112,6 +132,8 @@ module chd_fe_faults #(
     end
   end
 
-  assign faults_quiet = (&held_empty) & ~fault_valid;
+  // a report arriving this cycle counts, since its unit may already read quiet
+  assign faults_quiet = ~(|source_valid) & (source_dropped == 2'd0) & (&held_empty) & ~fault_valid &
+      (fault_dropped == 3'd0);
 
 endmodule

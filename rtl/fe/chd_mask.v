@@ -412,6 +412,7 @@ module chd_mask (
   reg [FAULT_CODE_W-1:0] held_code;
   reg [AXI_ADDR_W-1:0] held_addr;
   reg held_buffer;
+  reg mask_fault_buffer;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -419,6 +420,7 @@ module chd_mask (
       mask_fault_code <= FAULT_NONE;
       mask_fault_pass <= 8'd0;
       mask_fault_addr <= {AXI_ADDR_W{1'b0}};
+      mask_fault_buffer <= 1'b0;
       fill_fault_held <= 1'b0;
       held_code <= FAULT_NONE;
       held_addr <= {AXI_ADDR_W{1'b0}};
@@ -428,14 +430,17 @@ module chd_mask (
       if (evict_fault_valid) begin
         mask_fault_code <= evict_fault_code;
         mask_fault_addr <= evict_fault_addr;
+        mask_fault_buffer <= evict_fault_buffer;
         mask_fault_pass <= bin_buffer_pass[evict_fault_buffer*8+:8];
       end else if (fill_fault_held) begin
         mask_fault_code <= held_code;
         mask_fault_addr <= held_addr;
+        mask_fault_buffer <= held_buffer;
         mask_fault_pass <= bin_buffer_pass[held_buffer*8+:8];
       end else if (fill_fault_valid) begin
         mask_fault_code <= fill_fault_code;
         mask_fault_addr <= fill_fault_addr;
+        mask_fault_buffer <= fill_fault_buffer;
         mask_fault_pass <= bin_buffer_pass[fill_fault_buffer*8+:8];
       end
 
@@ -450,9 +455,24 @@ module chd_mask (
     end
   end
 
-  assign mask_fault_prim = 16'hFFFF;
+  // a bus error names the first primitive of the group of its first segment
+  localparam SEGMENT_SHIFT = $clog2(FINE_SEGMENT_BYTES);
 
-  assign mask_quiet = ~rec_valid & wcb_quiet & evict_idle & fill_idle & coarse_quiet;
+  localparam FINE_REGION_W = SEGMENT_SHIFT + BLOCK_W + GROUP_W;
+
+  wire [FINE_REGION_W-1:0] fault_fine_base = mask_fault_buffer ? fine_base1[FINE_REGION_W-1:0] :
+      fine_base0[FINE_REGION_W-1:0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the bits below the group only carry the borrow
+  wire [FINE_REGION_W-1:0] fault_offset = mask_fault_addr[FINE_REGION_W-1:0] - fault_fine_base;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [GROUP_W-1:0] fault_group = fault_offset[FINE_REGION_W-1-:GROUP_W];
+
+  assign mask_fault_prim = (mask_fault_code == FAULT_FE_BUS) ?
+      {{(16 - GROUP_W - 6) {1'b0}}, fault_group, 6'd0} : 16'hFFFF;
+
+  assign mask_quiet = ~rec_valid & wcb_quiet & evict_idle & fill_idle & coarse_quiet &
+      ~evict_fault_valid & ~fill_fault_valid & ~mask_fault_valid & ~fill_fault_held;
   assign mask_progress = (rec_valid & rec_ready) | (mask_wvalid & mask_wready) |
       (mask_bvalid & mask_bready) | (mask_rvalid & mask_rready);
 

@@ -317,7 +317,19 @@ module chd_mask_fill (
   assign fill_clear_valid = clear_from_read | finish_empty;
   assign fill_clear_entry = clear_from_read ? fd_entry : head_entry;
 
-  // faults: a segment outside the window, or an error response
+  // faults: a segment outside the window, or an error response, reported
+  // once per burst
+  reg burst_error_seen;
+  wire r_error = r_fire & rresp[1] & ~burst_error_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_error_seen <= 1'b0;
+    end else if (r_fire) begin
+      burst_error_seen <= ~rlast & (burst_error_seen | rresp[1]);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_fault_valid  <= 1'b0;
@@ -325,13 +337,13 @@ module chd_mask_fill (
       fill_fault_addr   <= {AXI_ADDR_W{1'b0}};
       fill_fault_buffer <= 1'b0;
     end else begin
-      fill_fault_valid <= (finish_empty & ~head_inside) | (r_fire & rresp[1]);
+      fill_fault_valid <= (finish_empty & ~head_inside) | r_error;
       if (finish_empty && !head_inside) begin
         fill_fault_code <= FAULT_BIN_WINDOW;
         fill_fault_addr <= (head_addr < reg_bin_win_base || head_addr >= reg_bin_win_limit) ?
             head_addr : reg_bin_win_limit;
         fill_fault_buffer <= head_buffer;
-      end else if (r_fire) begin
+      end else if (r_error) begin
         fill_fault_code   <= FAULT_FE_BUS;
         fill_fault_addr   <= read_addr;
         fill_fault_buffer <= read_buffer;

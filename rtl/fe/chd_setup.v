@@ -610,6 +610,7 @@ module chd_setup (
   wire writer_fault_valid;
   wire [7:0] writer_fault_code;
   wire [AXI_ADDR_W-1:0] writer_fault_addr;
+  wire [15:0] writer_fault_prim;
   wire writer_fault_buffer;
   wire writer_quiet;
 
@@ -651,6 +652,7 @@ module chd_setup (
       .writer_fault_valid (writer_fault_valid),
       .writer_fault_code  (writer_fault_code),
       .writer_fault_addr  (writer_fault_addr),
+      .writer_fault_prim  (writer_fault_prim),
       .writer_fault_buffer(writer_fault_buffer),
       .writer_quiet       (writer_quiet)
   );
@@ -661,6 +663,7 @@ module chd_setup (
   reg [FAULT_CODE_W-1:0] fault_code_q;
   reg [7:0] fault_pass_q;
   reg [AXI_ADDR_W-1:0] fault_addr_q;
+  reg [15:0] fault_prim_q;
   reg writer_fault_held;
   wire writer_fault_now = writer_fault_valid | writer_fault_held;
 
@@ -670,6 +673,7 @@ module chd_setup (
       fault_code_q <= FAULT_NONE;
       fault_pass_q <= 8'd0;
       fault_addr_q <= {AXI_ADDR_W{1'b0}};
+      fault_prim_q <= 16'hFFFF;
       writer_fault_held <= 1'b0;
     end else begin
       fault_valid_q <= decide_fault_valid | writer_fault_now;
@@ -678,10 +682,12 @@ module chd_setup (
         fault_code_q <= FAULT_BIN_WINDOW;
         fault_pass_q <= decide_fault_pass;
         fault_addr_q <= decide_fault_addr;
+        fault_prim_q <= 16'hFFFF;
       end else if (writer_fault_now) begin
         fault_code_q <= writer_fault_code;
         fault_pass_q <= decide_buffer_pass[writer_fault_buffer*8+:8];
         fault_addr_q <= writer_fault_addr;
+        fault_prim_q <= writer_fault_prim;
       end
     end
   end
@@ -689,12 +695,13 @@ module chd_setup (
   assign setup_fault_valid = fault_valid_q;
   assign setup_fault_code = fault_code_q;
   assign setup_fault_pass = fault_pass_q;
-  assign setup_fault_prim = 16'hFFFF;
+  assign setup_fault_prim = fault_prim_q;
   assign setup_fault_addr = fault_addr_q;
 
   // status
   assign setup_quiet = ~token_valid & ~valid_s1 & ~valid_s2 & ~valid_s3 & ~valid_s4 & ~valid_s5 &
-      decide_quiet & record_quiet & writer_quiet;
+      decide_quiet & record_quiet & writer_quiet & ~writer_fault_valid & ~writer_fault_held &
+      ~fault_valid_q;
   assign setup_progress = (token_valid & token_ready) | (beat_valid & beat_ready) |
       (rec_bvalid & rec_bready);
 

@@ -352,6 +352,7 @@ module chd_setup_decide (
       pass_open <= 1'b0;
       frame_first <= 1'b1;
       faulted <= 1'b0;
+      pass_counter <= 8'd0;
       sent_bin <= 1'b0;
       sent_record <= 1'b0;
     end else begin

@@ -31,6 +31,7 @@ module chd_setup_writer (
     writer_fault_valid,
     writer_fault_code,
     writer_fault_addr,
+    writer_fault_prim,
     writer_fault_buffer,
     writer_quiet
 );
@@ -60,9 +61,10 @@ module chd_setup_writer (
   localparam BURST_DEPTH = 4;
   localparam RESPONSE_DEPTH = 16;
   localparam PENDING_W = $clog2(BEAT_DEPTH + BURST_DEPTH + RESPONSE_DEPTH) + 1;
-  localparam BURST_W = AXI_ADDR_W + BEATS_W + 1 + 1;
+  localparam BURST_W = PRIM_ID_W + AXI_ADDR_W + BEATS_W + 1 + 1;
   localparam WLEN_W = BEATS_W + 1;
-  localparam RESPONSE_W = AXI_ADDR_W + 1;
+  localparam RESPONSE_W = PRIM_ID_W + AXI_ADDR_W + 1;
+  localparam BEAT_COUNT_W = PRIM_ID_W + 1;
   localparam [AXI_SUB_ID_W-1:0] RECORD_ID = {AXI_SUB_ID_W{1'b0}};
 
   input wire clk;
@@ -106,6 +108,7 @@ module chd_setup_writer (
   output reg writer_fault_valid;
   output reg [FAULT_CODE_W-1:0] writer_fault_code;
   output reg [AXI_ADDR_W-1:0] writer_fault_addr;
+  output reg [15:0] writer_fault_prim;
   output reg writer_fault_buffer;
   output wire writer_quiet;
 
@@ -145,6 +148,7 @@ module chd_setup_writer (
   reg open_valid;
   reg open_buffer;
   reg [AXI_ADDR_W-1:0] open_addr;
+  reg [PRIM_ID_W-1:0] open_prim;
   reg [AXI_ADDR_W:0] open_next;
   reg [COUNT_W-1:0] open_count;
   reg [WAIT_W-1:0] open_age;
@@ -161,17 +165,49 @@ module chd_setup_writer (
 
   assign in_ready = beat_push_ready & burst_push_ready & ~fe_abort;
 
+  // primitive of each beat for fault records
+  // Setup records lie below the state records in the pass region, and the
+  // first beat of every pass is state record 0, so its address splits the
+  // two. A state beat takes the primitive whose record follows it.
+  reg pass_start;
+  reg [AXI_ADDR_W-1:0] state_start;
+  reg [BEAT_COUNT_W-1:0] record_beats;
+  wire [PRIM_ID_W-1:0] beat_prim = record_beats[1+:PRIM_ID_W];
+  wire record_beat = ~pass_start & (in_addr < state_start);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_start   <= 1'b1;
+      state_start  <= {AXI_ADDR_W{1'b0}};
+      record_beats <= {BEAT_COUNT_W{1'b0}};
+    end else if (fe_abort || marker_in) begin
+      pass_start   <= 1'b1;
+      record_beats <= {BEAT_COUNT_W{1'b0}};
+    end else if (beat_in) begin
+      pass_start <= 1'b0;
+      if (pass_start) begin
+        state_start <= in_addr;
+      end
+      if (record_beat) begin
+        record_beats <= record_beats + 1'b1;
+      end
+    end
+  end
+
   // window check of the closed burst
   wire open_inside = (open_addr >= reg_bin_win_base) & (open_next <= {1'b0, reg_bin_win_limit});
 
   assign burst_push = close_now;
-  assign burst_push_data = {open_addr, open_count[BEATS_W-1:0] - 1'b1, open_buffer, open_inside};
+  assign burst_push_data = {
+    open_prim, open_addr, open_count[BEATS_W-1:0] - 1'b1, open_buffer, open_inside
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_valid <= 1'b0;
       open_buffer <= 1'b0;
       open_addr <= {AXI_ADDR_W{1'b0}};
+      open_prim <= {PRIM_ID_W{1'b0}};
       open_next <= {(AXI_ADDR_W + 1) {1'b0}};
       open_count <= {COUNT_W{1'b0}};
       open_age <= {WAIT_W{1'b0}};
@@ -182,6 +218,7 @@ module chd_setup_writer (
         open_valid <= 1'b1;
         open_buffer <= in_buffer;
         open_addr <= in_addr;
+        open_prim <= beat_prim;
         open_next <= {1'b0, in_addr} + BEAT_BYTES;
         open_count <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
         open_age <= {WAIT_W{1'b0}};
@@ -230,7 +267,8 @@ module chd_setup_writer (
   );
 
   // address channel; a burst outside the window is dropped with its beats
-  wire [AXI_ADDR_W-1:0] head_addr = burst_head[BURST_W-1-:AXI_ADDR_W];
+  wire [PRIM_ID_W-1:0] head_prim = burst_head[BURST_W-1-:PRIM_ID_W];
+  wire [AXI_ADDR_W-1:0] head_addr = burst_head[BURST_W-PRIM_ID_W-1-:AXI_ADDR_W];
   wire [BEATS_W-1:0] head_len = burst_head[2+:BEATS_W];
   wire head_buffer = burst_head[1];
   wire head_inside = burst_head[0];
@@ -308,7 +346,8 @@ module chd_setup_writer (
   // responses in order, one address each for the fault record
   wire b_fire = bvalid & bready;
   wire response_buffer = response_head[0];
-  wire [AXI_ADDR_W-1:0] response_addr = response_head[RESPONSE_W-1:1];
+  wire [AXI_ADDR_W-1:0] response_addr = response_head[AXI_ADDR_W:1];
+  wire [PRIM_ID_W-1:0] response_prim = response_head[RESPONSE_W-1-:PRIM_ID_W];
   /* verilator lint_off UNUSEDSIGNAL */
   wire response_pop_ready_unused = response_pop_valid;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -324,7 +363,7 @@ module chd_setup_writer (
       .flush     (1'b0),
       .push_valid(response_push),
       .push_ready(response_push_ready),
-      .push_data ({head_addr, head_buffer}),
+      .push_data ({head_prim, head_addr, head_buffer}),
       .pop_valid (response_pop_valid),
       .pop_ready (b_fire),
       .pop_data  (response_head),
@@ -379,6 +418,7 @@ module chd_setup_writer (
       writer_fault_valid  <= 1'b0;
       writer_fault_code   <= FAULT_NONE;
       writer_fault_addr   <= {AXI_ADDR_W{1'b0}};
+      writer_fault_prim   <= 16'hFFFF;
       writer_fault_buffer <= 1'b0;
     end else begin
       writer_fault_valid <= head_drop | (b_fire & bresp[1]);
@@ -386,10 +426,12 @@ module chd_setup_writer (
         writer_fault_code <= FAULT_BIN_WINDOW;
         writer_fault_addr <= (head_addr < reg_bin_win_base || head_addr >= reg_bin_win_limit) ?
             head_addr : reg_bin_win_limit;
+        writer_fault_prim <= 16'hFFFF;
         writer_fault_buffer <= head_buffer;
       end else if (b_fire && bresp[1]) begin
         writer_fault_code   <= FAULT_FE_BUS;
         writer_fault_addr   <= response_addr;
+        writer_fault_prim   <= {{(16 - PRIM_ID_W) {1'b0}}, response_prim};
         writer_fault_buffer <= response_buffer;
       end
     end
