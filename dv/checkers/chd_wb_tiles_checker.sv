@@ -12,18 +12,9 @@ module chd_wb_tiles_checker #(
     input logic [1:0] begin_index,
     input logic [3:0] live,
     input logic check_push_ready,
-    input logic prep_fire,
-    input logic prep_is_load,
-    input logic store_fire,
-    input logic [$clog2(TILE_SIZE/8)*2:0] prep_sb,
-    input logic [$clog2(TILE_SIZE/8)*2:0] store_sb,
-    input logic [2*(TILE_SIZE/8)*(TILE_SIZE/8)-1:0] zs_idle_q,
-    input logic [2*(TILE_SIZE/8)*(TILE_SIZE/8)-1:0] blend_idle_q,
     input logic tile_complete_go,
-    input logic load_valid,
-    input logic load_ready,
-    input logic store_valid,
-    input logic store_ready
+    input logic rast_tile_done_valid,
+    input logic rast_tile_done_set
 );
   /* verilator lint_on UNUSEDPARAM */
 
@@ -33,23 +24,29 @@ module chd_wb_tiles_checker #(
   a_check_room :
   assert property (@(posedge clk) disable iff (!rst_n) begin_token |-> check_push_ready);
 
-  // blocks are prepared and stored only with no quad inside
-  a_prep_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) prep_fire |-> zs_idle_q[prep_sb] &&
-    blend_idle_q[prep_sb]);
-  a_store_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) store_fire |-> zs_idle_q[store_sb] &&
-    blend_idle_q[store_sb]);
-  // an abort prepares no block
-  a_no_prep_in_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) prep_fire |-> !fe_abort && !(prep_is_load && fe_abort));
+  // rast may pass tiles of a set before wb begins them; the 4-bit tile
+  // sequence numbers stay unambiguous while it is fewer than 12 ahead
+  int rast_ahead[2];
 
-  // job registers hold until taken
-  a_load_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || fe_abort) load_valid && !load_ready |=>
-    load_valid);
-  a_store_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) store_valid && !store_ready |=> store_valid);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rast_ahead[0] <= 0;
+      rast_ahead[1] <= 0;
+    end else if (fe_abort) begin
+      rast_ahead[0] <= 0;
+      rast_ahead[1] <= 0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        rast_ahead[s] <= rast_ahead[s] + int'(rast_tile_done_valid && int'(rast_tile_done_set) == s) -
+            int'(begin_token && int'(begin_index[1]) == s);
+      end
+    end
+  end
+
+  a_rast_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) rast_ahead[0] < 12 && rast_ahead[1] < 12);
+  c_rast_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) rast_ahead[0] >= 3);
 
   c_complete :
   cover property (@(posedge clk) disable iff (!rst_n) tile_complete_go);

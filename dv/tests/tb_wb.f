@@ -15,6 +15,7 @@
 ../../rtl/be/chd_blend.v
 ../../rtl/be/chd_wb_resolve.v
 ../../rtl/be/chd_wb_tiles.v
+../../rtl/be/chd_wb_blocks.v
 ../../rtl/be/chd_wb_check.v
 ../../rtl/be/chd_wb_store.v
 ../../rtl/be/chd_wb_beat.v
