@@ -34,6 +34,8 @@ be/chd_rast_delay.v
 be/chd_rast_mul.v
 be/chd_rast_quad.v
 be/chd_rast_setup.v
+be/chd_rast_setup_depth.v
+be/chd_rast_setup_edge.v
 be/chd_walk.v
 be/chd_walk_iter.v
 be/chd_wb.v
@@ -43,8 +45,12 @@ be/chd_wb_load.v
 be/chd_wb_resolve.v
 be/chd_wb_store.v
 be/chd_wb_tiles.v
+be/chd_wb_blocks.v
 be/chd_zs.v
+be/chd_zs_blend_out.v
 be/chd_zs_blocks.v
 be/chd_zs_lane.v
+be/chd_zs_order_out.v
+be/chd_zs_positions.v
 be/chd_zs_test.v
 be/chd_zs_tiles.v

@@ -25,6 +25,11 @@ fe/chd_cmd_fetch.v
 fe/chd_cmd_decode.v
 fe/chd_clip.v
 fe/chd_clip_assemble.v
+fe/chd_clip_expand.v
+fe/chd_clip_polygon.v
+fe/chd_clip_intersect.v
+fe/chd_clip_distance.v
+fe/chd_clip_project.v
 fe/chd_clip_vertex.v
 fe/chd_setup.v
 fe/chd_setup_cross.v
@@ -56,6 +61,8 @@ be/chd_rast_delay.v
 be/chd_rast_mul.v
 be/chd_rast_quad.v
 be/chd_rast_setup.v
+be/chd_rast_setup_depth.v
+be/chd_rast_setup_edge.v
 be/chd_walk.v
 be/chd_walk_iter.v
 be/chd_wb.v
@@ -65,9 +72,13 @@ be/chd_wb_load.v
 be/chd_wb_resolve.v
 be/chd_wb_store.v
 be/chd_wb_tiles.v
+be/chd_wb_blocks.v
 be/chd_zs.v
+be/chd_zs_blend_out.v
 be/chd_zs_blocks.v
 be/chd_zs_lane.v
+be/chd_zs_order_out.v
+be/chd_zs_positions.v
 be/chd_zs_test.v
 be/chd_zs_tiles.v
 chd_top.v

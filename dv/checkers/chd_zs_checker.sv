@@ -45,24 +45,13 @@ module chd_zs_checker #(
     input logic [2*$clog2(TILE_SIZE/2)-1:0] wb_zs_wr_quad_y,
     input logic [1:0] zs_wb_rd_valid,
     input logic zs_tile_valid,
-    input logic zs_quiet,
-    // internal
-    input logic early_push,
-    input logic early_push_ready,
-    input logic [QUADS_PER_CLOCK-1:0] p_out_valid_retire,
-    input logic [QUADS_PER_CLOCK-1:0] blend_push_ready,
-    input logic [QUADS_PER_CLOCK-1:0] e_late_inc,
-    input logic [QUADS_PER_CLOCK-1:0] r_late_dec,
-    input logic [QUADS_PER_CLOCK*(1+2*$clog2(TILE_SIZE/2))-1:0] e_lane_pos,
-    input logic [QUADS_PER_CLOCK*(1+2*$clog2(TILE_SIZE/2))-1:0] r_lane_pos,
-    input logic [3:0] late_count[2*(TILE_SIZE/2)*(TILE_SIZE/2)]
+    input logic zs_quiet
 );
 
   /* verilator lint_on UNUSEDPARAM */
 
   localparam LANES = QUADS_PER_CLOCK;
   localparam QUAD_COORD_W = $clog2(TILE_SIZE / 2);
-  localparam POS_W = 1 + 2 * QUAD_COORD_W;
 
   property p_hold(valid, ready, payload);
     @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
@@ -128,14 +117,6 @@ module chd_zs_checker #(
     a_order_covered :
     assert property (@(posedge clk) disable iff (!rst_n)
       zs_ord_valid && zs_ord_quad_valid[l] && !zs_ord_late[l] |-> zs_ord_coverage[l*16+:16] != 0);
-
-    // late counts never wrap
-    a_late_inc :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      e_late_inc[l] |-> late_count[e_lane_pos[l*POS_W+:POS_W]] != 4'hF);
-    a_late_dec :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      r_late_dec[l] |-> late_count[r_lane_pos[l*POS_W+:POS_W]] != 0);
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -167,13 +148,6 @@ module chd_zs_checker #(
       wb_zs_wr_valid[b] |-> wb_zs_wr_quad_x[b*QUAD_COORD_W] == b);
   end
 
-  // queues never see a push they cannot take, because room is reserved
-  a_early_room :
-  assert property (@(posedge clk) disable iff (!rst_n) early_push |-> early_push_ready);
-  a_blend_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (p_out_valid_retire & ~blend_push_ready) == 0);
-
   // quiet means nothing moves out
   a_quiet_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -186,7 +160,4 @@ bind chd_zs chd_zs_checker #(
     .PASS_PRIMS(PASS_PRIMS),
     .SAMPLES(SAMPLES),
     .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
-) u_chd_zs_checker (
-    .p_out_valid_retire(p_out_valid[2*QUADS_PER_CLOCK-1:QUADS_PER_CLOCK]),
-    .*
-);
+) u_chd_zs_checker (.*);

@@ -13,6 +13,8 @@
 ../../rtl/be/chd_rast_delay.v
 ../../rtl/be/chd_rast_mul.v
 ../../rtl/be/chd_rast_setup.v
+../../rtl/be/chd_rast_setup_depth.v
+../../rtl/be/chd_rast_setup_edge.v
 ../../rtl/be/chd_rast_block.v
 ../../rtl/be/chd_rast_quad.v
 ../../rtl/be/chd_rast.v

@@ -502,7 +502,9 @@ module chd_rast_block (
   wire visit_s4 = tested_s4 & ~(hiz_s4 & depth_fails);
   wire emit_s4 = ~prim_s4 | visit_s4 | last_s4;
   wire out_free = ~out_valid | out_ready;
-  wire done_s4 = valid_s4 & ~waiting_s4 & (~emit_s4 | out_free);
+  // a block waits for a free output even when the depth test drops it, which
+  // keeps the depth compare off the enable of the stages and the setup behind
+  wire done_s4 = valid_s4 & ~waiting_s4 & out_free;
   wire emit_fire = done_s4 & emit_s4;
 
   assign en = ~valid_s4 | done_s4;

@@ -132,21 +132,14 @@ module chd_zs (
   localparam BLEND_CONST_W = 64;
   localparam LATE_COUNT_W = 4;
   localparam [LATE_COUNT_W-1:0] LATE_COUNT_MAX = {LATE_COUNT_W{1'b1}};
-  localparam QUEUE_DEPTH = 4;
-  localparam LEVEL_W = $clog2(QUEUE_DEPTH) + 1;
-  localparam [LEVEL_W-1:0] QUEUE_ROOM = QUEUE_DEPTH;
 
   // beat and lane layouts
   localparam HEADER_W = 2 + 1 + 2 * TILE_COORD_W + 8 + 2 + PRIM_ID_W + SR_USED_W + BLEND_CONST_W;
   localparam QUAD_W = 2 * QUAD_COORD_W + QUAD_COVERAGE_W + QUAD_DEPTHS_W + QUAD_BARY_W;
   localparam RT_STATE_W = 10 * 32;
   localparam RAST_W = HEADER_W + 2 + RT_STATE_W + 1 + LANES + LANES * QUAD_W;
-  localparam ORDER_QUAD_W = 1 + 1 + QUAD_W;
-  localparam ORDER_W = HEADER_W + LANES * ORDER_QUAD_W;
   localparam EARLY_PAYLOAD_W = 1 + 2 * QUAD_COORD_W + QUAD_BARY_W;
   localparam RETIRE_PAYLOAD_W = 1 + 2 * QUAD_COORD_W + QUAD_COLOR_W + SR_USED_W + BLEND_CONST_W;
-  localparam BLEND_W = 1 + 2 * QUAD_COORD_W + QUAD_COVERAGE_W + QUAD_COLOR_W + SR_USED_W +
-      BLEND_CONST_W;
   localparam PIPES = 2 * LANES;
   localparam FWD_SOURCES = 2 * PIPES;
 
@@ -277,7 +270,6 @@ module chd_zs (
   output reg zs_progress;
 
   genvar l;
-  genvar r;
   integer k;
 
   function automatic [POS_W-1:0] position;
@@ -309,8 +301,8 @@ module chd_zs (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // per-position state
-  reg [LATE_COUNT_W-1:0] late_count[0:POSITIONS-1];
-  reg [POSITIONS-1:0] clear_flag;
+  wire [LANES*LATE_COUNT_W-1:0] e_lane_count;
+  wire [POSITIONS-1:0] clear_flag;
   wire [SET_BLOCKS*ZS_SAMPLE_W-1:0] block_clear_value;
 
   // input skid
@@ -417,7 +409,7 @@ module chd_zs (
       wire [QUAD_COORD_W-1:0] quad_x = e_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W];
       wire [QUAD_COORD_W-1:0] quad_y = e_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W];
       wire [POS_W-1:0] pos = position(e_set, quad_x, quad_y);
-      wire [LATE_COUNT_W-1:0] count = late_count[pos];
+      wire [LATE_COUNT_W-1:0] count = e_lane_count[l*LATE_COUNT_W+:LATE_COUNT_W];
 
       assign e_lane_quad[l] = e_valid & e_quads & e_quad_valid[l];
       assign e_lane_late[l] = e_late | (count != 0);
@@ -470,10 +462,7 @@ module chd_zs (
     end
   end
 
-  wire [LEVEL_W-1:0] early_level;
-  reg e_s1_valid;
-  reg e_s2_valid;
-  wire early_room = (early_level + e_s1_valid + e_s2_valid) < QUEUE_ROOM;
+  wire early_room;
   wire e_conflict = |(r_ram_use & e_ram_need);
   wire e_fire = e_valid & (fe_abort | (early_room & ~e_conflict & ~|e_lane_full));
   wire e_go = e_fire & ~fe_abort;
@@ -696,65 +685,44 @@ module chd_zs (
   );
 
   // late counts and clear flags per position
-  wire clear_load = wb_zs_clear_load;
   wire [LANES-1:0] e_late_inc = e_lane_go & e_lane_late;
   wire [LANES-1:0] r_late_dec = r_fire & ord_ret_late;
-  wire [LANES-1:0] d_late_dec = ord_drop_valid & ord_drop_late;
 
-  generate
-    for (r = 0; r < POSITIONS; r = r + 1) begin : g_position
-      localparam [POS_W-1:0] POS = r;
-      wire [PIXEL_BLOCK_W:0] set_block = {
-        POS[POS_W-1], block_of(POS[QUAD_COORD_W-1:0], POS[2*QUAD_COORD_W-1:QUAD_COORD_W])
-      };
-      reg [LATE_COUNT_W-1:0] next_count;
-      reg written;
-      integer m;
-
-      always @(*) begin
-        next_count = late_count[r];
-        for (m = 0; m < LANES; m = m + 1) begin
-          if (e_late_inc[m] && e_lane_pos[m*POS_W+:POS_W] == POS) next_count = next_count + 1'b1;
-          if (r_late_dec[m] && r_lane_pos[m*POS_W+:POS_W] == POS) next_count = next_count - 1'b1;
-          if (d_late_dec[m] && position(
-                  ord_drop_set[m],
-                  ord_drop_quad_x[m*QUAD_COORD_W+:QUAD_COORD_W],
-                  ord_drop_quad_y[m*QUAD_COORD_W+:QUAD_COORD_W]
-              ) == POS) begin
-            next_count = next_count - 1'b1;
-          end
-        end
-        written = 1'b0;
-        for (m = 0; m < PIPES; m = m + 1) begin
-          if (p_wr_valid[m] && {p_wr_set[m], p_wr_addr[m*ZS_ADDR_W+:ZS_ADDR_W], p_wr_bank[m]} == POS)
-            written = 1'b1;
-        end
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          late_count[r] <= {LATE_COUNT_W{1'b0}};
-          clear_flag[r] <= 1'b0;
-        end else begin
-          late_count[r] <= next_count;
-          if (wb_zs_clear_valid && {wb_zs_clear_set, wb_zs_clear_block} == set_block) begin
-            clear_flag[r] <= ~clear_load;
-          end else if (written) begin
-            clear_flag[r] <= 1'b0;
-          end
-        end
-      end
-    end
-  endgenerate
+  chd_zs_positions #(
+      .TILE_SIZE(TILE_SIZE),
+      .PASS_PRIMS(PASS_PRIMS),
+      .SAMPLES(SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) u_positions (
+      .clk(clk),
+      .rst_n(rst_n),
+      .early_pos(e_lane_pos),
+      .early_count(e_lane_count),
+      .late_inc(e_late_inc),
+      .retire_pos(r_lane_pos),
+      .late_dec(r_late_dec),
+      .drop_valid(ord_drop_valid & ord_drop_late),
+      .drop_set(ord_drop_set),
+      .drop_quad_x(ord_drop_quad_x),
+      .drop_quad_y(ord_drop_quad_y),
+      .wr_valid(p_wr_valid),
+      .wr_set(p_wr_set),
+      .wr_bank(p_wr_bank),
+      .wr_addr(p_wr_addr),
+      .clear_valid(wb_zs_clear_valid),
+      .clear_set(wb_zs_clear_set),
+      .clear_block(wb_zs_clear_block),
+      .clear_load(wb_zs_clear_load),
+      .clear_flag(clear_flag)
+  );
 
   // per-block bounds, clear values and quads in flight
   wire [LANES-1:0] e_drop;
   wire [LANES-1:0] blend_pop;
   wire [LANES*PIXEL_BLOCK_W-1:0] e_drop_block;
-  wire [LANES-1:0] blend_pop_set;
+  wire e_drop_set;
   wire [LANES*PIXEL_BLOCK_W-1:0] blend_pop_block;
   wire [LANES*PIXEL_BLOCK_W-1:0] drop_block;
-  reg e_s2_set;
 
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_drop_block
@@ -789,7 +757,7 @@ module chd_zs (
       .inc_set({LANES{e_set}}),
       .inc_block(e_lane_block),
       .dec_valid({blend_pop, ord_drop_valid, e_drop}),
-      .dec_set({blend_pop_set, ord_drop_set, {LANES{e_s2_set}}}),
+      .dec_set({zs_blend_set, ord_drop_set, {LANES{e_drop_set}}}),
       .dec_block({blend_pop_block, drop_block, e_drop_block}),
       .bound_min(zs_bound_min),
       .bound_max(zs_bound_max),
@@ -797,190 +765,82 @@ module chd_zs (
       .block_idle(zs_block_idle)
   );
 
-  // early stages 1 and 2 of the beat header
-  reg [HEADER_W-1:0] e_s1_header;
-  reg [HEADER_W-1:0] e_s2_header;
-  wire [HEADER_W-1:0] e_header = {
-    e_kind, e_set, e_tile_x, e_tile_y, e_pass, e_first, e_last, e_prim, e_state, e_blend_const
-  };
+  // early beats to order
+  wire order_busy;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      e_s1_valid <= 1'b0;
-      e_s2_valid <= 1'b0;
-    end else begin
-      e_s1_valid <= e_go;
-      e_s2_valid <= e_s1_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (e_go) e_s1_header <= e_header;
-    if (e_s1_valid) e_s2_header <= e_s1_header;
-  end
-
-  wire [1:0] e_s2_kind = e_s2_header[HEADER_W-1-:2];
-  always @(*) e_s2_set = e_s2_header[HEADER_W-3];
-
-  // early output: quads left with no coverage go no further
-  wire [LANES-1:0] e_keep;
-  wire [LANES*ORDER_QUAD_W-1:0] e_out_quads;
-
-  generate
-    for (l = 0; l < LANES; l = l + 1) begin : g_early_out
-      wire [EARLY_PAYLOAD_W-1:0] payload = e_out_payload[l*EARLY_PAYLOAD_W+:EARLY_PAYLOAD_W];
-      wire late = payload[EARLY_PAYLOAD_W-1];
-      wire [QUAD_COORD_W-1:0] quad_x = payload[QUAD_BARY_W+QUAD_COORD_W+:QUAD_COORD_W];
-      wire [QUAD_COORD_W-1:0] quad_y = payload[QUAD_BARY_W+:QUAD_COORD_W];
-      wire [QUAD_COVERAGE_W-1:0] coverage = p_out_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W];
-
-      assign e_keep[l] = p_out_valid[l] & (late | (|coverage));
-      assign e_drop[l] = p_out_valid[l] & ~e_keep[l];
-      assign e_drop_block[l*PIXEL_BLOCK_W+:PIXEL_BLOCK_W] = block_of(quad_x, quad_y);
-      assign e_out_quads[l*ORDER_QUAD_W+:ORDER_QUAD_W] = {
-        e_keep[l],
-        late,
-        quad_x,
-        quad_y,
-        coverage,
-        p_out_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W],
-        payload[QUAD_BARY_W-1:0]
-      };
-    end
-  endgenerate
-
-  wire early_push = e_s2_valid & ((e_s2_kind != TTOK_PRIM) | (|e_keep));
-  /* verilator lint_off UNUSEDSIGNAL */
-  // room was reserved when the beat entered, so the push never waits
-  wire early_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ORDER_W-1:0] early_pop_data;
-
-  chd_fifo #(
-      .WIDTH(ORDER_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_early_queue (
+  chd_zs_order_out #(
+      .TILE_SIZE(TILE_SIZE),
+      .PASS_PRIMS(PASS_PRIMS),
+      .SAMPLES(SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) u_order_out (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(1'b0),
-      .push_valid(early_push),
-      .push_ready(early_push_ready),
-      .push_data({e_s2_header, e_out_quads}),
-      .pop_valid(zs_ord_valid),
-      .pop_ready(zs_ord_ready),
-      .pop_data(early_pop_data),
-      .level(early_level)
+      .in_go(e_go),
+      .in_header({
+        e_kind, e_set, e_tile_x, e_tile_y, e_pass, e_first, e_last, e_prim, e_state, e_blend_const
+      }),
+      .room(early_room),
+      .lane_valid(p_out_valid[LANES-1:0]),
+      .lane_coverage(p_out_coverage[LANES*QUAD_COVERAGE_W-1:0]),
+      .lane_depth(p_out_depth[LANES*QUAD_DEPTHS_W-1:0]),
+      .lane_payload(e_out_payload),
+      .drop(e_drop),
+      .drop_set(e_drop_set),
+      .drop_block(e_drop_block),
+      .zs_ord_valid(zs_ord_valid),
+      .zs_ord_ready(zs_ord_ready),
+      .zs_ord_kind(zs_ord_kind),
+      .zs_ord_set(zs_ord_set),
+      .zs_ord_tile_x(zs_ord_tile_x),
+      .zs_ord_tile_y(zs_ord_tile_y),
+      .zs_ord_pass(zs_ord_pass),
+      .zs_ord_quad_valid(zs_ord_quad_valid),
+      .zs_ord_quad_x(zs_ord_quad_x),
+      .zs_ord_quad_y(zs_ord_quad_y),
+      .zs_ord_coverage(zs_ord_coverage),
+      .zs_ord_depth(zs_ord_depth),
+      .zs_ord_bary(zs_ord_bary),
+      .zs_ord_late(zs_ord_late),
+      .zs_ord_prim(zs_ord_prim),
+      .zs_ord_state(zs_ord_state),
+      .zs_ord_blend_const(zs_ord_blend_const),
+      .busy(order_busy)
   );
 
-  // order side fields
-  wire [1:0] order_kind;
-  wire order_set;
-  wire [TILE_COORD_W-1:0] order_tile_x;
-  wire [TILE_COORD_W-1:0] order_tile_y;
-  wire [7:0] order_pass;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // frame flags are for wb, which takes them from zs_tile_*
-  wire [1:0] order_frame;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [LANES*ORDER_QUAD_W-1:0] order_quads;
-
-  assign {
-    order_kind,
-    order_set,
-    order_tile_x,
-    order_tile_y,
-    order_pass,
-    order_frame,
-    zs_ord_prim,
-    zs_ord_state,
-    zs_ord_blend_const,
-    order_quads
-  } = early_pop_data;
-  assign zs_ord_kind = order_kind;
-  assign zs_ord_set = order_set;
-  assign zs_ord_tile_x = order_tile_x;
-  assign zs_ord_tile_y = order_tile_y;
-  assign zs_ord_pass = order_pass;
-
-  generate
-    for (l = 0; l < LANES; l = l + 1) begin : g_order_quad
-      assign {
-        zs_ord_quad_valid[l],
-        zs_ord_late[l],
-        zs_ord_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W],
-        zs_ord_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W],
-        zs_ord_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W],
-        zs_ord_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W],
-        zs_ord_bary[l*QUAD_BARY_W+:QUAD_BARY_W]
-      } = order_quads[l*ORDER_QUAD_W+:ORDER_QUAD_W];
-    end
-  endgenerate
-
   // retire lanes to blend
-  reg  [LANES-1:0] r_s1_valid;
-  reg  [LANES-1:0] r_s2_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // room was reserved at the retire input
-  wire [LANES-1:0] blend_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire blend_busy;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r_s1_valid <= {LANES{1'b0}};
-      r_s2_valid <= {LANES{1'b0}};
-    end else begin
-      r_s1_valid <= r_fire;
-      r_s2_valid <= r_s1_valid;
-    end
-  end
-
-  generate
-    for (l = 0; l < LANES; l = l + 1) begin : g_blend
-      wire [LEVEL_W-1:0] level;
-      wire [RETIRE_PAYLOAD_W-1:0] payload = r_out_payload[l*RETIRE_PAYLOAD_W+:RETIRE_PAYLOAD_W];
-      wire [QUAD_COORD_W-1:0] pop_x = zs_blend_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W];
-      wire [QUAD_COORD_W-1:0] pop_y = zs_blend_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W];
-
-      assign zs_ret_ready[l] = (level + r_s1_valid[l] + r_s2_valid[l]) < QUEUE_ROOM;
-      assign r_fire[l] = ord_ret_valid[l] & zs_ret_ready[l];
-
-      chd_fifo #(
-          .WIDTH(BLEND_W),
-          .DEPTH(QUEUE_DEPTH)
-      ) u_blend_queue (
-          .clk(clk),
-          .rst_n(rst_n),
-          .flush(1'b0),
-          .push_valid(p_out_valid[LANES+l]),
-          .push_ready(blend_push_ready[l]),
-          .push_data({
-            payload[RETIRE_PAYLOAD_W-1-:1+2*QUAD_COORD_W],
-            p_out_coverage[(LANES+l)*QUAD_COVERAGE_W+:QUAD_COVERAGE_W],
-            payload[QUAD_COLOR_W+SR_USED_W+BLEND_CONST_W-1:0]
-          }),
-          .pop_valid(zs_blend_valid[l]),
-          .pop_ready(blend_ready[l]),
-          .pop_data({
-            zs_blend_set[l],
-            zs_blend_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W],
-            zs_blend_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W],
-            zs_blend_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W],
-            zs_blend_color[l*QUAD_COLOR_W+:QUAD_COLOR_W],
-            zs_blend_state[l*SR_USED_W+:SR_USED_W],
-            zs_blend_blend_const[l*BLEND_CONST_W+:BLEND_CONST_W]
-          }),
-          .level(level)
-      );
-
-      assign blend_pop[l] = zs_blend_valid[l] & blend_ready[l];
-      assign blend_pop_set[l] = zs_blend_set[l];
-      assign blend_pop_block[l*PIXEL_BLOCK_W+:PIXEL_BLOCK_W] = block_of(pop_x, pop_y);
-    end
-  endgenerate
+  chd_zs_blend_out #(
+      .TILE_SIZE(TILE_SIZE),
+      .PASS_PRIMS(PASS_PRIMS),
+      .SAMPLES(SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) u_blend_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ord_ret_valid(ord_ret_valid),
+      .zs_ret_ready(zs_ret_ready),
+      .retire_fire(r_fire),
+      .in_valid(p_out_valid[PIPES-1:LANES]),
+      .in_coverage(p_out_coverage[PIPES*QUAD_COVERAGE_W-1:LANES*QUAD_COVERAGE_W]),
+      .in_payload(r_out_payload),
+      .zs_blend_valid(zs_blend_valid),
+      .blend_ready(blend_ready),
+      .zs_blend_set(zs_blend_set),
+      .zs_blend_quad_x(zs_blend_quad_x),
+      .zs_blend_quad_y(zs_blend_quad_y),
+      .zs_blend_coverage(zs_blend_coverage),
+      .zs_blend_color(zs_blend_color),
+      .zs_blend_state(zs_blend_state),
+      .zs_blend_blend_const(zs_blend_blend_const),
+      .blend_pop(blend_pop),
+      .blend_pop_block(blend_pop_block),
+      .busy(blend_busy)
+  );
 
   // quiet and progress
-  assign zs_quiet = ~e_valid & ~e_s1_valid & ~e_s2_valid & ~zs_ord_valid & ~|r_s1_valid &
-      ~|r_s2_valid & ~|zs_blend_valid & wb_idle;
+  assign zs_quiet = ~e_valid & ~order_busy & ~blend_busy & wb_idle;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

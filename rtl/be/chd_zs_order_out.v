@@ -1,0 +1,210 @@
+module chd_zs_order_out (
+    clk,
+    rst_n,
+    in_go,
+    in_header,
+    room,
+    lane_valid,
+    lane_coverage,
+    lane_depth,
+    lane_payload,
+    drop,
+    drop_set,
+    drop_block,
+    zs_ord_valid,
+    zs_ord_ready,
+    zs_ord_kind,
+    zs_ord_set,
+    zs_ord_tile_x,
+    zs_ord_tile_y,
+    zs_ord_pass,
+    zs_ord_quad_valid,
+    zs_ord_quad_x,
+    zs_ord_quad_y,
+    zs_ord_coverage,
+    zs_ord_depth,
+    zs_ord_bary,
+    zs_ord_late,
+    zs_ord_prim,
+    zs_ord_state,
+    zs_ord_blend_const,
+    busy
+);
+
+  parameter TILE_SIZE = 32;
+  parameter PASS_PRIMS = 2048;
+  parameter SAMPLES = 4;
+  parameter QUADS_PER_CLOCK = 2;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "chd_params.vh"
+  `include "chd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam BLEND_CONST_W = 64;
+  localparam QUEUE_DEPTH = 4;
+  localparam LEVEL_W = $clog2(QUEUE_DEPTH) + 1;
+  localparam [LEVEL_W-1:0] QUEUE_ROOM = QUEUE_DEPTH;
+  localparam HEADER_W = 2 + 1 + 2 * TILE_COORD_W + 8 + 2 + PRIM_ID_W + SR_USED_W + BLEND_CONST_W;
+  localparam QUAD_W = 2 * QUAD_COORD_W + QUAD_COVERAGE_W + QUAD_DEPTHS_W + QUAD_BARY_W;
+  localparam ORDER_QUAD_W = 1 + 1 + QUAD_W;
+  localparam ORDER_W = HEADER_W + LANES * ORDER_QUAD_W;
+  localparam EARLY_PAYLOAD_W = 1 + 2 * QUAD_COORD_W + QUAD_BARY_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // early beats entering the test pipes, two stages ahead of their quads
+  input wire in_go;
+  input wire [HEADER_W-1:0] in_header;
+  output wire room;
+
+  // early lanes leaving the test pipes
+  input wire [LANES-1:0] lane_valid;
+  input wire [LANES*QUAD_COVERAGE_W-1:0] lane_coverage;
+  input wire [LANES*QUAD_DEPTHS_W-1:0] lane_depth;
+  input wire [LANES*EARLY_PAYLOAD_W-1:0] lane_payload;
+
+  // quads whose coverage the early test emptied
+  output wire [LANES-1:0] drop;
+  output wire drop_set;
+  output wire [LANES*PIXEL_BLOCK_W-1:0] drop_block;
+
+  // surviving quads to order
+  output wire zs_ord_valid;
+  input wire zs_ord_ready;
+  output wire [1:0] zs_ord_kind;
+  output wire zs_ord_set;
+  output wire [TILE_COORD_W-1:0] zs_ord_tile_x;
+  output wire [TILE_COORD_W-1:0] zs_ord_tile_y;
+  output wire [7:0] zs_ord_pass;
+  output wire [LANES-1:0] zs_ord_quad_valid;
+  output wire [LANES*QUAD_COORD_W-1:0] zs_ord_quad_x;
+  output wire [LANES*QUAD_COORD_W-1:0] zs_ord_quad_y;
+  output wire [LANES*QUAD_COVERAGE_W-1:0] zs_ord_coverage;
+  output wire [LANES*QUAD_DEPTHS_W-1:0] zs_ord_depth;
+  output wire [LANES*QUAD_BARY_W-1:0] zs_ord_bary;
+  output wire [LANES-1:0] zs_ord_late;
+  output wire [PRIM_ID_W-1:0] zs_ord_prim;
+  output wire [SR_USED_W-1:0] zs_ord_state;
+  output wire [BLEND_CONST_W-1:0] zs_ord_blend_const;
+  output wire busy;
+
+  genvar l;
+
+  // stages 1 and 2 of the beat header
+  reg e_s1_valid;
+  reg e_s2_valid;
+  reg [HEADER_W-1:0] e_s1_header;
+  reg [HEADER_W-1:0] e_s2_header;
+  wire [LEVEL_W-1:0] early_level;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e_s1_valid <= 1'b0;
+      e_s2_valid <= 1'b0;
+    end else begin
+      e_s1_valid <= in_go;
+      e_s2_valid <= e_s1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_go) e_s1_header <= in_header;
+    if (e_s1_valid) e_s2_header <= e_s1_header;
+  end
+
+  assign room = (early_level + e_s1_valid + e_s2_valid) < QUEUE_ROOM;
+
+  wire [1:0] e_s2_kind = e_s2_header[HEADER_W-1-:2];
+  assign drop_set = e_s2_header[HEADER_W-3];
+
+  // quads left with no coverage go no further
+  wire [LANES-1:0] keep;
+  wire [LANES*ORDER_QUAD_W-1:0] out_quads;
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane
+      wire [EARLY_PAYLOAD_W-1:0] payload = lane_payload[l*EARLY_PAYLOAD_W+:EARLY_PAYLOAD_W];
+      wire late = payload[EARLY_PAYLOAD_W-1];
+      wire [QUAD_COORD_W-1:0] quad_x = payload[QUAD_BARY_W+QUAD_COORD_W+:QUAD_COORD_W];
+      wire [QUAD_COORD_W-1:0] quad_y = payload[QUAD_BARY_W+:QUAD_COORD_W];
+      wire [QUAD_COVERAGE_W-1:0] coverage = lane_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W];
+
+      assign keep[l] = lane_valid[l] & (late | (|coverage));
+      assign drop[l] = lane_valid[l] & ~keep[l];
+      assign drop_block[l*PIXEL_BLOCK_W+:PIXEL_BLOCK_W] = {
+        quad_y[QUAD_COORD_W-1:2], quad_x[QUAD_COORD_W-1:2]
+      };
+      assign out_quads[l*ORDER_QUAD_W+:ORDER_QUAD_W] = {
+        keep[l],
+        late,
+        quad_x,
+        quad_y,
+        coverage,
+        lane_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W],
+        payload[QUAD_BARY_W-1:0]
+      };
+    end
+  endgenerate
+
+  wire early_push = e_s2_valid & ((e_s2_kind != TTOK_PRIM) | (|keep));
+  /* verilator lint_off UNUSEDSIGNAL */
+  // room was reserved when the beat entered, so the push never waits
+  wire early_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ORDER_W-1:0] early_pop_data;
+
+  chd_fifo #(
+      .WIDTH(ORDER_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_early_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .push_valid(early_push),
+      .push_ready(early_push_ready),
+      .push_data({e_s2_header, out_quads}),
+      .pop_valid(zs_ord_valid),
+      .pop_ready(zs_ord_ready),
+      .pop_data(early_pop_data),
+      .level(early_level)
+  );
+
+  // order side fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  // frame flags are for wb, which takes them from zs_tile_*
+  wire [1:0] order_frame;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LANES*ORDER_QUAD_W-1:0] order_quads;
+
+  assign {
+    zs_ord_kind,
+    zs_ord_set,
+    zs_ord_tile_x,
+    zs_ord_tile_y,
+    zs_ord_pass,
+    order_frame,
+    zs_ord_prim,
+    zs_ord_state,
+    zs_ord_blend_const,
+    order_quads
+  } = early_pop_data;
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_order_quad
+      assign {
+        zs_ord_quad_valid[l],
+        zs_ord_late[l],
+        zs_ord_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W],
+        zs_ord_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W],
+        zs_ord_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W],
+        zs_ord_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W],
+        zs_ord_bary[l*QUAD_BARY_W+:QUAD_BARY_W]
+      } = order_quads[l*ORDER_QUAD_W+:ORDER_QUAD_W];
+    end
+  endgenerate
+
+  assign busy = e_s1_valid | e_s2_valid | zs_ord_valid;
+
+endmodule

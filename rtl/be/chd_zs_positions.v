@@ -1,0 +1,133 @@
+module chd_zs_positions (
+    clk,
+    rst_n,
+    early_pos,
+    early_count,
+    late_inc,
+    retire_pos,
+    late_dec,
+    drop_valid,
+    drop_set,
+    drop_quad_x,
+    drop_quad_y,
+    wr_valid,
+    wr_set,
+    wr_bank,
+    wr_addr,
+    clear_valid,
+    clear_set,
+    clear_block,
+    clear_load,
+    clear_flag
+);
+
+  parameter TILE_SIZE = 32;
+  parameter PASS_PRIMS = 2048;
+  parameter SAMPLES = 4;
+  parameter QUADS_PER_CLOCK = 2;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "chd_params.vh"
+  `include "chd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam ZS_ADDR_W = 2 * QUAD_COORD_W - 1;
+  localparam POS_W = 1 + 2 * QUAD_COORD_W;
+  localparam POSITIONS = 2 * TILE_QUADS;
+  localparam PIPES = 2 * LANES;
+  localparam LATE_COUNT_W = 4;
+
+  input wire clk;
+  input wire rst_n;
+
+  // late quads outstanding at each early lane's position
+  input wire [LANES*POS_W-1:0] early_pos;
+  output wire [LANES*LATE_COUNT_W-1:0] early_count;
+  input wire [LANES-1:0] late_inc;
+  input wire [LANES*POS_W-1:0] retire_pos;
+  input wire [LANES-1:0] late_dec;
+
+  // late quads order dropped on abort
+  input wire [LANES-1:0] drop_valid;
+  input wire [LANES-1:0] drop_set;
+  input wire [LANES*QUAD_COORD_W-1:0] drop_quad_x;
+  input wire [LANES*QUAD_COORD_W-1:0] drop_quad_y;
+
+  // test writes, which take a position out of the cleared state
+  input wire [PIPES-1:0] wr_valid;
+  input wire [PIPES-1:0] wr_set;
+  input wire [PIPES-1:0] wr_bank;
+  input wire [PIPES*ZS_ADDR_W-1:0] wr_addr;
+
+  // block clears and loads from wb
+  input wire clear_valid;
+  input wire clear_set;
+  input wire [PIXEL_BLOCK_W-1:0] clear_block;
+  input wire clear_load;
+  output reg [POSITIONS-1:0] clear_flag;
+
+  reg [LATE_COUNT_W-1:0] late_count[0:POSITIONS-1];
+
+  genvar l;
+  genvar r;
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_lookup
+      assign early_count[l*LATE_COUNT_W+:LATE_COUNT_W] = late_count[early_pos[l*POS_W+:POS_W]];
+    end
+  endgenerate
+
+  // dropped quads by position
+  wire [LANES*POS_W-1:0] drop_pos;
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_drop
+      assign drop_pos[l*POS_W+:POS_W] = {
+        drop_set[l],
+        drop_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W],
+        drop_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W]
+      };
+    end
+  endgenerate
+
+  generate
+    for (r = 0; r < POSITIONS; r = r + 1) begin : g_position
+      localparam [POS_W-1:0] POS = r;
+      wire [PIXEL_BLOCK_W:0] set_block = {
+        POS[POS_W-1], POS[2*QUAD_COORD_W-1:QUAD_COORD_W+2], POS[QUAD_COORD_W-1:2]
+      };
+      reg [LATE_COUNT_W-1:0] next_count;
+      reg written;
+      integer m;
+
+      always @(*) begin
+        next_count = late_count[r];
+        for (m = 0; m < LANES; m = m + 1) begin
+          if (late_inc[m] && early_pos[m*POS_W+:POS_W] == POS) next_count = next_count + 1'b1;
+          if (late_dec[m] && retire_pos[m*POS_W+:POS_W] == POS) next_count = next_count - 1'b1;
+          if (drop_valid[m] && drop_pos[m*POS_W+:POS_W] == POS) next_count = next_count - 1'b1;
+        end
+        written = 1'b0;
+        for (m = 0; m < PIPES; m = m + 1) begin
+          if (wr_valid[m] && {wr_set[m], wr_addr[m*ZS_ADDR_W+:ZS_ADDR_W], wr_bank[m]} == POS)
+            written = 1'b1;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          late_count[r] <= {LATE_COUNT_W{1'b0}};
+          clear_flag[r] <= 1'b0;
+        end else begin
+          late_count[r] <= next_count;
+          if (clear_valid && {clear_set, clear_block} == set_block) begin
+            clear_flag[r] <= ~clear_load;
+          end else if (written) begin
+            clear_flag[r] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule
