@@ -26,7 +26,7 @@ PARAMS_quads1 := QUADS_PER_CLOCK=1
 
 COMMON_MODULES := $(basename $(notdir $(filter %.v,$(shell cat $(COMMON_LIST) 2>/dev/null))))
 
-.PHONY: all lint elab test test-long model coverage formal mutants synth pnr clean
+.PHONY: all lint elab test test-long model coverage formal mutants synth timing pnr clean
 all: lint elab test
 
 # summary of the status files of a check: $(call summary,check,pieces)
@@ -198,14 +198,16 @@ endef
 $(foreach p,$(FORMAL_PIECES),$(eval $(call formal_task,$(firstword $(subst @, ,$(p))),$(lastword $(subst @, ,$(p))))))
 
 # mutants: each row of the mutant table applied to a copy of the tree and run
-# against its test; MUTANT_ARGS takes --unit U (repeatable) and --no-baseline
+# against its test, two cores a row; the copies build with the compiler cache of
+# make test. MUTANT_ARGS takes --unit U, --row N (both repeatable), --no-baseline
+# and --baseline-from F (the results.tsv of a test run)
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_ARGS ?=
 
 mutants:
 	@if [ ! -f $(MUTANT_TABLE) ]; then echo "FAILED mutants: $(MUTANT_TABLE) is missing"; exit 1; fi
 	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build-dir $(BUILD)/mutants --jobs $(JOBS) \
-	  $(MUTANT_ARGS)
+	  --ccache-dir $(BUILD)/tests/ccache $(MUTANT_ARGS)
 
 # synth and pnr: the OpenROAD flow on ASAP7, outside CI
 ORFS = $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -214,6 +216,20 @@ ORFS = $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/
 synth:
 	@mkdir -p $(BUILD)/pnr
 	$(ORFS) synth
+
+# timing: setup slack of the synthesized netlist at the slow corner, data pins only
+SYNTH_DESIGN = $(or $(CHD_TOP),chd_top)
+SYNTH_REPORTS = $(BUILD)/pnr/reports/asap7/$(SYNTH_DESIGN)/base
+
+timing:
+	@if [ ! -f $(BUILD)/pnr/results/asap7/$(SYNTH_DESIGN)/base/1_synth.odb ]; then \
+	  echo "FAILED timing: no synthesized $(SYNTH_DESIGN) in $(BUILD)/pnr, run make synth"; exit 1; \
+	fi
+	@rm -f $(SYNTH_REPORTS)/timing_endpoints.txt $(SYNTH_REPORTS)/timing_paths.txt
+	@$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing > /dev/null 2>&1 || \
+	  { grep -E 'Error|Signal' $(BUILD)/pnr/logs/asap7/$(SYNTH_DESIGN)/base/timing.log | head -20; \
+	    echo "FAILED timing: openroad, log $(BUILD)/pnr/logs/asap7/$(SYNTH_DESIGN)/base/timing.log"; exit 1; }
+	@$(PYTHON) scripts/timing.py $(SYNTH_REPORTS)
 
 pnr:
 	@mkdir -p $(BUILD)/pnr

@@ -33,6 +33,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
+# FIFOs and delay lines of flip-flops are inferred as memories, the largest of
+# 13,348 bits (rast's primitive queue). Every RAM is a macro behind its wrapper,
+# so the limit is raised only as far as a guard against an array that missed one.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
