@@ -7,7 +7,13 @@ appends the rows to the table. Rows are never redrawn.
 run:  applies each row of the table to a copy of the tree and runs its test
 through scripts/run_tests.py. A test failure (check, assertion or cycle
 watchdog) kills the mutant. A build error, a wall-clock time-out, a line that
-is gone or a test that fails without the mutant does not.
+is not found or a test that fails without the mutant does not.
+
+A row's line is found by its old text in its file. Where that text occurs more
+than once, the row's last column holds the nearest line above it that occurs
+once, and the row's line is the first one with the old text after it. A row
+whose text is not found exactly once fails. A row whose test is "waived" is
+not run; its reason is given in doc/verification.rst.
 """
 import argparse
 import os
@@ -21,10 +27,19 @@ import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 UNIT_DIRS = ["rtl/fe", "rtl/be"]
-HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\n"
+HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\tafter\n"
+FIELDS = 9
+WAIVED = "waived"
+# verdicts that count as passed and as neither passed nor failed
+PASSED = ("KILLED",)
+UNCOUNTED = ("WAIVED", "KNOWN")
+KNOWN_ISSUES = os.path.join(ROOT, "dv", "known_issues.txt")
 RESULT_HEADER = "id\tunit\tfile\tline\tclass\ttest\tverdict\tseconds\tdetail\n"
 
 # operators, tried in order starting at a row-dependent offset
@@ -109,9 +124,48 @@ def mutate(text, offset):
 def read_table(path):
     if not os.path.exists(path):
         return []
+    rows = []
     with open(path) as handle:
-        return [line.rstrip("\n").split("\t") for line in handle
-                if line.strip() and not line.startswith("id\t")]
+        for line in handle:
+            if not line.strip() or line.startswith("id\t"):
+                continue
+            row = line.rstrip("\n").split("\t")
+            # tables written before the anchor column have 8 fields
+            rows.append(row + ["-"] * (FIELDS - len(row)) if len(row) == FIELDS - 1 else row)
+    return rows
+
+
+def locate(lines, row):
+    """Index of the row's line in lines, or None and the reason."""
+    old, anchor = row[5], row[8]
+    found = [index for index, text in enumerate(lines) if text.strip() == old]
+    if anchor == "-":
+        if len(found) != 1:
+            return None, "old text found %d times in %s" % (len(found), row[2])
+        return found[0], ""
+    anchors = [index for index, text in enumerate(lines) if text.strip() == anchor]
+    if len(anchors) != 1:
+        return None, "anchor line found %d times in %s" % (len(anchors), row[2])
+    after = [index for index in found if index > anchors[0]]
+    if not after:
+        return None, "old text not found after its anchor line in %s" % row[2]
+    return after[0], ""
+
+
+def anchor_of(lines, number):
+    """Nearest line above line index number that occurs once in the file, or
+    "-" when the line itself occurs once."""
+    text = lines[number].strip()
+    if sum(1 for line in lines if line.strip() == text) == 1:
+        return "-"
+    counts = {}
+    for line in lines:
+        counts[line.strip()] = counts.get(line.strip(), 0) + 1
+    for index in range(number - 1, -1, -1):
+        candidate = lines[index].strip()
+        if candidate and counts[candidate] == 1:
+            return candidate
+    return "-"
 
 
 def draw(args):
@@ -131,8 +185,10 @@ def draw(args):
         for index, (rel, number, kind, text) in enumerate(picked, len(rows) + 1):
             unit = unit_of(rel)
             mutated = mutate(text, index)
+            with open(os.path.join(ROOT, rel)) as source:
+                anchor = anchor_of(source.read().split("\n"), number - 1)
             handle.write("\t".join([str(index), unit, rel, str(number), kind, text.strip(),
-                                    mutated.strip(), tests.get(unit, "-")]) + "\n")
+                                    mutated.strip(), tests.get(unit, "-"), anchor]) + "\n")
     print(f"{len(picked)} rows added to {os.path.relpath(args.table, ROOT)}")
 
 
@@ -155,9 +211,21 @@ def verdict_of(output, test):
     return "KILLED", detail
 
 
+def read_baseline(path):
+    """Test states from a results file of scripts/run_tests.py."""
+    states = {}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) >= 2 and fields[0] != "test":
+                states[fields[0]] = fields[1]
+    return states
+
+
 class Slots:
-    """Copies of the tree, one per parallel run, each with its own build folder.
-    A copy keeps its path, so the compiler cache serves its unchanged files."""
+    """Copies of the tree, one per parallel run. A copy keeps its build folder
+    between runs, and builds where the test run built in the tree, so the
+    compiler cache of the test run serves the files a mutant leaves alone."""
 
     def __init__(self, build_dir, count):
         self.free = queue.Queue()
@@ -168,31 +236,83 @@ class Slots:
     def take(self):
         slot = self.free.get()
         if slot not in self.ready:
-            shutil.rmtree(os.path.join(slot, "src"), ignore_errors=True)
-            shutil.copytree(ROOT, os.path.join(slot, "src"),
-                            ignore=shutil.ignore_patterns("build", ".git"))
+            source = os.path.join(slot, "src")
+            for name in os.listdir(source) if os.path.isdir(source) else []:
+                if name != "build":
+                    path = os.path.join(source, name)
+                    shutil.rmtree(path) if os.path.isdir(path) else os.remove(path)
+            shutil.copytree(ROOT, source, ignore=shutil.ignore_patterns("build", ".git"),
+                            dirs_exist_ok=True)
             self.ready.add(slot)
         return slot
 
 
+def bench_weights(rows):
+    """Size of the design behind each row's test, to start the largest first."""
+    benches = run_tests.read_benches()
+    bench_of = {test["name"]: test["bench"] for test in run_tests.read_tests(run_tests.TESTS)}
+    weights = {}
+    for row in rows:
+        bench = benches.get(bench_of.get(row[7], ""))
+        weights[row[7]] = run_tests.list_weight(os.path.join(ROOT, bench["file_list"])) if bench else 0
+    return weights
+
+
 def run(args):
-    rows = [row for row in read_table(args.table) if not args.unit or row[1] in args.unit]
-    if len(rows) and any(len(row) != 8 for row in rows):
-        print("mutants: %s has rows without 8 fields" % os.path.relpath(args.table, ROOT))
+    rows = [row for row in read_table(args.table)
+            if (not args.unit or row[1] in args.unit) and (not args.row or row[0] in args.row)]
+    if any(len(row) != FIELDS for row in rows):
+        print("mutants: %s has rows without %d fields" % (os.path.relpath(args.table, ROOT), FIELDS))
+        print("0 passed, 1 failed")
         return 2
     if not rows:
         print("no mutants selected")
         print("0 passed, 0 failed")
         return 1
+    if args.test:
+        rows = [row[:7] + [args.test, row[8]] for row in rows]
     build_dir = os.path.abspath(args.build_dir)
     log_dir = os.path.join(build_dir, "logs")
     os.makedirs(log_dir, exist_ok=True)
-    count = max(1, min(len(rows), args.jobs // 2))
+    environment = dict(os.environ)
+    environment["CCACHE_DIR"] = os.path.abspath(args.ccache_dir or os.path.join(build_dir, "ccache"))
+    # a copy builds where the test run that filled the cache built, relative to
+    # its tree, so the compiler sees the same relative paths
+    tests_dir = os.path.relpath(os.path.dirname(environment["CCACHE_DIR"]), ROOT)
+    if tests_dir.startswith(".."):
+        tests_dir = os.path.join("build", "tests")
+    print_lock = threading.Lock()
+    outcomes = {}
+    cpu_seconds = [0.0]
+
+    def report(row, outcome):
+        outcomes[row[0]] = outcome
+        with print_lock:
+            print("%-8s %s %s %s:%s %s (%s, %.0f s)" % (outcome[0], row[0], row[1], row[2], row[3],
+                                                         row[7], outcome[1], outcome[2]), flush=True)
+
+    # every row's line is found in the tree first, so a stale row fails at once
+    runnable = []
+    for row in rows:
+        path = os.path.join(ROOT, row[2])
+        if not os.path.exists(path):
+            report(row, ("LOST", "%s no longer exists" % row[2], 0.0))
+            continue
+        with open(path) as handle:
+            index, problem = locate(handle.read().split("\n"), row)
+        if index is None:
+            report(row, ("LOST", problem, 0.0))
+        elif row[7] == WAIVED:
+            report(row, ("WAIVED", "reason in doc/verification.rst", 0.0))
+        else:
+            if index + 1 != int(row[3]):
+                with print_lock:
+                    print("note: row %s is now at %s:%d" % (row[0], row[2], index + 1), flush=True)
+            runnable.append(row)
+
+    count = max(1, min(max(1, len(runnable)), args.jobs // 2))
     slots = Slots(build_dir, count)
     cores = str(max(1, args.jobs // count))
-    environment = dict(os.environ)
-    environment.setdefault("CCACHE_DIR", os.path.join(build_dir, "ccache"))
-    print_lock = threading.Lock()
 
     def attempt(name, test, row=None):
         slot = slots.take()
@@ -201,52 +321,73 @@ def run(args):
         try:
             if row:
                 path = os.path.join(slot, "src", row[2])
-                if not os.path.exists(path):
-                    return "GONE", "%s no longer exists" % row[2], 0.0
                 with open(path) as handle:
                     original = handle.read()
                 lines = original.split("\n")
-                number = int(row[3]) - 1
-                if not 0 <= number < len(lines) or lines[number].strip() != row[5]:
-                    return "GONE", "line %s no longer reads as in the table" % row[3], 0.0
-                lines[number] = lines[number].replace(row[5], row[6])
+                index, problem = locate(lines, row)
+                if index is None:
+                    return "LOST", problem, 0.0
+                lines[index] = lines[index].replace(row[5], row[6], 1)
                 with open(path, "w") as handle:
                     handle.write("\n".join(lines))
             command = [sys.executable, os.path.join(slot, "src", "scripts", "run_tests.py"),
-                       "--build-dir", os.path.join(slot, "build"), "--jobs", cores,
+                       "--build-dir", os.path.join(slot, "src", tests_dir), "--jobs", cores,
                        "--test", test, "--known-issues", os.devnull]
             if args.timeout:
                 command += ["--timeout", str(args.timeout)]
-            result = subprocess.run(command, cwd=os.path.join(slot, "src"), env=environment,
-                                    stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-            verdict, detail = verdict_of(result.stdout, test)
             log_path = os.path.join(log_dir, name + ".log")
             with open(log_path, "w") as log:
-                log.write(result.stdout)
+                _, cpu = run_tests.run_timed(command, 24 * 3600, cwd=os.path.join(slot, "src"),
+                                             env=environment, stdout=log, stderr=subprocess.STDOUT)
+            with open(log_path) as log:
+                output = log.read()
+            verdict, detail = verdict_of(output, test)
+            with open(log_path, "a") as log:
                 # logs inside the slot are overwritten by its next run, so their tails are kept
-                for extra in re.findall(r"(?:log|see) (\S+\.log)", result.stdout):
+                for extra in re.findall(r"(?:log|see) (\S+\.log)", output):
                     extra = os.path.normpath(os.path.join(slot, "src", extra))
                     if os.path.exists(extra):
                         with open(extra, errors="replace") as handle:
                             log.write("\n==> %s\n%s" % (extra, "".join(handle.readlines()[-60:])))
             detail = re.sub(r"(, )?(log|see) \S+", "", detail)
-            return verdict, "%s, log %s" % (detail, os.path.relpath(log_path, ROOT)), time.time() - start
+            with print_lock:
+                cpu_seconds[0] += cpu
+            return verdict, "%s, %.0f s cpu in all, log %s" % (detail, cpu, os.path.relpath(log_path, ROOT)), \
+                time.time() - start
         finally:
             if original is not None:
                 with open(path, "w") as handle:
                     handle.write(original)
             slots.free.put(slot)
 
-    # each test first runs unmutated, so a failure can be credited to the mutant
-    tests = sorted({row[7] for row in rows})
+    # each test must pass unmutated, so a failure can be credited to the mutant;
+    # the states of a test run already made can stand in for this
+    tests = sorted({row[7] for row in runnable})
     baseline = {}
-    if not args.no_baseline:
-        with ThreadPoolExecutor(max_workers=count) as pool:
-            for test, outcome in zip(tests, pool.map(lambda t: attempt("baseline_" + t, t), tests)):
-                baseline[test] = outcome
-                with print_lock:
-                    print("%-8s baseline %s (%s)" % ("PASS" if outcome[0] == "SURVIVED" else "FAIL",
-                                                     test, outcome[1]), flush=True)
+    known = read_baseline(args.baseline_from) if args.baseline_from else {}
+    for test in tests:
+        if test in known:
+            passed = known[test] in ("pass", "xpass")
+            baseline[test] = ("SURVIVED" if passed else "FAIL", "%s in %s" % (known[test], args.baseline_from), 0.0)
+    missing = [test for test in tests if test not in baseline]
+    if args.no_baseline:
+        missing = []
+    with ThreadPoolExecutor(max_workers=count) as pool:
+        for test, outcome in zip(missing, pool.map(lambda t: attempt("baseline_" + t, t), missing)):
+            baseline[test] = outcome
+    for test in tests:
+        if test in baseline:
+            with print_lock:
+                print("%-8s baseline %s (%s)" % ("PASS" if baseline[test][0] == "SURVIVED" else "FAIL",
+                                                 test, baseline[test][1]), flush=True)
+
+    # a survivor named "mutant:ID" in the known-issues list counts as neither
+    listed = set()
+    with open(KNOWN_ISSUES) as handle:
+        for line in handle:
+            match = re.match(r"mutant:(\S+)\s", line)
+            if match:
+                listed.add(match.group(1))
 
     def one(row):
         before = baseline.get(row[7])
@@ -254,28 +395,33 @@ def run(args):
             outcome = ("BASELINE", "test fails without the mutant: " + before[1], 0.0)
         else:
             outcome = attempt("m" + row[0], row[7], row)
-        with print_lock:
-            print("%-8s %s %s %s:%s %s (%s, %.0f s)" % (outcome[0], row[0], row[1], row[2], row[3],
-                                                         row[7], outcome[1], outcome[2]), flush=True)
-        return outcome
+            if outcome[0] == "SURVIVED" and row[0] in listed:
+                outcome = ("KNOWN", "listed in dv/known_issues.txt; " + outcome[1], outcome[2])
+        report(row, outcome)
 
-    ordered = sorted(rows, key=lambda row: (row[7], int(row[0]) if row[0].isdigit() else 0))
+    weights = bench_weights(runnable)
+    ordered = sorted(runnable, key=lambda row: (-weights[row[7]], row[7], int(row[0]) if row[0].isdigit() else 0))
     with ThreadPoolExecutor(max_workers=count) as pool:
-        outcomes = dict(zip((row[0] for row in ordered), pool.map(one, ordered)))
+        list(pool.map(one, ordered))
 
     with open(os.path.join(build_dir, "results.tsv"), "w") as handle:
         handle.write(RESULT_HEADER)
         for row in rows:
             verdict, detail, seconds = outcomes[row[0]]
             handle.write("\t".join(row[:5] + [row[7], verdict, "%.0f" % seconds, detail]) + "\n")
-    killed = sum(1 for outcome in outcomes.values() if outcome[0] == "KILLED")
     tally = {}
     for outcome in outcomes.values():
         tally[outcome[0]] = tally.get(outcome[0], 0) + 1
+    passed = sum(n for verdict, n in tally.items() if verdict in PASSED)
+    waived = sum(n for verdict, n in tally.items() if verdict in UNCOUNTED)
+    failed = len(rows) - passed - waived
     print("results in %s: %s" % (os.path.relpath(os.path.join(build_dir, "results.tsv"), ROOT),
                                  ", ".join("%d %s" % (n, v.lower()) for v, n in sorted(tally.items()))))
-    print("%d passed, %d failed" % (killed, len(rows) - killed))
-    return 0 if killed == len(rows) else 1
+    print("builds and runs took %.0f s of processor time" % cpu_seconds[0])
+    if waived:
+        print("%d waived or known, reasons in doc/verification.rst and dv/known_issues.txt" % waived)
+    print("%d passed, %d failed" % (passed, failed))
+    return 0 if failed == 0 else 1
 
 
 def main():
@@ -291,11 +437,16 @@ def main():
     r.add_argument("--table", default=TABLE)
     r.add_argument("--build-dir", default=os.path.join(ROOT, "build", "mutants"))
     r.add_argument("--unit", action="append", default=[], help="run only this unit (repeatable)")
+    r.add_argument("--row", action="append", default=[], help="run only this row id (repeatable)")
+    r.add_argument("--test", help="run the selected rows against this test instead of their own")
     r.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
                    help="cores; mutants run two cores each")
     r.add_argument("--timeout", type=int, help="seconds per test instead of the runner's")
     r.add_argument("--no-baseline", action="store_true",
                    help="do not run each test unmutated first")
+    r.add_argument("--baseline-from", help="take each test's unmutated state from this "
+                   "results file of scripts/run_tests.py instead of running it")
+    r.add_argument("--ccache-dir", help="compiler cache, such as the one of the test run")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

@@ -112,26 +112,29 @@ def find_verilator():
 
 
 class Tokens:
-    """Counting pool of cores shared by bench builds and test runs, served in
-    the order asked for."""
+    """Counting pool of cores shared by bench builds and test runs, served by
+    priority (lowest first) and in the order asked for within a priority."""
 
     def __init__(self, count):
         self.count = count
         self.free = count
         self.waiting = []
+        self.serial = 0
         self.condition = threading.Condition()
 
-    def reserve(self):
-        ticket = object()
+    def reserve(self, priority=0):
         with self.condition:
+            self.serial += 1
+            ticket = (priority, self.serial)
             self.waiting.append(ticket)
+            self.waiting.sort()
         return ticket
 
-    def take(self, wanted, ticket=None):
+    def take(self, wanted, ticket=None, priority=0):
         wanted = min(wanted, self.count)
-        ticket = ticket or self.reserve()
+        ticket = ticket or self.reserve(priority)
         with self.condition:
-            while self.waiting[0] is not ticket or self.free < wanted:
+            while self.waiting[0] != ticket or self.free < wanted:
                 self.condition.wait()
             self.waiting.pop(0)
             self.free -= wanted
@@ -179,6 +182,25 @@ def checker_files():
                   if name.endswith(".sv"))
 
 
+def run_timed(command, timeout, **options):
+    """Exit status of a command (None after a time-out, when it is killed) and
+    the processor seconds of it and its children, which load on the machine
+    does not inflate as it does the wall-clock time."""
+    process = subprocess.Popen(command, **options)
+    deadline = time.time() + timeout
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.time() > deadline:
+            process.kill()
+            _, status, usage = os.wait4(process.pid, 0)
+            process.returncode = -9
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.1)
+
+
 def build_bench(name, bench, verilator, build_dir, jobs, opt, build_timeout, coverage=False):
     bench_dir = os.path.join(build_dir, name)
     os.makedirs(bench_dir, exist_ok=True)
@@ -201,6 +223,10 @@ def build_bench(name, bench, verilator, build_dir, jobs, opt, build_timeout, cov
         verilator, "--cc", "--exe", "--build", "--assert",
         "--x-assign", "unique", "--x-initial", "unique",
         "-j", str(jobs),
+        # one object per generated file, whatever the cores: the same processor
+        # time as grouped files, and the compiler cache then serves every file a
+        # mutant or another core count leaves unchanged
+        "--output-groups", "0",
         "--top-module", bench["top"],
         "--Mdir", os.path.join(bench_dir, "obj"),
         "-o", binary,
@@ -236,17 +262,13 @@ def build_bench(name, bench, verilator, build_dir, jobs, opt, build_timeout, cov
     with open(log_path, "w", encoding="utf-8") as log:
         log.write(" ".join(command) + "\n\n")
         log.flush()
-        try:
-            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                    env=environment, timeout=build_timeout)
-            status = result.returncode
-        except subprocess.TimeoutExpired:
-            status = "timeout"
-    if status == "timeout":
+        status, cpu = run_timed(command, build_timeout, cwd=ROOT, stdout=log,
+                                stderr=subprocess.STDOUT, env=environment)
+    if status is None:
         return None, "build timed out after %d s" % build_timeout
     if status != 0 or not os.path.exists(binary):
         return None, "build failed, see %s" % os.path.relpath(log_path, ROOT)
-    return binary, "built in %.0f s" % (time.time() - start)
+    return binary, "built in %.0f s, %.0f s cpu" % (time.time() - start, cpu)
 
 
 def run_test(test, binary, build_dir, timeout, coverage=False):
@@ -268,16 +290,10 @@ def run_test(test, binary, build_dir, timeout, coverage=False):
     with open(log_path, "w", encoding="utf-8", errors="replace") as log:
         log.write(" ".join(command) + "\n\n")
         log.flush()
-        try:
-            result = subprocess.run(command, cwd=test_dir, stdout=subprocess.PIPE,
-                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                    timeout=timeout)
-            output = result.stdout.decode("utf-8", errors="replace")
-            status = result.returncode
-        except subprocess.TimeoutExpired as expired:
-            output = (expired.output or b"").decode("utf-8", errors="replace")
-            status = None
-        log.write(output)
+        status, cpu = run_timed(command, timeout, cwd=test_dir, stdout=log,
+                                stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+    with open(log_path, encoding="utf-8", errors="replace") as log:
+        output = log.read()
     elapsed = time.time() - start
     relative_log = os.path.relpath(log_path, ROOT)
     if status is None:
@@ -288,7 +304,33 @@ def run_test(test, binary, build_dir, timeout, coverage=False):
         return False, "no '%s' line, log %s" % (PASS_LINE, relative_log)
     if coverage and not os.path.exists(coverage_path):
         return False, "no coverage file written, log %s" % relative_log
-    return True, "%.1f s" % elapsed
+    return True, "%.1f s, %.1f s cpu" % (elapsed, cpu)
+
+
+def read_results(path):
+    """Seconds of each test in a results file of an earlier run."""
+    seconds = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) >= 3 and fields[0] != "test":
+                    try:
+                        seconds[fields[0]] = float(fields[2])
+                    except ValueError:
+                        pass
+    return seconds
+
+
+def write_results(path, results, durations, earlier):
+    """State and seconds of every test run, with the seconds of earlier runs
+    of tests not run this time, for ordering and for scripts/mutants.py."""
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("test\tstate\tseconds\n")
+        for name in sorted(set(results) | set(earlier)):
+            state = results.get(name, "notrun")
+            seconds = durations.get(name, 0.0) if name in results else earlier[name]
+            handle.write("%s\t%s\t%.1f\n" % (name, state, seconds))
 
 
 def main():
@@ -355,16 +397,38 @@ def main():
     share = max(1, jobs // max(1, min(len(needed), jobs)))
     heaviest = max(weights.values()) if weights else 0
     build_jobs = {name: max(share, 2 if weights[name] * 4 > heaviest * 3 else 1) for name in needed}
+    # a test is long when it gives its own +timeout or took over a minute in
+    # the last run in this folder; long tests start as soon as their bench is
+    # built, ahead of further builds, and their benches are built first
+    last_seconds = read_results(os.path.join(build_dir, "results.tsv"))
+    expected = {test["name"]: max(test["timeout"] or 0, last_seconds.get(test["name"], 0.0))
+                for test in selected}
+    longest = {name: max(expected[test["name"]] for test in selected if test["bench"] == name)
+               for name in needed}
+    needed.sort(key=lambda name: (-(longest[name] > 60), -weights[name], name))
+    # a bench with the top module and parameters of one before it waits for that
+    # build, so the compiler cache serves it the same model code
+    leader = {}
+    first_of = {}
+    for name in needed:
+        key = (benches[name]["top"], tuple(sorted(benches[name]["params"])))
+        if key in first_of:
+            leader[name] = first_of[key]
+        else:
+            first_of[key] = name
+    built = {name: threading.Event() for name in needed}
 
     print_lock = threading.Lock()
     results = {}
+    durations = {}
 
     def report(line):
         with print_lock:
             print(line, flush=True)
 
-    def finish(test, passed, detail):
+    def finish(test, passed, detail, seconds=0.0):
         name = test["name"]
+        durations[name] = seconds
         if name in known:
             if passed:
                 state, line = "xpass", "PASS  %s (%s, listed in known issues)" % (name, detail)
@@ -377,29 +441,36 @@ def main():
         report(line)
 
     def run_one(test, binary):
-        taken = tokens.take(1)
+        taken = tokens.take(1, priority=0 if expected[test["name"]] > 60 else 2)
         try:
             limit = options.timeout if test["timeout"] is None else test["timeout"]
             # coverage counters slow the model about twofold
             limit *= 2 if options.coverage else 1
+            start = time.time()
             passed, detail = run_test(test, binary, build_dir, limit, options.coverage)
         finally:
             tokens.give(taken)
-        finish(test, passed, detail)
+        finish(test, passed, detail, time.time() - start)
 
-    with ThreadPoolExecutor(max_workers=jobs) as runners:
+    # a thread for every test, so each queues for its cores by priority as soon
+    # as its bench is built; the core pool limits what runs
+    with ThreadPoolExecutor(max_workers=max(jobs, len(selected))) as runners:
 
         def build_one(name, wanted, ticket=None):
-            taken = tokens.take(wanted, ticket)
+            if name in leader:
+                built[leader[name]].wait()
+            # a follower builds from the cache, so it goes ahead of the other builds
+            taken = tokens.take(wanted, ticket, priority=0 if name in leader else 1)
             try:
                 binary, detail = build_bench(name, benches[name], verilator, build_dir, taken,
                                              options.opt, options.build_timeout, options.coverage)
             finally:
                 tokens.give(taken)
+                built[name].set()
             report("%s %s (%s)" % ("BUILD" if binary else "NOBUILD", name, detail))
-            for test in selected:
-                if test["bench"] != name:
-                    continue
+            own = [test for test in selected if test["bench"] == name]
+            own.sort(key=lambda test: -expected[test["name"]])
+            for test in own:
                 if binary:
                     runners.submit(run_one, test, binary)
                 else:
@@ -412,18 +483,20 @@ def main():
         # with a compiler cache, one bench is built first with every core so the
         # others find the shared objects in the cache
         if shutil.which("ccache") and len(needed) > 1:
-            first = needed[-1]
+            first = [name for name in needed if name not in leader][-1]
             build_one(first, jobs)
             needed.remove(first)
         builders = []
         for name in needed:
-            builder = threading.Thread(target=build_one,
-                                       args=(name, build_jobs[name], tokens.reserve()))
+            # a follower asks for its cores once its leader is built
+            ticket = None if name in leader else tokens.reserve(1)
+            builder = threading.Thread(target=build_one, args=(name, build_jobs[name], ticket))
             builder.start()
             builders.append(builder)
         for builder in builders:
             builder.join()
 
+    write_results(os.path.join(build_dir, "results.tsv"), results, durations, last_seconds)
     passed = sum(1 for state in results.values() if state in ("pass", "xpass"))
     failed = sum(1 for state in results.values() if state == "fail")
     known_failures = sum(1 for state in results.values() if state == "xfail")
