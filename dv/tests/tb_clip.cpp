@@ -402,6 +402,18 @@ class ClipBench {
     drain_tokens_only();
   }
 
+  // draws that rely on the reset value of the viewport words
+  void run_reset_words() {
+    send_state(8, bits_of(300.0f));
+    send_state(10, bits_of(-200.0f));
+    draw(0, 30, false);
+    send_state(9, bits_of(400.0f));
+    draw(1, 30, false);
+    end_frame();
+    drain();
+    compare_counters();
+  }
+
   long triangles() const { return triangles_; }
   long expanded() const { return expanded_; }
 
@@ -972,6 +984,8 @@ int main(int argc, char** argv) {
     clip.run_framing();
   } else if (bench.test() == "reset") {
     clip.run_reset();
+  } else if (bench.test() == "reset_words") {
+    clip.run_reset_words();
   } else if (bench.test() == "clip") {
     clip.run_clip(draws);
   } else if (bench.test() == "prims") {

@@ -181,6 +181,7 @@ class FaultBench {
     bb.fault_pass = Sig(top->be_fault_pass);
     bb.fault_prim = Sig(top->be_fault_prim);
     bb.fault_addr = Sig(top->be_fault_addr);
+    top->be_fault_dropped = 0;
     bb.abort = Sig(top->fe_abort);
     bb.quiet = Sig(top->be_quiet);
     bb.progress = Sig(top->be_progress);
@@ -254,8 +255,8 @@ class FaultBench {
   }
 
   // a fresh model whose next pass takes the given number and buffer, holding
-  // the given state words; the block keeps its state words and its pass
-  // count across a fault clear, so a restart is compared against this
+  // the given state words, for a segment that follows work finished without
+  // a fault
   void new_model_at(int number, int buffer, const md::StateVector* state) {
     model = make_model_at(number, buffer, state);
     seg_pass = (int)model->passes().size();
@@ -274,30 +275,26 @@ class FaultBench {
     model->set_registers(wide);
     model->set_keep_requests(false);
     // state words one at a time, the pitch first while the size is still
-    // 1x1; a word the model refuses can only be a reset value it holds too
+    // 1x1; a word the model refuses can only be a reset value, and the clear
+    // of that fault returns every word to its reset value, so the words taken
+    // so far are sent again
     if (state) {
       std::vector<int> order{15};
       for (int i = 0; i < 22; ++i)
         if (i != 15) order.push_back(i);
+      std::vector<int> taken;
+      auto word = [&](int i) { return std::vector<uint32_t>{0x01u | ((uint32_t)i << 8) | (1u << 16), (*state)[(size_t)i]}; };
       for (int i : order) {
-        if (!model->run({0x01u | ((uint32_t)i << 8) | (1u << 16), (*state)[(size_t)i]}, 0, {})) model->clear_fault();
+        if (model->run(word(i), 0, {})) {
+          taken.push_back(i);
+          continue;
+        }
+        model->clear_fault();
+        for (int k : taken) model->run(word(k), 0, {});
       }
     }
-    const int k = ((number - buffer) % 256 + 256) % 256;
-    std::vector<uint32_t> d(k, 0x03u);
-    if (k || buffer) {
-      d.push_back(0xffu);
-      model->run(d, 0, {});
-      model->clear_fault();
-    }
-    d.assign(buffer, 0x03u);
-    if (!d.empty()) model->run(d, 0, {});
+    model->set_next_pass(number, buffer);
     model->set_registers(model_registers());
-    if ((k || buffer) && !model->passes().empty()) {
-      const md::Pass& p = model->passes().back();
-      if (((p.number + 1) & 0xff) != (number & 0xff))
-        env.error(strf("model advance: next pass %d, wanted %d", (p.number + 1) & 0xff, number));
-    }
     return model;
   }
 
@@ -310,10 +307,6 @@ class FaultBench {
 
   bool model_faulted() const { return (int)model->faults().size() > fault_base; }
   const md::Fault& model_fault() const { return model->faults()[(size_t)fault_base]; }
-
-  // number of the pass a fault of cmd or clip names when the model stops at
-  // it: the model's open pass, or the next one
-  int model_fault_pass() const { return model_faulted() ? model_fault().pass : model_next().first; }
 
   // ------------------------------------------------------------ registers
 
@@ -443,7 +436,6 @@ class FaultBench {
   // a pass handed over: descriptor, coarse rows, records, state records and
   // fine words against the model
   void check_pass(FaultHeldPass& h) {
-    if (h.index == 0 && !allowed_numbers.empty()) settle_number(h.desc.number);
     const size_t index = (size_t)pass_index_of(h.index);
     const auto& passes = model->passes();
     int reported = 0;
@@ -547,54 +539,23 @@ class FaultBench {
   }
 #endif
 
-  // a restart whose first pass number the block chooses among those the
-  // specification allows: the model is built again at the number seen
-  void settle_number(int seen) {
-    const std::vector<int> allowed = allowed_numbers;
-    allowed_numbers.clear();
-    if (std::find(allowed.begin(), allowed.end(), seen & 0xff) == allowed.end()) {
-      env.error(strf("first pass after the restart has number %d, expected one of %s", seen, list_of(allowed).c_str()));
-      return;
-    }
-    if (seen == seg_first_number) return;
-    rebuild_segment(seen);
-  }
-
-  void rebuild_segment(int number) {
-    const Setup saved = setup;
-    setup.ring_head = segment_ring_offset;
-    new_model_at(number, 0, segment_carry_valid ? &segment_carry : nullptr);
-    setup = saved;
-    seg_first_number = number;
-    try {
-      model->run(segment_scene.dwords, segment_ring_offset, segment_scene.beats);
-    } catch (const std::exception& e) {
-      env.error(strf("model refused the restart scene: %s", e.what()));
-    }
+  // starts a segment: the block has been reset or its fault cleared, or has
+  // finished everything before without a fault, and its next pass takes the
+  // number and buffer given
+  void begin_segment(int number, int buffer, const md::StateVector* carry) {
+    const md::StateVector state = carry ? *carry : md::StateVector{};
+    new_model_at(number, buffer, carry ? &state : nullptr);
 #if CHD_FAULT_TOP
-    model->render();
+    shader_log_base = shader->log.size();
 #endif
-  }
-
-  // starts a segment: the block has been reset or its fault cleared, and the
-  // next pass takes one of the numbers given, in buffer 0 after a clear
-  void begin_segment(const std::vector<int>& numbers, int buffer, const md::StateVector* carry) {
-    allowed_numbers = numbers.size() > 1 ? numbers : std::vector<int>();
-    seg_first_number = numbers.empty() ? 0 : numbers[0];
-    segment_carry_valid = carry != nullptr;
-    if (carry) segment_carry = *carry;
-    new_model_at(seg_first_number, buffer, carry ? &segment_carry : nullptr);
 #if !CHD_FAULT_TOP
     backend->clear_counts();
 #endif
     passes_checked = 0;
   }
 
-  // the scene of a segment, kept so that the model can be built again
-  void submit_segment(const Scene& s) {
-    segment_scene = s;
-    segment_ring_offset = ring_tail;
-    submit(s);
+  void submit_segment(const Scene& s, size_t beat_limit = ~(size_t)0) {
+    submit(s, true, beat_limit);
   }
 
 #if CHD_FAULT_TOP
@@ -702,10 +663,14 @@ class FaultBench {
   void check_segment(const std::string& what) {
     if (env.stopped()) return;
 #if CHD_FAULT_TOP
-    // a restart's pass number shows in the shader requests
-    if (!allowed_numbers.empty()) {
-      if (shader->log.size() > shader_log_base) settle_number((int)shader->log[shader_log_base].pass);
-      else env.error(what + ": no shader request after the restart");
+    // the pass number also shows in the shader's colours, so this only names the cause
+    if (shader->log.size() > shader_log_base) {
+      const uint32_t seen = shader->log[shader_log_base].pass;
+      bool known = false;
+      for (size_t i = (size_t)seg_pass; i < model->passes().size(); ++i) known = known || (uint32_t)model->passes()[i].number == seen;
+      if (!known)
+        env.error(strf("%s: first shader request of the segment in pass %u, which the model does not have (first pass %d)",
+                       what.c_str(), seen, seg_first_number));
     }
     // memory holds the last frame written to a surface, so earlier frames
     // that share its bytes are not compared
@@ -732,6 +697,22 @@ class FaultBench {
     if (passes_checked != passes)
       env.error(strf("%s: %d passes handed over and checked, the model has %d", what.c_str(), passes_checked, passes));
 #endif
+    check_counters(what);
+    int frames = 0;
+    for (size_t i = (size_t)seg_frame; i < model->frames().size(); ++i) frames += model->frames()[i].ended ? 1 : 0;
+    const uint32_t fc = rd(reg::kFrameCount) - frame_base;
+    if (fc != (uint32_t)frames) env.error(strf("%s: FRAME_COUNT grew by %u, expected %d", what.c_str(), fc, frames));
+    // no record is added and the lost count stays as it was
+    const uint32_t fs = rd(reg::kFaultStatus);
+    if (fs != fault_status_base)
+      env.error(strf("%s: FAULT_STATUS 0x%x after a run without faults, 0x%x before it", what.c_str(), fs,
+                     fault_status_base));
+    const uint32_t head = rd(reg::kRingHead);
+    if (head != ring_tail) env.error(strf("%s: RING_HEAD 0x%x at the end, RING_TAIL 0x%x", what.c_str(), head, ring_tail));
+  }
+
+  // the counters' growth over the segment against the model's
+  void check_counters(const std::string& what) {
     const md::Counters& c = model->counters();
     const md::Counters& b = model_count_base;
     const uint32_t want[8] = {c.prims - b.prims,         c.nan - b.nan,   c.culled - b.culled, c.clipped - b.clipped,
@@ -743,17 +724,6 @@ class FaultBench {
       const uint32_t got = rd(reg::kCntPrims + 4 * i) - count_base[i];
       if (got != want[i]) env.error(strf("%s: %s grew by %u, the model counts %u", what.c_str(), names[i], got, want[i]));
     }
-    int frames = 0;
-    for (size_t i = (size_t)seg_frame; i < model->frames().size(); ++i) frames += model->frames()[i].ended ? 1 : 0;
-    const uint32_t fc = rd(reg::kFrameCount) - frame_base;
-    if (fc != (uint32_t)frames) env.error(strf("%s: FRAME_COUNT grew by %u, expected %d", what.c_str(), fc, frames));
-    // the lost count is not cleared by popping or by the fault clear
-    const uint32_t fs = rd(reg::kFaultStatus);
-    if (fs != (fault_status_base & 0xff00u))
-      env.error(strf("%s: FAULT_STATUS 0x%x after a run without faults, 0x%x before it", what.c_str(), fs,
-                     fault_status_base));
-    const uint32_t head = rd(reg::kRingHead);
-    if (head != ring_tail) env.error(strf("%s: RING_HEAD 0x%x at the end, RING_TAIL 0x%x", what.c_str(), head, ring_tail));
   }
 
   Record read_record() {
@@ -781,25 +751,53 @@ class FaultBench {
                 setup.context, hex_list(e.prims).c_str(), hex_list(e.addrs).c_str());
   }
 
-  // the model's first fault as an expectation; cmd decodes ahead of setup,
-  // so with lag a cmd or clip fault may name any pass from the first of the
-  // segment on, the one setup still had open when the fault came
-  Expect model_expect(bool lag) const {
+  // the model's first fault as an expectation; faults of cmd and clip are
+  // raised in ring order, so the pass they name is the model's
+  Expect model_expect() const {
     Expect e;
     const md::Fault& f = model_fault();
     e.code = f.code;
     e.addrs.push_back(f.addr);
     e.addrs.insert(e.addrs.end(), f.alt_addr.begin(), f.alt_addr.end());
-    e.passes = lagging_passes(f.pass, lag);
+    e.passes = {f.pass};
     e.prims.push_back(f.prim);
     return e;
   }
 
-  std::vector<int> lagging_passes(int pass, bool lag) const {
-    std::vector<int> v{pass};
-    for (int p = pass; lag && p != seg_first_number && v.size() < 256;) {
-      p = (p + 255) & 0xff;
-      v.push_back(p);
+  // a front-end bus error on a burst of a pass region: every pass of the
+  // segment in the burst's buffer that holds the item at its address, each
+  // with the primitive the burst names (the lowest record it writes, the
+  // primitive after its first state record, or 64 g for its first segment)
+  std::vector<Expect> region_expects(uint32_t addr) const {
+    std::vector<Expect> v;
+    for (size_t i = (size_t)seg_pass; i < model->passes().size(); ++i) {
+      const md::Pass& p = model->passes()[i];
+      if (addr < p.base || addr >= p.base + build.region_bytes()) continue;
+      const uint32_t off = addr - p.base;
+      int prim = -1;
+      if (off < build.state_offset()) {
+        if (off / 64 < p.prims.size()) prim = (int)(off / 64);
+      } else if (off < build.fine_offset()) {
+        const int index = (int)((off - build.state_offset()) / 32);
+        for (size_t id = 0; id < p.prims.size() && prim < 0; ++id)
+          if (p.prims[id].state_index == index) prim = (int)id;
+      } else {
+        const int segment = (int)((off - build.fine_offset()) / 64);
+        const int g = segment / build.blocks(), block = segment % build.blocks();
+        bool used = false;
+        for (int k = 0; k < 8; ++k) {
+          const int tx = (block % build.blocks_x()) * 4 + k % 4, ty = (block / build.blocks_x()) * 2 + k / 4;
+          used = used || p.fine_word(build, tx, ty, g) != 0;
+        }
+        if (used) prim = 64 * g;
+      }
+      if (prim < 0) continue;
+      Expect e;
+      e.code = 7;
+      e.addrs = {addr};
+      e.passes = {p.number};
+      e.prims = {(uint32_t)prim};
+      v.push_back(e);
     }
     return v;
   }
@@ -833,6 +831,11 @@ class FaultBench {
                      (unsigned long long)took, (unsigned long long)t));
     probe->disarm();
     const uint32_t status = rd(reg::kStatus);
+    if (!(status & reg::kStatusDraining))
+      env.error(strf("%s: STATUS 0x%x after the abort without draining, which holds until the clear", what.c_str(),
+                     status));
+    if ((rd(reg::kControl) & 1u) && !control_poked)
+      env.error(what + ": CONTROL.enable still set after the fault, which clears it");
     if ((status & (reg::kStatusFault | reg::kStatusIdle)) != (reg::kStatusFault | reg::kStatusIdle) ||
         (status & reg::kStatusBusy)) {
       // how long it stays so, and whether clip is discarding beats meanwhile
@@ -873,15 +876,20 @@ class FaultBench {
   }
 
   // software's side of a fault: drain the vertex source, drop the records,
-  // clear the fault; the caller then programs the ring and restarts
-  void recover(bool flush_source, bool expect_draining = false) {
+  // clear the fault; the caller then programs the ring and restarts. While
+  // clip discards the beats STATUS reads fault, idle and draining on every
+  // read, never busy
+  void recover(bool flush_source) {
     const uint64_t beats = stream->pending();
     if (flush_source) stream->flush(false);
-    bool draining_seen = false;
+    const uint32_t want = reg::kStatusFault | reg::kStatusIdle | reg::kStatusDraining;
+    uint32_t first_bad = 0;
+    int bad = 0, reads = 0;
     const uint64_t start = env.cycle;
     while (stream->pending() && !env.stopped()) {
-      if (expect_draining) draining_seen |= (rd(reg::kStatus) & reg::kStatusDraining) != 0;
-      else env.ticks(20);
+      const uint32_t status = rd(reg::kStatus);
+      ++reads;
+      if (status != want && !bad++) first_bad = status;
       if (env.cycle - start > 200000) {
         env.error(strf("the block took %llu of %llu queued stream beats in 200,000 cycles during the fault",
                        (unsigned long long)(beats - stream->pending()), (unsigned long long)beats));
@@ -889,21 +897,38 @@ class FaultBench {
         break;
       }
     }
-    if (expect_draining && beats > 64 && !draining_seen)
-      env.error(strf("STATUS.draining never seen while the block discarded %llu queued beats", (unsigned long long)beats));
+    if (bad)
+      env.error(strf("STATUS 0x%x on %d of %d reads while clip discarded %llu beats, expected 0x%x (fault, idle, "
+                     "draining)",
+                     first_bad, bad, reads, (unsigned long long)beats, want));
     const uint32_t status = rd(reg::kStatus);
     if (!(status & reg::kStatusFault)) env.error(strf("STATUS 0x%x lost fault before the clear", status));
-    for (int n = rd(reg::kFaultStatus) & 0xf, i = 0; n > 0 && i < 10 && !env.stopped(); ++i) {
+    // popping leaves the lost count alone; the clear zeroes it and keeps the records
+    const uint32_t before = rd(reg::kFaultStatus);
+    for (int n = (int)(before & 0xf), i = 0; n > 0 && i < 10 && !env.stopped(); ++i) {
       wr(reg::kFaultPop, 0x1234);
-      const int m = rd(reg::kFaultStatus) & 0xf;
+      const uint32_t fs = rd(reg::kFaultStatus);
+      const int m = (int)(fs & 0xf);
       if (m != n - 1) env.error(strf("FAULT_POP: %d records held before, %d after", n, m));
+      if ((fs & 0xff00u) != (before & 0xff00u))
+        env.error(strf("FAULT_POP changed the lost count: FAULT_STATUS 0x%x, 0x%x before", fs, before));
       n = m;
     }
+    if ((rd(reg::kControl) & 1u) && !control_poked) env.error("CONTROL.enable set before the fault clear");
     uint32_t resp = wr(reg::kControl, 2);
     if (resp) env.error(strf("CONTROL fault clear answered %u", resp));
+    // with the source drained and fetching disabled by the fault, nothing is left to do
     const uint32_t after = rd(reg::kStatus);
-    if (after & reg::kStatusFault) env.error(strf("STATUS 0x%x: fault still set after CONTROL.fault_clear", after));
+    if (after != reg::kStatusIdle) {
+      const uint64_t from = env.cycle;
+      env.run_until([&] { return rd(reg::kStatus) == reg::kStatusIdle; }, 5000, "STATUS idle after the fault clear");
+      env.error(strf("STATUS 0x%x after CONTROL.fault_clear with the source drained, expected 0x2 (idle); idle %llu "
+                     "cycles later",
+                     after, (unsigned long long)(env.cycle - from)));
+    }
     if (rd(reg::kControl) & 2u) env.error("CONTROL.fault_clear reads back as one");
+    const uint32_t fs = rd(reg::kFaultStatus);
+    if (fs != 0) env.error(strf("FAULT_STATUS 0x%x after popping every record and the clear, expected 0", fs));
     resp = wr(reg::kIrqStatus, 7);
     if (resp) env.error(strf("IRQ_STATUS write answered %u", resp));
     if (rd(reg::kIrqStatus) & reg::kIrqFault) env.error("IRQ_STATUS.fault survives a write of one");
@@ -916,18 +941,17 @@ class FaultBench {
     env.ticks(3);
     if (top->irq) env.error("irq high after the fault clear with IRQ_STATUS cleared");
     probe->irq_rise = 0;
+    control_poked = false;
+    if (verbose) env.info(strf("fault cleared at cycle %llu, STATUS 0x%x", (unsigned long long)env.cycle, after));
   }
 
-  // restarts after recover(): new ring pointers, a new frame, compared with
-  // a model whose first pass takes one of the numbers allowed
-  void restart(const Scene& s, const std::vector<int>& numbers, const md::StateVector* carry, const std::string& what) {
+  // restarts after recover(): new ring pointers and a new frame from the
+  // reset state, whose first pass is number 0 in buffer 0
+  void restart(const Scene& s, const std::string& what) {
     setup.ring_head = (uint32_t)env.rng.range(0, setup.ring_size / 4 - 1) * 4;
     program();
     snapshot_counters();
-    begin_segment(numbers, 0, carry);
-#if CHD_FAULT_TOP
-    shader_log_base = shader->log.size();
-#endif
+    begin_segment(0, 0, nullptr);
     submit_segment(s);
     if (wait_done(2000000, what + " restart")) check_segment(what + " restart");
     ++restarts;
@@ -966,11 +990,7 @@ class FaultBench {
   uint32_t count_base[8] = {0};
   uint32_t frame_base = 0;
   uint32_t fault_status_base = 0;
-  std::vector<int> allowed_numbers;
-  Scene segment_scene;
-  uint32_t segment_ring_offset = 0;
-  md::StateVector segment_carry{};
-  bool segment_carry_valid = false;
+  bool control_poked = false;  // CONTROL written by a register poke during the run
   int passes_checked = 0;
 
   uint64_t abort_cycles_max = 0;
@@ -1062,7 +1082,7 @@ bool run_clean(FaultBench& b, const TargetSetup& t, const std::string& what, boo
   if (new_segment) {
     const auto next = b.model_next();
     b.snapshot_counters();
-    b.begin_segment({next.first}, next.second, &b.model->state());
+    b.begin_segment(next.first, next.second, &b.model->state());
   }
 #if CHD_FAULT_TOP
   b.add_target_windows(t);
@@ -1075,15 +1095,18 @@ bool run_clean(FaultBench& b, const TargetSetup& t, const std::string& what, boo
 }
 
 // submits a scene that must fault as the model predicts, checks the record
-// and the abort, recovers and restarts with a clean frame
-void fault_case(FaultBench& b, const Scene& s, const std::string& what, bool lag, bool separate,
-                bool carry_raster = false) {
+// and the abort, recovers and restarts with a clean frame. Faults of the
+// command stream and framing faults are raised in ring order, so the log
+// holds that one record, the counters hold exactly the work ahead of it, and
+// RING_HEAD rests on a faulting packet. The restart leaves RASTER out when
+// skip_raster is set, and must then draw with its reset value.
+void fault_case(FaultBench& b, const Scene& s, const std::string& what, bool separate, bool skip_raster = false) {
   Rng& rng = b.env.rng;
   if (separate) {
     // everything before has finished, so the block's pass count is the model's
     const auto next = b.model_next();
     b.snapshot_counters();
-    b.begin_segment({next.first}, next.second, &b.model->state());
+    b.begin_segment(next.first, next.second, &b.model->state());
   }
   b.probe->arm();
   b.submit_segment(s);
@@ -1091,22 +1114,26 @@ void fault_case(FaultBench& b, const Scene& s, const std::string& what, bool lag
     b.env.error(what + ": test scene does not fault in the model");
     return;
   }
-  Expect e = b.model_expect(lag);
+  Expect e = b.model_expect();
   e.what = what;
-  const int p = b.model_fault().pass;
   Record r;
   b.await_fault({e}, 400000, &r);
   if (b.env.stopped()) return;
-  const md::StateVector carried = b.model->state();
+  if (r.held() != 1 || r.lost() != 0)
+    b.env.error(strf("%s: FAULT_STATUS 0x%x, expected the one record and none lost", what.c_str(), r.status));
+  if (e.code <= 4) b.check_counters(what + " at the fault");
+  if (e.code <= 3) {
+    const uint32_t head = b.rd(reg::kRingHead);
+    if (head != b.model_fault().packet_offset)
+      b.env.error(strf("%s: RING_HEAD 0x%x after the fault, expected 0x%x, the faulting packet", what.c_str(), head,
+                       b.model_fault().packet_offset));
+  }
   b.recover(true);
-  // the pass named in the record is the next one unless it had started
-  std::vector<int> next = {(int)r.pass, ((int)r.pass + 1) & 0xff};
-  if (e.code == 5) next = {(p + 1) & 0xff};
   TargetSetup t = target_for(b, (int)rng.range(0, 63));
 #if CHD_FAULT_TOP
   b.add_target_windows(t);
 #endif
-  b.restart(clean_frame(b, t, 2, carry_raster), next, &carried, what);
+  b.restart(clean_frame(b, t, 2, skip_raster), what);
 }
 
 // the pieces every fault case starts from
@@ -1129,7 +1156,7 @@ int test_illegal_opcode(FaultBench& b) {
     Scene s = in_frame ? frame_prefix(b, t, 2) : Scene();
     s.packet({op | ((uint32_t)b.env.rng.range(0, 0xffffff) << 8)});
     s.end_frame();
-    fault_case(b, s, strf("opcode 0x%02x%s", op, in_frame ? " in a frame" : ""), false, true);
+    fault_case(b, s, strf("opcode 0x%02x%s", op, in_frame ? " in a frame" : ""), true);
   }
   return b.env.finish();
 }
@@ -1160,7 +1187,7 @@ int test_reserved_header(FaultBench& b) {
     p.insert(p.end(), c.payload.begin(), c.payload.end());
     s.packet(p);
     s.end_frame();
-    fault_case(b, s, strf("reserved header bits, %s", c.name), false, true);
+    fault_case(b, s, strf("reserved header bits, %s", c.name), true);
   }
   return b.env.finish();
 }
@@ -1186,7 +1213,7 @@ int test_past_tail(FaultBench& b) {
     Scene s = in_frame ? frame_prefix(b, t, 1) : Scene();
     s.dwords.insert(s.dwords.end(), c.dwords.begin(), c.dwords.end());
     s.packet_ends.push_back(s.dwords.size());
-    fault_case(b, s, strf("packet past the tail, %s", c.name), false, true);
+    fault_case(b, s, strf("packet past the tail, %s", c.name), true);
   }
   return b.env.finish();
 }
@@ -1208,7 +1235,7 @@ int test_set_state_range(FaultBench& b) {
     for (uint32_t k = 0; k < c.count; ++k) p.push_back(w[(c.first + k) % 22]);
     s.packet(p);
     s.end_frame();
-    fault_case(b, s, strf("SET_STATE first %u count %u", c.first, c.count), false, true);
+    fault_case(b, s, strf("SET_STATE first %u count %u", c.first, c.count), true);
   }
   return b.env.finish();
 }
@@ -1261,7 +1288,9 @@ std::vector<BadWord> bad_words(const TargetSetup& t) {
 }
 
 // every range-checked state word with a value out of range; the words ahead
-// of it in the packet are applied, which the restart sees for RASTER
+// of it in the packet are applied, RASTER culling back faces among them, and
+// the fault clear returns them to their reset values, which the restart sees
+// for RASTER
 int test_state_words(FaultBench& b) {
   const int only = (int)b.env.args.num("word", -1);
   int i = 0;
@@ -1281,8 +1310,7 @@ int test_state_words(FaultBench& b) {
     if (bw.word + 1 < 22) words.push_back(w[bw.word + 1]);
     s.set_state(0, words);
     s.end_frame();
-    const bool carry = bw.word > 0;
-    fault_case(b, s, strf("state word %d, %s", bw.word, bw.name), false, true, carry);
+    fault_case(b, s, strf("state word %d, %s", bw.word, bw.name), true, bw.word > 0);
   }
   return b.env.finish();
 }
@@ -1310,7 +1338,7 @@ int test_pitch(FaultBench& b) {
     s.set_word(15, (need - 1) & ~31u);
     s.end_frame();
     fault_case(b, s, strf("RT_COLOR_PITCH 0x%x for width %d format %d", (need - 1) & ~31u, wide.width, format),
-               false, true);
+               true);
   }
   return b.env.finish();
 }
@@ -1331,7 +1359,7 @@ int test_draw_bad(FaultBench& b) {
     Scene s = in_frame ? frame_prefix(b, t, 2) : Scene();
     s.packet({0x02u | (c.topology << 8), c.count});
     s.end_frame();
-    fault_case(b, s, strf("DRAW with %s", c.name), false, true);
+    fault_case(b, s, strf("DRAW with %s", c.name), true);
   }
   return b.env.finish();
 }
@@ -1386,7 +1414,7 @@ int test_framing(FaultBench& b) {
     // a further draw queued in the ring and on the stream
     triangles(s, rng, t, 10, 60.0);
     s.end_frame();
-    fault_case(b, s, "stream framing, " + name, false, true);
+    fault_case(b, s, "stream framing, " + name, true);
   }
   return b.env.finish();
 }
@@ -1417,7 +1445,7 @@ int test_bin_window(FaultBench& b) {
     }
     // pass buffers restart at 0 only after reset or a fault; aim at the one wanted
     b.program();
-    b.begin_segment({next.first}, next.second, &b.model->state());
+    b.begin_segment(next.first, next.second, &b.model->state());
     if (variant != 2 && next.second == 1) s.end_frame();
     s.set_state(0, t.words());
     triangles(s, b.env.rng, t, 6, 60.0);
@@ -1432,12 +1460,10 @@ int test_bin_window(FaultBench& b) {
       b.env.error("bin window: test scene does not make the model fault with code 5");
       return b.env.finish();
     }
-    Expect e = b.model_expect(false);
+    Expect e = b.model_expect();
     e.what = "bin window, " + name;
     b.await_fault({e}, 400000);
     if (b.env.stopped()) break;
-    const md::StateVector carried = b.model->state();
-    const int p = b.model_fault().pass;
     b.recover(true);
     b.setup.bin_lo = kBinWinBase;
     b.setup.bin_hi = kBinWinLimit;
@@ -1445,7 +1471,7 @@ int test_bin_window(FaultBench& b) {
 #if CHD_FAULT_TOP
     b.add_target_windows(t2);
 #endif
-    b.restart(clean_frame(b, t2, 2), {(p + 1) & 0xff}, &carried, e.what);
+    b.restart(clean_frame(b, t2, 2), e.what);
   }
   return b.env.finish();
 }
@@ -1462,6 +1488,7 @@ int test_bus(FaultBench& b) {
     b.add_target_windows(t);
 #endif
     const bool idle_start = kind == "ring" && round == 0;
+    const bool states = kind == "state";
     // a clean frame first, so the error meets a block with history
     run_clean(b, t, strf("%s round %d, frame ahead", kind.c_str(), round));
     const int base_number = b.model_next().first;
@@ -1482,6 +1509,13 @@ int test_bus(FaultBench& b) {
       rule.requester = 1;
       rule.reads = false;
       rule.skip = (int)rng.range(0, 1);
+    } else if (kind == "state") {
+      // the state records of buffer 0
+      rule.requester = 1;
+      rule.reads = false;
+      rule.lo = b.setup.pass_base[0] + b.build.state_offset();
+      rule.hi = b.setup.pass_base[0] + b.build.fine_offset();
+      rule.skip = (int)rng.range(0, 1);
     } else {
       rule.requester = 2;
       rule.reads = false;
@@ -1497,6 +1531,7 @@ int test_bus(FaultBench& b) {
     } else {
       for (int i = 0; i < 12; ++i) {
         s.nop((int)rng.range(0, 12));
+        if (states) s.set_word(1, (uint32_t)rng.range(0, 7) | (1u << 3) | (1u << 4));
         triangles(s, rng, t, (int)rng.range(5, 30), 200.0);
         if (i % 5 == 4) s.end_frame();
       }
@@ -1504,7 +1539,7 @@ int test_bus(FaultBench& b) {
     s.end_frame();
     b.snapshot_counters();
     const auto next = b.model_next();
-    b.begin_segment({next.first}, next.second, &b.model->state());
+    b.begin_segment(next.first, next.second, &b.model->state());
     b.probe->arm();
     b.submit_segment(s);
     if (!b.env.run_until([&] { return !b.fe_axi->error_events.empty(); }, 600000, "the injected bus error")) break;
@@ -1516,48 +1551,45 @@ int test_bus(FaultBench& b) {
     e.earliest = ev.cycle;
     e.exact = true;
     e.what = strf("%s %s of 0x%08llx", resp == 2 ? "SLVERR" : "DECERR", kind == "ring" ? "on a ring read" :
-                  kind == "fine" ? "on a fine-segment write" : "on a record write", (unsigned long long)ev.addr);
-    std::vector<int> next_numbers;
+                  kind == "fine" ? "on a fine-segment write" : states ? "on a state-record write" : "on a record write",
+                  (unsigned long long)ev.addr);
+    std::vector<Expect> expects;
     if (kind == "ring") {
       e.prims = {kNoPrim};
-      if (idle_start) {
-        e.passes = {base_number};
-        next_numbers = {base_number};
-      } else {
-        next_numbers = {};
-      }
+      if (idle_start) e.passes = {base_number};
+      expects.push_back(e);
     } else {
-      // the pass binning into the buffer that holds the address
-      const int buffer = ev.addr >= kPassBase1 ? 1 : 0;
+      // the pass that the burst belongs to and the primitive it names; the
+      // front end's own bench also knows which pass binds into the buffer
       int number = -1;
 #if !CHD_FAULT_TOP
-      for (size_t i = (size_t)b.pass_index_of(b.backend->accepted); i < b.model->passes().size(); ++i) {
-        if (b.model->passes()[i].buffer == buffer) {
-          number = b.model->passes()[i].number;
-          break;
-        }
+      const int buffer = ev.addr >= kPassBase1 ? 1 : 0;
+      for (size_t i = (size_t)b.pass_index_of(b.backend->accepted); i < b.model->passes().size() && number < 0; ++i) {
+        if (b.model->passes()[i].buffer == buffer) number = b.model->passes()[i].number;
       }
 #endif
-      if (number >= 0) {
-        e.passes = {number};
-        next_numbers = {(number + 1) & 0xff, (number + 2) & 0xff};
+      for (Expect x : b.region_expects((uint32_t)ev.addr)) {
+        if (number >= 0 && x.passes[0] != number) continue;
+        x.earliest = e.earliest;
+        x.exact = true;
+        x.what = e.what;
+        expects.push_back(x);
       }
-      if (kind != "fine") {
-        const uint32_t base = buffer ? kPassBase1 : kPassBase0;
-        e.prims = {kNoPrim, (uint32_t)((ev.addr - base) / 64)};
+      if (expects.empty()) {
+        b.env.error(strf("%s: no pass of the model writes that address", e.what.c_str()));
+        break;
       }
     }
     Record r;
-    b.await_fault({e}, 4000, &r);
+    b.await_fault(expects, 4000, &r);
     if (b.env.stopped()) break;
-    if (next_numbers.empty()) next_numbers = {(int)r.pass, ((int)r.pass + 1) & 0xff, ((int)r.pass + 2) & 0xff};
     b.env.info(strf("%s: record %s", e.what.c_str(), r.text().c_str()));
     b.recover(true);
     TargetSetup t2 = target_for(b, 20 + round);
 #if CHD_FAULT_TOP
     b.add_target_windows(t2);
 #endif
-    b.restart(clean_frame(b, t2, 2), next_numbers, nullptr, e.what);
+    b.restart(clean_frame(b, t2, 2), e.what);
   }
   return b.env.finish();
 }
@@ -1588,7 +1620,7 @@ int test_multi_bus(FaultBench& b) {
   s.end_frame();
   const auto next = b.model_next();
   b.snapshot_counters();
-  b.begin_segment({next.first}, next.second, &b.model->state());
+  b.begin_segment(next.first, next.second, &b.model->state());
   b.probe->arm();
   b.submit_segment(s);
   if (!b.env.run_until([&] { return !b.fe_axi->error_events.empty(); }, 2000000, "the first bus error"))
@@ -1600,22 +1632,44 @@ int test_multi_bus(FaultBench& b) {
   e.earliest = ev.cycle;
   e.exact = true;
   e.what = "errors on every fine-segment and record write";
+  std::vector<Expect> expects;
+  for (Expect x : b.region_expects((uint32_t)ev.addr)) {
+    x.earliest = e.earliest;
+    x.exact = true;
+    x.what = e.what;
+    expects.push_back(x);
+  }
+  if (expects.empty()) expects.push_back(e);
   Record r;
-  b.await_fault({e}, 4000, &r);
+  b.await_fault(expects, 4000, &r);
   if (b.env.stopped()) return b.env.finish();
-  const int events = (int)b.fe_axi->error_events.size();
-  b.env.info(strf("%d error responses taken by the block, %d records held, %d lost", events, r.held(), r.lost()));
-  if (r.held() + r.lost() < events)
-    b.env.error(strf("%d bus errors, but FAULT_STATUS holds %d records and counts %d lost", events, r.held(), r.lost()));
+  // every error response is a fault: logged in the order taken, or counted lost
+  const std::vector<AxiErrorEvent> events = b.fe_axi->error_events;
+  b.env.info(strf("%zu error responses taken by the block, %d records held, %d lost", events.size(), r.held(), r.lost()));
+  if (r.held() + r.lost() != (int)events.size())
+    b.env.error(strf("%zu bus errors, but FAULT_STATUS holds %d records and counts %d lost", events.size(), r.held(),
+                     r.lost()));
   if (r.held() > 8) b.env.error(strf("FAULT_STATUS holds %d records, the FIFO has eight", r.held()));
+  for (int i = 0; i < r.held() && i < (int)events.size() && !b.env.stopped(); ++i) {
+    const Record x = b.read_record();
+    bool ok = false;
+    for (const AxiErrorEvent& other : events) {
+      if (other.cycle != events[(size_t)i].cycle || other.addr != x.addr) continue;
+      for (const Expect& want : b.region_expects((uint32_t)other.addr)) ok = ok || b.matches(x, want);
+    }
+    if (!ok)
+      b.env.error(strf("record %d: %s, expected the error on 0x%08llx at cycle %llu with its pass and primitive", i,
+                       x.text().c_str(), (unsigned long long)events[(size_t)i].addr,
+                       (unsigned long long)events[(size_t)i].cycle));
+    b.wr(reg::kFaultPop, 0);
+  }
   b.fe_axi->error_events.clear();
   b.recover(true);
   TargetSetup t2 = target_for(b, 2);
 #if CHD_FAULT_TOP
   b.add_target_windows(t2);
 #endif
-  b.restart(clean_frame(b, t2, 2), {(int)r.pass, ((int)r.pass + 1) & 0xff, ((int)r.pass + 2) & 0xff}, nullptr,
-            "multiple bus errors");
+  b.restart(clean_frame(b, t2, 2), "multiple bus errors");
   return b.env.finish();
 }
 
@@ -1634,15 +1688,13 @@ int test_watchdog(FaultBench& b) {
     const auto next = b.model_next();
     b.program();
     b.snapshot_counters();
-    b.begin_segment({next.first}, next.second, &b.model->state());
+    b.begin_segment(next.first, next.second, &b.model->state());
     Scene s;
     s.set_state(0, t.words());
     triangles(s, rng, t, 40, 60.0);
     s.end_frame();
     const size_t stop = (size_t)rng.range(30, 90);
     b.probe->arm();
-    b.segment_scene = s;
-    b.segment_ring_offset = b.ring_tail;
     b.submit(s, true, stop);
     b.env.run_until([&] { return b.stream->pending() == 0; }, 100000, "the stream up to the stop");
     const uint64_t last_beat = b.stream->last_accept_cycle();
@@ -1683,20 +1735,21 @@ int test_watchdog(FaultBench& b) {
 #if CHD_FAULT_TOP
     b.add_target_windows(t2);
 #endif
-    b.restart(clean_frame(b, t2, 2), {(e.passes[0] + 1) & 0xff}, nullptr, e.what);
+    b.restart(clean_frame(b, t2, 2), e.what);
   }
   return b.env.finish();
 }
 
-// more faults than the FIFO holds: eight records kept in order, the rest
-// counted as lost, FAULT_POP drops the oldest
+// more faults than the FIFO holds: eight records kept in order across fault
+// clears, a fault while they are held counted as lost, FAULT_POP drops the
+// oldest and keeps the lost count, and the clear zeroes it
 int test_lost(FaultBench& b) {
   const int faults = (int)b.env.args.num("faults", 11);
   std::vector<Record> want;
   const auto next = b.model_next();
   b.snapshot_counters();
-  b.begin_segment({next.first}, next.second, &b.model->state());
-  const int number = next.first;
+  b.begin_segment(next.first, next.second, &b.model->state());
+  int lost = 0;
   for (int i = 0; i < faults && !b.env.stopped(); ++i) {
     if (i) {
       b.setup.ring_head = (uint32_t)b.env.rng.range(0, b.setup.ring_size / 4 - 1) * 4;
@@ -1709,9 +1762,10 @@ int test_lost(FaultBench& b) {
     s.nop(i % 3);
     s.packet({op});
     b.write_ring(s);
+    // the first fault names the pass that comes next; after a clear that is pass 0
     Record w;
     w.code = 1;
-    w.pass = (uint32_t)number;
+    w.pass = i ? 0u : (uint32_t)next.first;
     w.context = b.setup.context;
     w.prim = kNoPrim;
     w.addr = kRingBase + (b.setup.ring_head + 4u * (uint32_t)(1 + i % 3)) % b.setup.ring_size;
@@ -1722,7 +1776,9 @@ int test_lost(FaultBench& b) {
     e.what = strf("fault %d of %d", i + 1, faults);
     Record r;
     b.await_fault({e}, 100000, &r);
-    const int held = std::min(i + 1, 8), lost = std::max(0, i + 1 - 8);
+    // each clear zeroes the lost count, so at most the latest fault is lost
+    const int held = std::min(i + 1, 8);
+    lost = i + 1 > 8 ? 1 : 0;
     if (r.held() != held || r.lost() != lost)
       b.env.error(strf("after %d faults FAULT_STATUS 0x%x: %d held %d lost, expected %d and %d", i + 1, r.status,
                        r.held(), r.lost(), held, lost));
@@ -1730,11 +1786,15 @@ int test_lost(FaultBench& b) {
         r.prim != want[0].prim)
       b.env.error(strf("after %d faults the oldest record is %s, expected %s", i + 1, r.text().c_str(),
                        want[0].text().c_str()));
-    // the fault is cleared without popping, so the records pile up
     b.stream->flush(false);
+    // the last fault stays set while the records are popped
+    if (i + 1 == faults) break;
+    // the fault is cleared without popping, so the records pile up
     b.wr(reg::kControl, 2);
     b.wr(reg::kIrqStatus, 7);
     if (b.rd(reg::kStatus) & reg::kStatusFault) b.env.error("STATUS.fault set after the clear");
+    const uint32_t fs = b.rd(reg::kFaultStatus);
+    if (fs != (uint32_t)held) b.env.error(strf("FAULT_STATUS 0x%x after the clear, expected 0x%x: records kept, none lost", fs, held));
     b.probe->irq_rise = 0;
   }
   for (int i = 0; i < 8 && i < faults && !b.env.stopped(); ++i) {
@@ -1742,23 +1802,24 @@ int test_lost(FaultBench& b) {
     const Record& w = want[(size_t)i];
     if (r.code != w.code || r.addr != w.addr || r.context != w.context || r.pass != w.pass || r.prim != w.prim)
       b.env.error(strf("record %d: %s, expected %s", i, r.text().c_str(), w.text().c_str()));
-    if (r.held() != std::min(faults, 8) - i)
-      b.env.error(strf("record %d: %d held, expected %d", i, r.held(), std::min(faults, 8) - i));
+    if (r.held() != std::min(faults, 8) - i || r.lost() != lost)
+      b.env.error(strf("record %d: %d held %d lost, expected %d and %d", i, r.held(), r.lost(), std::min(faults, 8) - i,
+                       lost));
     b.wr(reg::kFaultPop, (uint32_t)i, (uint32_t)(1u << (i % 4)));
   }
   const uint32_t fs = b.rd(reg::kFaultStatus);
-  if ((fs & 0xf) != 0) b.env.error(strf("FAULT_STATUS 0x%x after popping every record", fs));
-  b.env.info(strf("FAULT_STATUS 0x%x after popping eight records (%u lost still counted)", fs, (fs >> 8) & 0xff));
+  if (fs != (uint32_t)lost << 8) b.env.error(strf("FAULT_STATUS 0x%x after popping every record, expected 0x%x", fs, lost << 8));
   b.wr(reg::kFaultPop, 0);
-  if ((b.rd(reg::kFaultStatus) & 0xf) != 0) b.env.error("FAULT_POP on an empty FIFO left a record");
+  if (b.rd(reg::kFaultStatus) != (uint32_t)lost << 8) b.env.error("FAULT_POP on an empty FIFO changed FAULT_STATUS");
   const uint32_t prim = b.rd(reg::kFaultPrim), code = b.rd(reg::kFaultCode);
   b.env.info(strf("empty FIFO reads FAULT_CODE 0x%x FAULT_PRIM 0x%x", code, prim));
   b.setup.context = kContext;
+  b.recover(true);
   TargetSetup t = target_for(b, 3);
 #if CHD_FAULT_TOP
   b.add_target_windows(t);
 #endif
-  b.restart(clean_frame(b, t, 2), {number}, &b.model->state(), "after the lost records");
+  b.restart(clean_frame(b, t, 2), "after the lost records");
   return b.env.finish();
 }
 
@@ -1776,7 +1837,7 @@ int test_mid_draw(FaultBench& b) {
     const bool decode = round % 2 == 1;
     const auto next = b.model_next();
     b.snapshot_counters();
-    b.begin_segment({next.first}, next.second, &b.model->state());
+    b.begin_segment(next.first, next.second, &b.model->state());
     b.stream->p_valid = 0.25;
     Scene s;
     s.set_state(0, t.words());
@@ -1799,12 +1860,9 @@ int test_mid_draw(FaultBench& b) {
     b.submit_segment(s);
     b.push_stream(queued.beats);
     Expect e;
-    std::vector<int> next_numbers;
     if (decode) {
-      e = b.model_expect(false);
+      e = b.model_expect();
       e.what = "illegal opcode while the draw streams";
-      const int p = b.model_fault().pass;
-      next_numbers = {p, (p + 1) & 0xff};
     } else {
       if (!b.env.run_until([&] { return !b.fe_axi->error_events.empty(); }, 300000, "the record write error")) break;
       const AxiErrorEvent ev = b.fe_axi->error_events.front();
@@ -1813,10 +1871,11 @@ int test_mid_draw(FaultBench& b) {
       e.addrs = {(uint32_t)ev.addr};
       e.earliest = ev.cycle;
       e.exact = true;
-      const int p = b.model->passes()[(size_t)b.seg_pass].number;
-      e.passes = {p};
+      e.passes = {b.model->passes()[(size_t)b.seg_pass].number};
+      for (const Expect& x : b.region_expects((uint32_t)ev.addr))
+        if (x.passes == e.passes) e.prims = x.prims;
+      if (e.prims.empty()) b.env.error(strf("the first pass of the model writes nothing at 0x%08llx", (unsigned long long)ev.addr));
       e.what = strf("record write error at 0x%08llx while the draw streams", (unsigned long long)ev.addr);
-      next_numbers = {(p + 1) & 0xff, (p + 2) & 0xff};
     }
     Record r;
     b.await_fault({e}, 400000, &r);
@@ -1825,15 +1884,328 @@ int test_mid_draw(FaultBench& b) {
     b.env.info(strf("%s: %zu beats left on the stream at the abort", e.what.c_str(), left));
     if (left < 60) b.env.info("fewer beats left than one queued draw; the abort came late in the stream");
     b.stream->p_valid = 0.9;
-    b.recover(false, true);
+    b.recover(false);
     TargetSetup t2 = target_for(b, 30 + round);
 #if CHD_FAULT_TOP
     b.add_target_windows(t2);
 #endif
-    b.restart(clean_frame(b, t2, 3), next_numbers, decode ? &b.model->state() : nullptr, e.what);
+    b.restart(clean_frame(b, t2, 3), e.what);
   }
   return b.env.finish();
 }
+
+#if CHD_FAULT_TOP
+// the first burst of the back-end master that touches [lo, hi) once armed,
+// taken at its address handshake
+class BurstWatch : public Component {
+ public:
+  BurstWatch(Env& env, Dut* top) : Component(env, "burst watch"), top_(top) {}
+
+  uint64_t seen = 0;
+  uint64_t addr = 0;
+  std::function<void()> on_seen;
+
+  void arm(uint64_t lo, uint64_t hi, bool write) {
+    lo_ = lo;
+    hi_ = hi;
+    write_ = write;
+    armed_ = true;
+    seen = 0;
+  }
+
+  void sample() override {
+    if (!armed_) return;
+    const bool fire = write_ ? (top_->m_be_awvalid && top_->m_be_awready) : (top_->m_be_arvalid && top_->m_be_arready);
+    if (!fire) return;
+    const uint64_t a = write_ ? top_->m_be_awaddr : top_->m_be_araddr;
+    const uint64_t beats = (uint64_t)(write_ ? top_->m_be_awlen : top_->m_be_arlen) + 1;
+    if (a + 32 * beats <= lo_ || a >= hi_) return;
+    seen = env_.cycle;
+    addr = a;
+    armed_ = false;
+    if (on_seen) on_seen();
+  }
+
+ private:
+  Dut* top_;
+  uint64_t lo_ = 0, hi_ = 0;
+  bool write_ = true;
+  bool armed_ = false;
+};
+
+// a target whose four surfaces lie back to back, with the render-target
+// window set to exactly their span
+TargetSetup packed_target(FaultBench& b, int width, int height, int format) {
+  TargetSetup t;
+  t.width = width;
+  t.height = height;
+  t.format = format;
+  t.depth_store = true;
+  const uint32_t sample_pixels = (uint32_t)((width + 15) / 16 * 16 * b.build.samples);
+  auto align = [](uint32_t v) { return (v + 63u) & ~63u; };
+  t.color_base = kSurfaceBase + (uint32_t)(b.surfaces++ % 160) * 0x00800000u;
+  t.depth_base = align(t.color_base + t.pitch() * (uint32_t)height);
+  t.scratch_color_base = align(t.depth_base + sample_pixels * 4u * (uint32_t)height);
+  t.scratch_depth_base = align(t.scratch_color_base + sample_pixels * (uint32_t)t.bytes() * (uint32_t)height);
+  b.setup.rt_lo = t.color_base;
+  b.setup.rt_hi = t.scratch_depth_base + sample_pixels * 4u * (uint32_t)(height - 1) + (uint32_t)(width * b.build.samples * 4);
+  return t;
+}
+
+// right triangles of two to twelve pixels on the pixel grid inside the box,
+// which setup always accepts with culling off
+void grid_triangles(Scene& s, Rng& rng, const TargetSetup& t, int count, int x0, int y0) {
+  std::vector<md::Beat> list;
+  for (int i = 0; i < count; ++i) {
+    const int d = (int)rng.range(2, 12);
+    const double x = (double)rng.range(x0, t.width - 1 - d), y = (double)rng.range(y0, t.height - 1 - d);
+    const double z = rng.uniform(0.05, 0.95);
+    list.push_back(pixel_vertex(x, y, z, t));
+    list.push_back(pixel_vertex(x + d, y, z, t));
+    list.push_back(pixel_vertex(x, y + d, z, t));
+    if (rng.chance(0.5)) std::swap(list[list.size() - 1], list[list.size() - 2]);
+  }
+  s.draw(kTriList, list);
+}
+
+// a frame of two passes: the first full to PASS_PRIMS anywhere, the last
+// with its primitives right of the first two tiles when they are to stay
+// empty, so that those tiles only load and store in the last pass
+Scene two_pass_frame(FaultBench& b, const TargetSetup& t, bool empty_tiles) {
+  Rng& rng = b.env.rng;
+  Scene s;
+  s.set_state(0, t.words());
+  for (int made = 0; made < b.build.pass_prims;) {
+    if (rng.chance(0.3)) {
+      // alpha blend on part of the draws, so the loaded samples matter
+      s.set_word(4, rng.chance(0.5) ? (0xfu << 23) : (0xfu << 23) | 1u | (6u << 7) | (7u << 11) | (1u << 15) | (7u << 19));
+    }
+    const int n = std::min(b.build.pass_prims - made, (int)rng.range(16, 96));
+    grid_triangles(s, rng, t, n, 0, 0);
+    made += n;
+  }
+  if (empty_tiles) grid_triangles(s, rng, t, 48, 2 * b.build.tile_size + 1, 0);
+  else grid_triangles(s, rng, t, 400, 0, 0);
+  s.end_frame();
+  return s;
+}
+
+struct AbortRun {
+  TargetSetup target;
+  std::vector<uint8_t> old_color, old_depth;  // surface bytes before the frame, as the model lays them out
+  uint64_t fault_cycle = 0;
+  uint64_t store_beats_after = 0;  // scratch beats whose write response came after the fault
+  Record record;
+};
+
+std::vector<uint8_t> surface_bytes(const Memory& mem, const md::Surface& s) {
+  std::vector<uint8_t> v(s.data.size());
+  for (int row = 0; row < s.rows; ++row)
+    for (uint32_t i = 0; i < s.row_bytes; ++i) v[(size_t)row * s.row_bytes + i] = mem.read8(s.base + (uint64_t)row * s.pitch + i);
+  return v;
+}
+
+// every tile of a render-target surface holds the model's bytes or its old
+// bytes throughout; returns the tiles written, and the tiles written in part
+// are errors
+int whole_tiles(FaultBench& b, const md::Surface& s, int width, const std::vector<uint8_t>& old, const char* name,
+                std::set<int>* written) {
+  if (!s.valid) return 0;
+  const std::vector<uint8_t> now = surface_bytes(b.mem, s);
+  const int ts = b.build.tile_size, tiles_x = (width + ts - 1) / ts, tiles_y = (s.rows + ts - 1) / ts;
+  const uint32_t pixel = s.row_bytes / (uint32_t)width;
+  int count = 0, half = 0;
+  for (int ty = 0; ty < tiles_y; ++ty) {
+    for (int tx = 0; tx < tiles_x; ++tx) {
+      bool all_model = true, all_old = true;
+      int model_bytes = 0, old_bytes = 0, other_bytes = 0;
+      for (int y = ty * ts; y < std::min(s.rows, (ty + 1) * ts); ++y) {
+        for (uint32_t x = (uint32_t)(tx * ts) * pixel; x < std::min((uint32_t)((tx + 1) * ts) * pixel, s.row_bytes); ++x) {
+          const size_t i = (size_t)y * s.row_bytes + x;
+          all_model = all_model && now[i] == s.data[i];
+          all_old = all_old && now[i] == old[i];
+          model_bytes += now[i] == s.data[i] ? 1 : 0;
+          old_bytes += now[i] == old[i] && now[i] != s.data[i] ? 1 : 0;
+          other_bytes += now[i] != old[i] && now[i] != s.data[i] ? 1 : 0;
+        }
+      }
+      if (!all_old) {
+        ++count;
+        if (written) written->insert(ty * tiles_x + tx);
+      }
+      if (!all_model && !all_old && half++ < 4)
+        b.env.error(strf("%s tile %d,%d half-written by the abort: %d bytes as the model, %d as before, %d neither", name,
+                         tx, ty, model_bytes, old_bytes, other_bytes));
+    }
+  }
+  return count;
+}
+
+// the frame of a back-end abort test: prefilled surfaces, 75% write
+// acceptance, a window exactly around the surfaces
+void start_abort_frame(FaultBench& b, AbortRun& run, const Scene& s) {
+  b.be_axi->cfg.p_wready = 0.75;
+  b.program();
+  const auto next = b.model_next();
+  b.snapshot_counters();
+  b.begin_segment(next.first, next.second, &b.model->state());
+  b.add_target_windows(run.target);
+  const TargetSetup& t = run.target;
+  const uint32_t depth_pitch = (uint32_t)((t.width + 15) / 16 * 16 * b.build.samples * 4);
+  b.mem.fill_random(t.color_base, (size_t)t.pitch() * (size_t)t.height, b.env.rng);
+  b.mem.fill_random(t.depth_base, (size_t)depth_pitch * (size_t)t.height, b.env.rng);
+  const uint64_t scratch_lo = t.scratch_color_base, scratch_hi = b.setup.rt_hi;
+  b.be_axi->on_write = [&b, &run, scratch_lo, scratch_hi](const AxiWriteEvent& ev) {
+    if (run.fault_cycle && ev.cycle > run.fault_cycle && ev.addr >= scratch_lo && ev.addr < scratch_hi) ++run.store_beats_after;
+  };
+  b.probe->arm();
+  b.submit_segment(s);
+  const md::Frame& f = b.model->frames()[(size_t)b.seg_frame];
+  run.old_color = surface_bytes(b.mem, f.color);
+  run.old_depth = surface_bytes(b.mem, f.depth);
+  if ((int)b.model->passes().size() - b.seg_pass != 2 || (int)f.passes.size() != 2)
+    b.env.error(strf("test scene: %d passes, expected one frame of two", (int)b.model->passes().size() - b.seg_pass));
+}
+
+// the abort after a back-end fault at run.fault_cycle: the record, idle with
+// the interrupt within 2,000 cycles, nothing outstanding, and no tile of the
+// colour or depth store surface written in part
+void finish_abort_frame(FaultBench& b, AbortRun& run, const Expect& e, std::set<int>* color_written) {
+  b.await_fault({e}, 4000, &run.record);
+  if (b.env.stopped()) return;
+  b.env.figure("abort_cycles", strf("%llu", (unsigned long long)(b.probe->irq_rise - run.fault_cycle)));
+  b.env.ticks(400);
+  b.env.figure("scratch_beats_after_fault", strf("%llu", (unsigned long long)run.store_beats_after));
+  const md::Frame& f = b.model->frames()[(size_t)b.seg_frame];
+  const int color = whole_tiles(b, f.color, f.rt.width(), run.old_color, "colour surface", color_written);
+  const int depth = whole_tiles(b, f.depth, f.rt.width(), run.old_depth, "depth store surface", nullptr);
+  b.env.info(strf("%d colour and %d depth store tiles written before the abort ended", color, depth));
+  b.be_axi->on_write = nullptr;
+}
+
+void restart_after_abort(FaultBench& b, const AbortRun& run, const std::string& what) {
+  b.recover(true);
+  b.setup.rt_lo = 0;
+  b.setup.rt_hi = 0xffffffc0u;
+  TargetSetup t2 = target_for(b, 40);
+  b.add_target_windows(t2);
+  (void)run;
+  b.restart(clean_frame(b, t2, 2), what);
+}
+
+// an abort at the start of the first multisample store of a frame's first
+// pass (1,536 beats a tile in RGBA16F at 4x with 32-pixel tiles), or of the
+// first resolve store of its last pass, from a shader tag, a pfetch read or
+// the store's own first burst
+int test_store_abort(FaultBench& b) {
+  const bool resolve = b.env.args.str("where", "scratch") == "resolve";
+  const std::string source = b.env.args.str("source", "shader");
+  AbortRun run;
+  run.target = packed_target(b, (int)b.env.args.num("width", 128), (int)b.env.args.num("height", 64), 2);
+  const TargetSetup& t = run.target;
+  const Scene s = two_pass_frame(b, t, false);
+  const uint64_t lo = resolve ? t.color_base : t.scratch_color_base;
+  const uint64_t hi = resolve ? t.color_base + (uint64_t)t.pitch() * t.height : t.scratch_depth_base;
+  BurstWatch* watch = new BurstWatch(b.env, b.top);
+  if (source == "store") {
+    AxiErrorRule rule;
+    rule.requester = 1;
+    rule.reads = false;
+    rule.lo = lo;
+    rule.hi = hi;
+    rule.resp = 3;
+    b.be_axi->error_rules.push_back(rule);
+  }
+  watch->on_seen = [&b, &source] {
+    if (source == "shader") {
+      b.shader->mislabel_skip = 0;
+      b.shader->mislabel_count = 1;
+    } else if (source == "read") {
+      AxiErrorRule rule;
+      rule.requester = 0;
+      rule.writes = false;
+      rule.resp = 2;
+      b.be_axi->error_rules.push_back(rule);
+    }
+  };
+  watch->arm(lo, hi, true);
+  start_abort_frame(b, run, s);
+  const std::string what = strf("%s at the start of the first %s store", source.c_str(), resolve ? "resolve" : "scratch");
+  if (!b.env.run_until([&] { return watch->seen != 0; }, 4000000, "the first store burst")) return b.env.finish();
+  b.env.info(strf("first store burst 0x%08llx at cycle %llu", (unsigned long long)watch->addr,
+                  (unsigned long long)watch->seen));
+  Expect e;
+  e.exact = true;
+  e.what = what;
+  if (source == "shader") {
+    if (!b.env.run_until([&] { return !b.shader->mislabel_events.empty(); }, 4000, "the mislabelled response"))
+      return b.env.finish();
+    run.fault_cycle = b.shader->mislabel_events.front().first;
+    e.code = 9;
+    e.addrs = {b.shader->mislabel_events.front().second};
+  } else {
+    if (!b.env.run_until([&] { return !b.be_axi->error_events.empty(); }, 4000, "the error response"))
+      return b.env.finish();
+    run.fault_cycle = b.be_axi->error_events.front().cycle;
+    e.code = 8;
+    e.addrs = {(uint32_t)b.be_axi->error_events.front().addr};
+  }
+  e.earliest = run.fault_cycle;
+  b.env.info(strf("%s: fault %llu cycles after the first store burst", what.c_str(),
+                  (unsigned long long)(run.fault_cycle - watch->seen)));
+  finish_abort_frame(b, run, e, nullptr);
+  const md::Frame& f = b.model->frames()[(size_t)b.seg_frame];
+  if (!resolve && (surface_bytes(b.mem, f.color) != run.old_color || surface_bytes(b.mem, f.depth) != run.old_depth))
+    b.env.error("the colour or depth store surface was written in a frame aborted in its first pass");
+  if (b.rd(reg::kFrameCount) != b.frame_base) b.env.error("FRAME_COUNT advanced by an aborted frame");
+  restart_after_abort(b, run, what);
+  return b.env.finish();
+}
+
+// a bus error on a scratch load of the second of two tiles that have no
+// primitive in the last pass of an RGBA16F multisample frame: neither tile
+// may be left half-written, and one still loading is never stored
+int test_empty_load_abort(FaultBench& b) {
+  AbortRun run;
+  run.target = packed_target(b, (int)b.env.args.num("width", 128), (int)b.env.args.num("height", 64), 2);
+  const TargetSetup& t = run.target;
+  const Scene s = two_pass_frame(b, t, true);
+  const int ts = b.build.tile_size;
+  const uint32_t row_bytes = (uint32_t)(ts * b.build.samples * t.bytes());
+  const uint32_t pitch = (uint32_t)((t.width + 15) / 16 * 16 * b.build.samples * t.bytes());
+  const int row = (int)b.env.args.num("row", b.env.rng.range(0, ts - 1));
+  AxiErrorRule rule;
+  rule.requester = 1;
+  rule.writes = false;
+  rule.lo = t.scratch_color_base + (uint64_t)row * pitch + row_bytes;
+  rule.hi = rule.lo + row_bytes;
+  rule.resp = 3;
+  b.be_axi->error_rules.push_back(rule);
+  start_abort_frame(b, run, s);
+  const md::Pass& last = b.model->passes()[(size_t)b.seg_pass + 1];
+  if (!last.tile_ids(b.build, 0, 0).empty() || !last.tile_ids(b.build, 1, 0).empty() ||
+      (int)b.model->passes()[(size_t)b.seg_pass].prims.size() != b.build.pass_prims)
+    b.env.error("test scene: the last pass has primitives in tile 0 or 1, or the first pass is not full");
+  const std::string what = strf("DECERR on the scratch colour load of row %d of tile 1,0 in the last pass", row);
+  if (!b.env.run_until([&] { return !b.be_axi->error_events.empty(); }, 4000000, "the scratch-load error"))
+    return b.env.finish();
+  const AxiErrorEvent ev = b.be_axi->error_events.front();
+  run.fault_cycle = ev.cycle;
+  Expect e;
+  e.code = 8;
+  e.addrs = {(uint32_t)ev.addr};
+  e.earliest = ev.cycle;
+  e.exact = true;
+  e.what = what;
+  std::set<int> written;
+  finish_abort_frame(b, run, e, &written);
+  if (written.count(1))
+    b.env.error("tile 1,0 was stored although its load had failed");
+  b.env.info(strf("tile 0,0 %s", written.count(0) ? "written" : "left unwritten"));
+  restart_after_abort(b, run, what);
+  return b.env.finish();
+}
+#endif
 
 #if !CHD_FAULT_TOP
 // a back-end fault report reaches the log unchanged, with CONTEXT added
@@ -1846,7 +2218,7 @@ int test_be_report(FaultBench& b) {
   s.end_frame();
   const auto next = b.model_next();
   b.snapshot_counters();
-  b.begin_segment({next.first}, next.second, &b.model->state());
+  b.begin_segment(next.first, next.second, &b.model->state());
   b.probe->arm();
   b.stream->p_valid = 0.3;
   b.submit_segment(s);
@@ -1867,12 +2239,180 @@ int test_be_report(FaultBench& b) {
   b.stream->p_valid = 0.8;
   b.recover(true);
   TargetSetup t2 = target_for(b, 5);
-  // the front end's pass had started or not when the report came
-  const int p = b.model->passes()[(size_t)b.seg_pass].number;
-  b.restart(clean_frame(b, t2, 2), {p, (p + 1) & 0xff}, nullptr, e.what);
+  b.restart(clean_frame(b, t2, 2), e.what);
   return b.env.finish();
 }
 #endif
+
+// faults of the command stream and framing faults are raised in ring order,
+// with the stream slowed so that cmd decodes far ahead of clip: a bad packet
+// behind a draw whose framing fails raises nothing, a fault behind END_FRAMEs
+// still in the pipeline names the pass after the last of them, and a bad
+// packet behind a draw whose beats never come waits for the watchdog
+int test_order(FaultBench& b) {
+  Rng& rng = b.env.rng;
+  const int variants = (int)b.env.args.num("variants", 9);
+  for (int variant = 0; variant < variants && !b.env.stopped(); ++variant) {
+    TargetSetup t = target_for(b, variant);
+#if CHD_FAULT_TOP
+    b.add_target_windows(t);
+#endif
+    Scene s = frame_prefix(b, t, 1);
+    const size_t prefix_beats = s.beats.size();
+    std::vector<uint32_t> packet;
+    std::string bad;
+    switch (variant % 4) {
+      case 0:
+        packet = {0x04u};
+        bad = "illegal opcode";
+        break;
+      case 1:
+        packet = {0x01u | (5u << 8) | (0u << 16)};
+        bad = "SET_STATE of no word";
+        break;
+      case 2:
+        packet = {0x02u | (6u << 8), 3};
+        bad = "DRAW of topology 6";
+        break;
+      default:
+        packet = {0x01u | (7u << 8) | (1u << 16), 0x00ffu};
+        bad = "POINT_SIZE 0xff";
+        break;
+    }
+    std::string name;
+    b.stream->p_valid = 0.15;
+    if (variant == 8) {
+      // the draw's beats are withheld, so only the watchdog can end it
+      triangles(s, rng, t, 10, 60.0);
+      s.packet(packet);
+      s.end_frame();
+      b.setup.watchdog = 3000;
+      b.program();
+      const auto next = b.model_next();
+      b.snapshot_counters();
+      b.begin_segment(next.first, next.second, &b.model->state());
+      b.probe->arm();
+      b.submit_segment(s, prefix_beats);
+      b.env.run_until([&] { return b.stream->pending() == 0; }, 400000, "the beats ahead of the withheld draw");
+      Expect e;
+      e.code = 10;
+      e.addrs = {0};
+      e.prims = {kNoPrim};
+      e.passes = {b.model->passes().size() > (size_t)b.seg_pass ? b.model->passes()[(size_t)b.seg_pass].number : next.first};
+      e.earliest = b.stream->last_accept_cycle() + 3000;
+      e.what = "a draw without beats ahead of a " + bad;
+      Record r;
+      b.await_fault({e}, 200000, &r);
+      if (b.env.stopped()) break;
+      if (r.held() != 1 || r.lost() != 0)
+        b.env.error(strf("%s: FAULT_STATUS 0x%x, expected the watchdog record alone", e.what.c_str(), r.status));
+      b.recover(true);
+      b.setup.watchdog = 0;
+      TargetSetup t2 = target_for(b, 20);
+#if CHD_FAULT_TOP
+      b.add_target_windows(t2);
+#endif
+      b.restart(clean_frame(b, t2, 2), e.what);
+      break;
+    }
+    if (variant < 4) {
+      // a draw whose TLAST comes early or late, the bad packet right behind it
+      std::vector<md::Beat> beats;
+      const int count = (int)rng.range(9, 45);
+      for (int k = 0; k < count; ++k) {
+        md::Beat tri[3];
+        if (k % 3 == 0) random_triangle(rng, t.width, t.height, 60.0, tri, 4.0);
+        beats.push_back(tri[k % 3]);
+      }
+      for (auto& x : beats) x.last = false;
+      if (variant % 2 == 0) {
+        beats[(size_t)rng.range(3, count - 2)].last = true;
+      } else {
+        md::Beat x = beats[0];
+        x.last = true;
+        beats.push_back(x);
+      }
+      s.packet({0x02u, (uint32_t)count});
+      s.beats.insert(s.beats.end(), beats.begin(), beats.end());
+      name = strf("%s TLAST on a draw of %d, then a %s", variant % 2 == 0 ? "early" : "late", count, bad.c_str());
+    } else {
+      // frames ended, one of them empty, ahead of the bad packet
+      s.end_frame();
+      const int frames = (int)rng.range(1, 3);
+      for (int k = 0; k < frames; ++k) {
+        if (k != 0) triangles(s, rng, t, (int)rng.range(2, 8), 60.0);
+        s.end_frame();
+      }
+      name = strf("a %s behind %d END_FRAMEs", bad.c_str(), frames + 1);
+    }
+    s.packet(packet);
+    s.end_frame();
+    fault_case(b, s, name, true);
+    b.stream->p_valid = 0.8;
+  }
+  b.stream->p_valid = 0.8;
+  return b.env.finish();
+}
+
+// state words after reset and after a fault clear: a frame that leaves
+// POINT_SIZE out draws its points at the reset size of one pixel, also after
+// a faulting frame that had set another size
+Scene points_frame(FaultBench& b, const TargetSetup& t, uint32_t point_size) {
+  Rng& rng = b.env.rng;
+  Scene s;
+  const std::vector<uint32_t> w = t.words();
+  s.set_state(0, std::vector<uint32_t>(w.begin(), w.begin() + 7));
+  s.set_state(8, std::vector<uint32_t>(w.begin() + 8, w.end()));
+  if (point_size) s.set_word(7, point_size);
+  std::vector<md::Beat> points;
+  for (int i = 0; i < 40; ++i)
+    points.push_back(pixel_vertex(rng.uniform(2, t.width - 2), rng.uniform(2, t.height - 2), rng.uniform(0.1, 0.9), t));
+  s.draw(kPointList, points);
+  triangles(s, rng, t, 6, 40.0);
+  s.end_frame();
+  return s;
+}
+
+int test_reset_state(FaultBench& b) {
+  TargetSetup t = target_for(b, 0);
+#if CHD_FAULT_TOP
+  b.add_target_windows(t);
+#endif
+  const auto next = b.model_next();
+  b.snapshot_counters();
+  b.begin_segment(next.first, next.second, nullptr);
+  b.submit_segment(points_frame(b, t, 0));
+  if (b.wait_done(2000000, "points after reset")) b.check_segment("points after reset");
+
+  TargetSetup t1 = target_for(b, 1);
+#if CHD_FAULT_TOP
+  b.add_target_windows(t1);
+#endif
+  Scene f = points_frame(b, t1, 0x0400);
+  f.dwords.pop_back();
+  f.packet_ends.pop_back();
+  f.packet({0x05u});
+  const auto after = b.model_next();
+  b.snapshot_counters();
+  b.begin_segment(after.first, after.second, &b.model->state());
+  b.probe->arm();
+  b.submit_segment(f);
+  if (!b.model_faulted()) {
+    b.env.error("test scene: no fault in the model");
+    return b.env.finish();
+  }
+  Expect e = b.model_expect();
+  e.what = "illegal opcode after four-pixel points";
+  b.await_fault({e}, 400000);
+  if (b.env.stopped()) return b.env.finish();
+  b.recover(true);
+  TargetSetup t2 = target_for(b, 2);
+#if CHD_FAULT_TOP
+  b.add_target_windows(t2);
+#endif
+  b.restart(points_frame(b, t2, 0), "points after the fault clear");
+  return b.env.finish();
+}
 
 // clean frames submitted one at a time with the block idle in between; the
 // frames every restart relies on, without a fault
@@ -1888,7 +2428,7 @@ int test_frames(FaultBench& b) {
       // target: the surface must end with the clear colour
       const auto next = b.model_next();
       b.snapshot_counters();
-      b.begin_segment({next.first}, next.second, &b.model->state());
+      b.begin_segment(next.first, next.second, &b.model->state());
 #if CHD_FAULT_TOP
       b.add_target_windows(t);
 #endif
@@ -2012,6 +2552,33 @@ int test_regs(FaultBench& b) {
   b.wr(reg::kContext, 0xffffffffu, 0x0);
   if (b.rd(reg::kContext) != 0) b.env.error("a write with no strobe changed CONTEXT");
 
+  // the alignment bits of the ring and the pass regions are dropped when written
+  const uint32_t aligned[][3] = {{reg::kRingBase, 0x1234567fu, 0x12345660u}, {reg::kRingSize, 0xffffffffu, 0x01ffffe0u},
+                                 {reg::kRingHead, 0xffffffffu, 0x00fffffcu}, {reg::kRingTail, 0x00012347u, 0x00012344u},
+                                 {reg::kPassBase0, 0x12345fffu, 0x12345000u}, {reg::kPassBase1, 0xfedcba98u, 0xfedcb000u}};
+  for (const auto& a : aligned) {
+    const uint32_t resp = b.wr(a[0], a[1]);
+    const uint32_t got = b.rd(a[0]);
+    if (resp != 0 || got != a[2])
+      b.env.error(strf("register 0x%03x written 0x%08x: resp %u, reads 0x%08x, expected 0x%08x", a[0], a[1], resp, got,
+                       a[2]));
+  }
+
+  // RING_HEAD with fetching enabled is ignored and answered SLVERR, also while idle
+  b.wr(reg::kRingSize, 0x1000);
+  b.wr(reg::kRingHead, 0x40);
+  b.wr(reg::kRingTail, 0x40);
+  b.wr(reg::kControl, 1);
+  {
+    const uint32_t resp = b.wr(reg::kRingHead, 0x80);
+    const uint32_t head = b.rd(reg::kRingHead), status = b.rd(reg::kStatus);
+    if (resp != 2 || head != 0x40)
+      b.env.error(strf("RING_HEAD written with CONTROL.enable set (STATUS 0x%x): resp %u, reads 0x%x, expected SLVERR and "
+                       "0x40",
+                       status, resp, head));
+  }
+  b.wr(reg::kControl, 0);
+
   // read-only registers ignore writes; unmapped writes are OKAY and change nothing
   const uint32_t ro[] = {reg::kId, reg::kBuild, reg::kStatus, reg::kFrameCount, reg::kFaultStatus, reg::kFaultCode,
                          reg::kFaultContext, reg::kFaultPrim, reg::kFaultAddr, reg::kCntPrims, reg::kCntPasses};
@@ -2042,14 +2609,12 @@ int test_regs(FaultBench& b) {
   b.setup.irq_enable = 0;
   b.program();
   b.snapshot_counters();
-  b.begin_segment({0}, 0, nullptr);
+  b.begin_segment(0, 0, nullptr);
   TargetSetup t = target_for(b, 0);
 #if CHD_FAULT_TOP
   b.add_target_windows(t);
 #endif
   Scene s = clean_frame(b, t, 2);
-  b.segment_scene = s;
-  b.segment_ring_offset = b.ring_tail;
   b.submit(s, false);
   b.env.run_until([&] { return (b.rd(reg::kStatus) & reg::kStatusBusy) != 0; }, 20000, "STATUS busy");
   const uint32_t busy_status = b.rd(reg::kStatus);
@@ -2123,7 +2688,7 @@ int test_regs(FaultBench& b) {
   {
     Scene f;
     f.packet({0xeeu});
-    fault_case(b, f, "illegal opcode in the register test", false, true);
+    fault_case(b, f, "illegal opcode in the register test", true);
   }
   if (b.rd(reg::kCntPrims) < prims_before) b.env.error("CNT_PRIMS went down across a fault clear");
 
@@ -2139,7 +2704,7 @@ int test_regs(FaultBench& b) {
   {
     const auto next = b.model_next();
     b.snapshot_counters();
-    b.begin_segment({next.first}, next.second, &b.model->state());
+    b.begin_segment(next.first, next.second, &b.model->state());
     TargetSetup t2 = target_for(b, 2);
 #if CHD_FAULT_TOP
     b.add_target_windows(t2);
@@ -2177,6 +2742,7 @@ struct FuzzStats {
   int predicted = 0;
   int injected = 0;
   int pokes = 0;
+  int restarts = 0;
   std::map<uint32_t, int> first_codes;
   std::map<uint32_t, int> predicted_codes;
   std::vector<std::string> misses;
@@ -2263,7 +2829,6 @@ std::vector<md::Beat> fuzz_beats(Rng& rng, const TargetSetup& t, int count) {
 
 struct FuzzStream {
   Scene scene;
-  std::vector<md::Beat> framed;  // the beats with every TLAST where its count puts it
   TargetSetup target;
   bool bus = false;
   AxiErrorRule rule;
@@ -2313,7 +2878,6 @@ FuzzStream make_stream(uint64_t seed, int index, bool top_level) {
       std::vector<md::Beat> beats = fuzz_beats(rng, t, count);
       for (auto& x : beats) x.last = false;
       beats.back().last = true;
-      f.framed.insert(f.framed.end(), beats.begin(), beats.end());
       if (rng.chance(0.035) && count > 1) {
         beats.back().last = false;
         beats[(size_t)rng.range(0, count - 2)].last = true;
@@ -2444,14 +3008,12 @@ bool run_stream(FaultBench& b, FuzzStats& st, uint64_t seed, int index) {
 
   const auto next = b.model_next();
   b.snapshot_counters();
-  b.begin_segment({next.first}, next.second, nullptr);
+  b.begin_segment(next.first, next.second, nullptr);
 #if CHD_FAULT_TOP
   // the surfaces of earlier streams are no longer written
   b.windows_added.clear();
   FaultBench::reset_windows(b.be_axi, {});
 #endif
-  b.segment_scene = f.scene;
-  b.segment_ring_offset = b.ring_tail;
   b.dump = b.env.args.num("dump_stream", 0) == (long long)seed;
   if (b.dump) {
     std::string d;
@@ -2500,8 +3062,7 @@ bool run_stream(FaultBench& b, FuzzStats& st, uint64_t seed, int index) {
   Expect model_e;
   if (predicted) {
     ++st.predicted;
-    // a fault right after a pass ends in the model may name that pass
-    model_e = b.model_expect(true);
+    model_e = b.model_expect();
     ++st.predicted_codes[model_e.code];
     if (b.env.args.has("list"))
       b.env.info(strf("stream %llu [%s] predicts %s", (unsigned long long)seed, f.summary.c_str(),
@@ -2522,6 +3083,8 @@ bool run_stream(FaultBench& b, FuzzStats& st, uint64_t seed, int index) {
     } else if (p.first == reg::kWatchdog) {
       poke_handles.push_back(b.regs->write(p.first, b.setup.watchdog));
     } else if (p.first == reg::kControl) {
+      // a fault clears CONTROL.enable, which this write may set again
+      b.control_poked = true;
       poke_handles.push_back(b.regs->write(p.first, 1));
     } else {
       poke_handles.push_back(b.regs->write(p.first, p.second));
@@ -2599,27 +3162,6 @@ bool run_stream(FaultBench& b, FuzzStats& st, uint64_t seed, int index) {
     if (predicted) {
       model_e.what = strf("stream %llu", (unsigned long long)seed);
       expects.push_back(model_e);
-      // cmd decodes ahead of the stream, so a bad packet further down the
-      // ring may be logged before the framing fault of an earlier draw
-      if (model_e.code == 4) {
-        std::unique_ptr<md::Model> alt = b.make_model_at(b.seg_first_number, b.seg_first_buffer, nullptr);
-        const size_t base = alt->faults().size();
-        try {
-          alt->run(f.scene.dwords, b.segment_ring_offset, f.framed);
-        } catch (const std::exception&) {
-        }
-        if (alt->faults().size() > base) {
-          const md::Fault& af = alt->faults()[base];
-          Expect e;
-          e.code = af.code;
-          e.addrs.push_back(af.addr);
-          e.addrs.insert(e.addrs.end(), af.alt_addr.begin(), af.alt_addr.end());
-          e.passes = b.lagging_passes(af.pass, true);
-          e.prims = {af.prim};
-          e.what = model_e.what;
-          expects.push_back(e);
-        }
-      }
     }
     for (const auto& ev : events) {
       Expect e;
@@ -2628,6 +3170,29 @@ bool run_stream(FaultBench& b, FuzzStats& st, uint64_t seed, int index) {
       e.earliest = ev.first.cycle;
       e.exact = true;
       e.what = strf("stream %llu", (unsigned long long)seed);
+      const int requester = (int)((ev.first.id >> 2) & 3);
+      const uint32_t addr = (uint32_t)ev.first.addr;
+      const bool region = (addr >= b.setup.pass_base[0] && addr < b.setup.pass_base[0] + b.build.region_bytes()) ||
+                          (addr >= b.setup.pass_base[1] && addr < b.setup.pass_base[1] + b.build.region_bytes());
+      if (ev.second == 7 && region) {
+        // pass and primitive by the burst
+        for (Expect x : b.region_expects(addr)) {
+          x.earliest = e.earliest;
+          x.exact = true;
+          x.what = e.what;
+          expects.push_back(x);
+        }
+        continue;
+      }
+      if (ev.second == 8 && requester == 0 && region) {
+        const uint32_t base = addr >= b.setup.pass_base[1] && addr < b.setup.pass_base[1] + b.build.region_bytes()
+                                  ? b.setup.pass_base[1]
+                                  : b.setup.pass_base[0];
+        // a record read names its primitive, other reads of the back end none
+        e.prims = {addr - base < b.build.state_offset() ? (addr - base) / 64 : kNoPrim};
+      } else {
+        e.prims = {kNoPrim};
+      }
       expects.push_back(e);
     }
     if (expects.empty()) {
@@ -2644,12 +3209,33 @@ bool run_stream(FaultBench& b, FuzzStats& st, uint64_t seed, int index) {
     ++st.first_codes[r.code];
     if (!predicted && events.empty()) add_miss(strf("unexpected fault: %s", r.text().c_str()));
     else if (b.env.errors() != before) add_miss(strf("fault record or abort wrong: %s", r.text().c_str()));
-    const int faults = (int)events.size() + (predicted ? 1 : 0);
-    if (r.held() + r.lost() < std::min<int>(faults, 1) || r.held() + r.lost() < (int)events.size())
-      add_miss(strf("faults not all logged: %zu bus errors%s, %d records held and %d lost", events.size(),
-                    predicted ? " and a predicted fault" : "", r.held(), r.lost()));
+    // every bus error is logged or counted lost; the predicted fault is
+    // raised only when it comes first, since no fault of cmd or clip is
+    // raised during an abort
+    const bool predicted_first = predicted && b.matches(r, model_e);
+    const int faults = (int)events.size() + (predicted_first ? 1 : 0);
+    if (r.held() + r.lost() != faults) {
+      std::string held;
+      for (int i = 0; i < r.held() && !b.env.stopped(); ++i) {
+        held += "; " + b.read_record().text();
+        b.wr(reg::kFaultPop, 0);
+      }
+      add_miss(strf("faults not all logged: %zu bus errors%s, %d records held and %d lost%s", events.size(),
+                    predicted_first ? " and the predicted fault" : "", r.held(), r.lost(), held.c_str()));
+    }
     b.recover(true);
-    reset_after = true;
+    // the restart from the reset state is predicted exactly; the aborted
+    // stream's surfaces are written no more, and may overlap the restart's
+    TargetSetup t2 = target_for(b, index);
+#if CHD_FAULT_TOP
+    b.windows_added.clear();
+    FaultBench::reset_windows(b.be_axi, {});
+    b.add_target_windows(t2);
+#endif
+    const int restart_errors = b.env.errors();
+    b.restart(clean_frame(b, t2, 2), strf("stream %llu", (unsigned long long)seed));
+    ++st.restarts;
+    if (b.env.errors() != restart_errors) add_miss("the restart after the fault differs from the model");
   } else if (done) {
     if (predicted) add_miss(strf("predicted fault %s not raised", b.expect_text(model_e).c_str()));
     else if (!events.empty()) add_miss(strf("%zu bus errors taken without a fault", events.size()));
@@ -2700,6 +3286,7 @@ int test_fuzz(FaultBench& b) {
                                     (unsigned long long)(first + (uint64_t)count - 1)));
   b.env.figure("fuzz_faulted", strf("%d (model predicted %d, bus errors injected in %d, register pokes %d)", st.faulted,
                                     st.predicted, st.injected, st.pokes));
+  b.env.figure("fuzz_restarts_compared", strf("%d", st.restarts));
   std::string codes;
   for (const auto& kv : st.first_codes) codes += strf("%s%u %s: %d", codes.empty() ? "" : ", ", kv.first, code_name(kv.first), kv.second);
   b.env.figure("fuzz_first_record_codes", codes.empty() ? "none" : codes);
@@ -2741,6 +3328,12 @@ int main(int argc, char** argv) {
   if (env.test == "watchdog") return test_watchdog(bench);
   if (env.test == "lost") return test_lost(bench);
   if (env.test == "mid_draw") return test_mid_draw(bench);
+  if (env.test == "order") return test_order(bench);
+  if (env.test == "reset_state") return test_reset_state(bench);
+#if CHD_FAULT_TOP
+  if (env.test == "store_abort") return test_store_abort(bench);
+  if (env.test == "empty_load_abort") return test_empty_load_abort(bench);
+#endif
 #if !CHD_FAULT_TOP
   if (env.test == "be_report") return test_be_report(bench);
 #endif

@@ -1,4 +1,4 @@
-#include <chrono>
+#include <ctime>
 #include <cstdio>
 #include <cstring>
 #include <map>
@@ -932,13 +932,14 @@ void test_invariants(const Build& build, uint64_t seed) {
   p.draw(0, {vertex(-3000, -10), vertex(4000, -10), vertex(1000, 4000)});
   p.end_frame();
 
-  auto start = std::chrono::steady_clock::now();
+  // processor time, so that other jobs on the machine do not count
+  std::clock_t start = std::clock();
   Model m(build);
   m.set_registers(standard_registers());
   m.set_shader([](const ShaderInput&) { return constant_shader(0x3C00, 0, 0, 0); });
   m.run(p.dwords, 0, p.beats);
   m.render();
-  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  double seconds = double(std::clock() - start) / CLOCKS_PER_SEC;
   std::printf("invariants: %zu passes, %u primitives, %.2f s\n", m.passes().size(), m.counters().prims, seconds);
 
   for (const Pass& pass : m.passes()) {
@@ -987,7 +988,7 @@ void test_invariants(const Build& build, uint64_t seed) {
     expect(w.empty(), "watertight: " + w);
     ++pairs;
   }
-  expect(seconds < 60, "model speed: a 4000-triangle frame at 2048x2048 in under a minute");
+  expect(seconds < 60, "model speed: a 4000-triangle frame at 2048x2048 in under a minute of processor time");
 }
 
 // a frame split over passes renders as it does in one pass when the shader

@@ -206,9 +206,9 @@ class TopBench {
         if (r.coverage == 0 && r.may_be_untested) ++optional;
         for (int p = 0; p < 4; ++p) pixels += ((r.coverage >> (4 * p)) & 15u) ? 1 : 0;
       }
-      env.info(strf("  frame %d: %dx%d format %d, %zu passes, exact %d, %zu requests (%zu optional), %llu "
+      env.info(strf("  frame %d: %dx%d format %d, %zu passes, %zu requests (%zu optional), %llu "
                     "pixels shaded",
-                    f.index, f.rt.width(), f.rt.height(), f.rt.format(), f.passes.size(), (int)f.exact,
+                    f.index, f.rt.width(), f.rt.height(), f.rt.format(), f.passes.size(),
                     f.requests.size(), optional, (unsigned long long)pixels));
     }
   }
@@ -356,7 +356,6 @@ class TopBench {
   void check_all() {
     if (env.stopped()) return;
     for (const auto& f : model->frames()) {
-      if (!f.exact) env.info(strf("frame %d holds clipped primitives; compared as the model draws them", f.index));
       check_surface(f.color, f.rt.pixel_bytes(), "colour", f.index);
       check_surface(f.depth, 4, "depth store", f.index);
       check_surface(f.scratch_color, f.rt.pixel_bytes(), "scratch colour", f.index);
@@ -842,13 +841,18 @@ int test_rate(TopBench& b) {
   b.env.figure("backend_rate",
                strf("%.2f pixels per clock, format %d, %dx%d, two layers (target %.0f of %.0f)%s", rate, format, width,
                     height, peak * 7.0 / 8.0, peak, rate >= peak * 7.0 / 8.0 ? "" : " TARGET MISSED"));
+  const AxiConfig& m = b.be_axi->cfg;
+  b.env.figure("backend_memory",
+               strf("write latency %d, awready %.2f, wready %.2f, bvalid %.2f, %d bursts outstanding at most",
+                    m.write_latency, m.p_awready, m.p_wready, m.p_bvalid, m.max_outstanding));
   return b.env.finish();
 }
 
 // waits for the abort to finish after a fault at cycle start, checks the
-// fault record, then restarts with a small frame
+// fault record, then restarts with a small frame, which starts from the reset
+// state in pass 0 and is compared with the model
 void fault_and_restart(TopBench& b, uint64_t start, uint32_t code, const std::vector<uint32_t>& addrs,
-                       const std::vector<std::pair<int, int>>& exempt_pixels = {}) {
+                       const std::vector<std::pair<int, int>>& exempt_pixels = {}, uint32_t prim = 0xffff) {
   Rng& rng = b.env.scene_rng;
   if (!b.env.run_until([&] { return b.top->irq != 0; }, 2000, "fault interrupt within 2,000 cycles of the fault"))
     return;
@@ -861,9 +865,10 @@ void fault_and_restart(TopBench& b, uint64_t start, uint32_t code, const std::ve
   const uint32_t got_code = b.regs->read_now(reg::kFaultCode) & 0xff;
   const uint32_t got_addr = b.regs->read_now(reg::kFaultAddr);
   const bool addr_ok = addrs.empty() || std::find(addrs.begin(), addrs.end(), got_addr) != addrs.end();
-  if ((fs & 0xf) < 1 || got_code != code || !addr_ok)
-    b.env.error(strf("fault record: status 0x%x code %u addr 0x%08x; expected code %u addr 0x%08x", fs, got_code,
-                     got_addr, code, addrs.empty() ? 0u : addrs[0]));
+  const uint32_t got_prim = b.regs->read_now(reg::kFaultPrim);
+  if ((fs & 0xf) < 1 || got_code != code || !addr_ok || got_prim != prim)
+    b.env.error(strf("fault record: status 0x%x code %u prim 0x%x addr 0x%08x; expected code %u prim 0x%x addr 0x%08x",
+                     fs, got_code, got_prim, got_addr, code, prim, addrs.empty() ? 0u : addrs[0]));
   if (b.be_axi->outstanding_reads() || b.be_axi->outstanding_writes() || b.fe_axi->outstanding_reads() ||
       b.fe_axi->outstanding_writes())
     b.env.error("memory traffic outstanding with the block idle after the abort");
@@ -912,7 +917,9 @@ void fault_and_restart(TopBench& b, uint64_t start, uint32_t code, const std::ve
   b.fe_axi->error_rules.clear();
   b.shader->mislabel_count = 0;
   b.shader->lose_count = 0;
-  const uint64_t requests_before = b.shader->requests;
+  b.shader->log.clear();
+  uint32_t counts[8];
+  for (int i = 0; i < 8; ++i) counts[i] = b.regs->read_now(reg::kCntPrims + 4 * i);
   Scene s;
   TargetSetup t = b.target_for(5, 120, 90, 0);
   begin_frame(s, t);
@@ -926,21 +933,25 @@ void fault_and_restart(TopBench& b, uint64_t start, uint32_t code, const std::ve
   b.env.info(strf("restart scene: %zu dwords, %zu beats", s.dwords.size(), s.beats.size()));
   b.program();
   b.submit(s);
-  b.frames_expected = 0;
+  b.frames_expected = (int)frames_before + (int)b.model->frame_count();
   const uint64_t begin = b.env.cycle;
-  b.env.run_until(
-      [&] {
-        b.env.ticks(200);
-        return b.regs->read_now(reg::kFrameCount) == frames_before + 1;
-      },
-      2000000, "the frame after the restart");
-  if (b.env.stopped()) b.report_activity();
-  b.env.ticks(200);
+  if (!b.wait_done(2000000)) return;
+  b.env.info(strf("restarted frame done in %llu cycles", (unsigned long long)(b.env.cycle - begin)));
+  for (const auto& f : b.model->frames()) {
+    b.check_surface(f.color, f.rt.pixel_bytes(), "restart colour", f.index);
+    b.check_surface(f.depth, 4, "restart depth store", f.index);
+  }
+  b.check_requests();
+  const md::Counters& c = b.model->counters();
+  const uint32_t prims = b.regs->read_now(reg::kCntPrims) - counts[0];
+  const uint32_t passes = b.regs->read_now(reg::kCntPasses) - counts[7];
+  if (prims != c.prims || passes != c.passes)
+    b.env.error(strf("restart: CNT_PRIMS grew by %u and CNT_PASSES by %u, the model counts %u and %u", prims, passes,
+                     c.prims, c.passes));
+  const uint32_t frames = b.regs->read_now(reg::kFrameCount);
+  if (frames != frames_before + b.model->frame_count())
+    b.env.error(strf("FRAME_COUNT %u after the restart, expected %u", frames, frames_before + b.model->frame_count()));
   if (b.regs->read_now(reg::kFaultStatus) != 0) b.env.error("a fault was logged after the restart");
-  if (b.shader->requests == requests_before) b.env.error("no shader request after the restart");
-  b.env.info(strf("restarted frame done in %llu cycles; its pixels are not compared because the model cannot take "
-                  "the block's pass number after an injected fault",
-                  (unsigned long long)(b.env.cycle - begin)));
 }
 
 void save_prefill(TopBench& b) {
@@ -956,10 +967,12 @@ void save_prefill(TopBench& b) {
 }
 
 // a bus error on a fine-word read of the rendering pass while the next pass
-// bins, or in the last pass of a frame while its tiles are stored
+// bins, or in the last pass of a frame while its tiles are stored; with
+// +region=records on a setup-record read, whose record names the primitive
 int test_fault_fine_read(TopBench& b) {
   Rng& rng = b.env.scene_rng;
   const bool last = b.env.args.str("where", "first") == "last";
+  const bool records = b.env.args.str("region", "fine") == "records";
   Scene s;
   TargetSetup t = b.target_for(0, 256, 192, 0);
   b.mem.fill_random(t.color_base, (size_t)t.pitch() * t.height, rng);
@@ -977,8 +990,8 @@ int test_fault_fine_read(TopBench& b) {
   AxiErrorRule rule;
   rule.requester = 0;
   rule.writes = false;
-  rule.lo = kPassBase0 + b.build.fine_offset();
-  rule.hi = kPassBase0 + b.build.region_bytes();
+  rule.lo = kPassBase0 + (records ? 0 : b.build.fine_offset());
+  rule.hi = kPassBase0 + (records ? b.build.state_offset() : b.build.region_bytes());
   rule.resp = (uint32_t)b.env.args.num("resp", 2);
   rule.skip = (int)rng.range(last ? 20 : 2, last ? 40 : 30);
   b.be_axi->error_rules.push_back(rule);
@@ -993,7 +1006,7 @@ int test_fault_fine_read(TopBench& b) {
   b.env.info(strf("error on the read of 0x%08llx (id %u) at cycle %llu, %d passes binned so far",
                   (unsigned long long)ev.addr, ev.id, (unsigned long long)ev.cycle,
                   (int)b.regs->read_now(reg::kCntPasses)));
-  fault_and_restart(b, ev.cycle, 8, {(uint32_t)ev.addr});
+  fault_and_restart(b, ev.cycle, 8, {(uint32_t)ev.addr}, {}, records ? (uint32_t)(ev.addr - kPassBase0) / 64 : 0xffffu);
   return b.env.finish();
 }
 
