@@ -179,6 +179,19 @@ one pixel wide across their minor axis, each as two triangles that setup
 never face-culls. Every FP32 operation rounds to nearest even and flushes
 denormals to zero, so the reference model can match it bit for bit.
 
+The clipper sits between primitive assembly and the expansion of points and
+lines. A primitive that needs it is loaded into a polygon buffer of two banks
+of ten vertices, the largest polygon that seven planes can leave of a
+triangle, and the stream behind it stalls until its fan has left, so
+primitive order is kept without a reorder buffer. The distances of the
+polygon to every plane not yet applied are computed in one sweep through a
+pipelined pair of multiplies and an add, so a plane that cuts nothing costs a
+single cycle. A cutting plane sends its crossing edges, one per clock and
+with their endpoints in canonical order, through one reciprocal and six
+interpolations. The final corners then take the divide, viewport and
+fixed-point steps of unclipped vertices in a pipeline of their own.
+Primitives that need no clipping pass the clipper without delay.
+
 Triangle setup
 ~~~~~~~~~~~~~~
 
@@ -391,6 +404,15 @@ tile of its set to drain, which lets two sets hide the shader latency and the
 store. In a pass that loads, the store of a tile starts only after the whole
 tile has been loaded.
 
+The two sets hold different tiles, and with few tiles on the target they can
+hold the same tile position from two passes. A tile that begins while the
+other set holds an older tile at its position records that tile, and each of
+its blocks is stored only after the older tile has stored or skipped the same
+block. The stores then enter the single write queue in pass order. Tiles are
+numbered per set with four bits, because rast can pass up to four empty tiles
+of a set before wb sees them begin, and a narrower number would let a block's
+ready bit match a tile that rast has already left.
+
 In the last pass of a frame wb box-resolves the samples and writes pixels to
 the color surface. In every other pass it stores the color and depth and
 stencil samples to scratch multisample surfaces, even at one sample, and the
@@ -480,8 +502,20 @@ A unit that detects a fault reports the code, pass, primitive ID and address
 to cmd. cmd adds the context register, logs the record in a fault FIFO of
 eight records with a count of records lost, and asserts abort. On abort every
 unit stops starting work and discards queued work. Issued AXI bursts
-complete, and outstanding reads and writes are waited for. Both pass buffers
-are freed once no burst is outstanding on either master.
+complete, and outstanding reads and writes are waited for. The back end's
+abort ends as soon as it is quiet, inside the front end's abort, so its
+end-of-abort clean-up of the tile slots runs before the block reads idle.
+Both pass buffers are then freed, once no burst is outstanding on either
+master, and only after that does cmd end the abort.
+
+cmd decodes ahead of the vertex stream, so a packet fault found by decode is
+held until clip and setup have finished every packet and beat ahead of it,
+and clip holds a framing fault until setup has taken the primitives assembled
+before the failing beat. Records of the command stream therefore reach the
+log in ring order and name the pass that setup holds at that point. The
+state words return to their reset values at the fault clear: cmd sends a
+SET_STATE token of every word, with its reset value, ahead of the first packet
+after the abort, and setup's pass counter restarts at 0.
 
 In the last pass of a frame, a tile whose resolve store has started retires
 its quads and completes the store, so no render-target tile is left

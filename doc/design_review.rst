@@ -76,9 +76,19 @@ state of the test or run that covers each finding.
        finished tiles complete, loads keep few bursts outstanding. Which
        tiles complete is refined by R2-6.
      - ``wb_abort`` and ``wb_bus_error`` (abort during stores in the wb bench).
-       The exact case, RGBA16F at 4x with 75% write acceptance, has no
-       test yet.
-     - unit tests pass, exact case not yet run
+       The exact case in ``fault_top_store_abort_shader``, ``_read`` and
+       ``_own``: a shader tag fault, a pfetch read error or an error on the
+       store's own first burst at the first scratch store of a two-pass
+       RGBA16F frame at 4x, 75% write acceptance, the render-target window
+       set exactly around the surfaces. ``fault_top_resolve_abort`` does the
+       same at the first resolve store of the last pass, and
+       ``fault_top_t16_p512_store_abort`` and ``fault_top_s1_q1_store_abort``
+       at reduced builds.
+     - unit tests pass. Exact case: idle 412 to 534 cycles after the fault
+       in the default and reduced builds, no write outside the window, no
+       tile half-written (1,607 cycles for the resolve store). The
+       scratch-store tests fail afterwards, because the block hangs after
+       the fault clear.
    * - DR-07
      - With 16-pixel tiles and 2,048 primitives the coarse SRAM needs
        512 Kbit per buffer, not 128 Kbit, and block indexes alias.
@@ -192,6 +202,12 @@ state of the test or run that covers each finding.
      - In a pass that loads, a tile's resolve store starts only after the
        whole tile is loaded. On abort only tiles whose store has started
        are completed, and the others are dropped unwritten.
-     - Fault injected during a tile load in the last pass of a frame, 75% write
-       acceptance.
-     - not yet run
+     - ``fault_top_empty_load_abort`` and ``_early``: DECERR on the scratch
+       color load of the second of two tiles without primitives in the last
+       pass of an RGBA16F frame at 4x, late and early in the tile's load, 75%
+       write acceptance. The failing tile must stay unwritten, and no tile
+       may be half-written. Also ``fault_top_t16_p512_empty_load_abort`` and
+       ``fault_top_s1_q1_empty_load_abort``.
+     - ``fault_top_empty_load_abort`` and both reduced builds pass, idle
+       245 to 632 cycles after the fault. ``_early`` fails: tile 0,0 of the
+       color and depth store surfaces is left half-written.

@@ -47,8 +47,8 @@ Clock and reset
 
 The block has one clock ``clk`` and one active-low asynchronous reset
 ``rst_n``. The reset clears all control state: the registers return to their
-reset values, both pass buffers are free, every queue is empty, the fault log
-is empty and no fault is active. While ``rst_n`` is low every valid and ready
+reset values, every state word holds its reset value, both pass buffers are
+free, every queue is empty, the fault log is empty and no fault is active. While ``rst_n`` is low every valid and ready
 output is low, ``irq`` is low, and no port accepts a transfer. Reset may be
 asserted at any time, including in the middle of AXI bursts. The memory and
 the shader are expected to be reset with the block, so no response to a
@@ -150,6 +150,13 @@ never overlaps in memory while software keeps the pass regions and the
 surfaces apart, and the order between the masters is then free. A response
 with ``SLVERR`` or ``DECERR`` is a bus fault.
 
+Two passes can write one address of a surface: the resolve stores of
+back-to-back frames on one target, or the sample stores of two passes. A
+later pass's store of a tile reaches memory after the earlier pass's store of
+the same tile, so the surface always ends with the later pass's data. The
+back end issues every tile store with one ID, so the slave's in-order
+completion of that ID keeps this order once the bursts are issued.
+
 Vertex stream
 ~~~~~~~~~~~~~
 
@@ -202,7 +209,7 @@ request made before a reset arrives after it.
      - primitive ID in the pass
    * - ``pass``
      - 8
-     - pass number, counted from reset modulo 256
+     - pass number, counted modulo 256 from reset or the last fault clear
    * - ``color``
      - 256
      - per pixel ``p``, FP16 R, G, B, A at ``[64p +: 16]`` upward
@@ -272,7 +279,7 @@ is ignored and answered with ``SLVERR``.
      - RING_BASE
      - RW
      - 0
-     - byte address, bits [4:0] zero
+     - byte address, bits [4:0] read as zero
    * - 0x024
      - RING_SIZE
      - RW
@@ -292,12 +299,12 @@ is ignored and answered with ``SLVERR``.
      - PASS_BASE0
      - RW
      - 0
-     - pass region of buffer 0, bits [11:0] zero
+     - pass region of buffer 0, bits [11:0] read as zero
    * - 0x034
      - PASS_BASE1
      - RW
      - 0
-     - pass region of buffer 1, bits [11:0] zero
+     - pass region of buffer 1, bits [11:0] read as zero
    * - 0x038
      - BIN_WIN_BASE
      - RW
@@ -406,11 +413,27 @@ is ignored and answered with ``SLVERR``.
 
 Counters wrap at 2^32 and are cleared by reset only.
 
+The register forces the alignment of the ring and the pass regions: bits
+[4:0] of RING_BASE and RING_SIZE, bits [1:0] of RING_HEAD and RING_TAIL and
+bits [11:0] of PASS_BASE0 and PASS_BASE1 are dropped when written and read
+as zero. RING_SIZE keeps bits [24:5], and RING_HEAD and RING_TAIL keep bits
+[23:2]. Software cannot break these rules, because a value written without
+the alignment is taken with its low bits cleared.
+
+RING_HEAD is written only while the block is idle and CONTROL.enable is
+clear. With fetching enabled, a new head would open the ring between it and
+the old RING_TAIL before software had written the new tail, so such a write
+is ignored and answered with ``SLVERR`` even when the block is idle.
+Software clears CONTROL.enable, then writes RING_HEAD, RING_TAIL and
+CONTROL.enable.
+
 Status bits: ``busy`` is set while any unit holds work. ``idle`` is set when
 the ring is empty or fetching is disabled, and no unit holds work or has a
 request outstanding. ``fault`` is set from the end of an abort until software
 clears it. ``error`` marks a stop without a fault record and is not used by
-a complete build. ``draining`` is set while clip discards stream beats.
+a complete build. ``draining`` is set while clip discards stream beats,
+which is after a framing fault and from the start of an abort until the fault
+clear. Discarding beats does not set ``busy``.
 
 Interrupts. ``frame done`` is set when the last pass of a frame has every
 tile stored and its write responses received. ``fault`` is set when an abort
@@ -461,7 +484,8 @@ strip, 2 triangle fan, 3 point list, 4 line list, 5 line strip.
 State words
 ~~~~~~~~~~~
 
-Every state word resets to zero. Reserved bits must be zero. A SET_STATE
+Every state word except POINT_SIZE resets to zero, and a fault clear returns
+every state word to its reset value as well. Reserved bits must be zero. A SET_STATE
 applies its words in order, so the words before an out-of-range word keep
 their new values. RT_COLOR_PITCH is checked when it is written, against the
 RT_SIZE and RT_FORMAT words held at that moment. The draw state words take effect for the draws
@@ -501,7 +525,9 @@ the next frame.
        word 6; not NaN or infinite
    * - 7
      - POINT_SIZE
-     - [15:0] unsigned, 8 fraction bits, 0x0100 to 0x4000
+     - [15:0] point size and [31:16] line width, each unsigned with 8
+       fraction bits and 0x0100 to 0x4000; a line width of zero draws lines
+       one pixel wide; resets to 0x00000100
    * - 8 to 11
      - VP_SCALE_X, VP_OFFSET_X, VP_SCALE_Y, VP_OFFSET_Y
      - FP32, finite
@@ -552,7 +578,10 @@ the last pass of the frame and may hold no primitive. The pass after it, and
 the first pass after reset or after a fault is cleared, is the first pass of
 a frame. A strip or fan in progress continues in the next pass with its
 assembly state intact. Passes use pass buffer 0 and 1 alternately, starting
-with buffer 0 after reset and after a fault.
+with buffer 0 after reset and after a fault. The first pass after reset or
+after a fault clear takes pass number 0, and every later pass takes the next
+number modulo 256, including a pass that is aborted or fails its bin-window
+check.
 
 Each pass region starts at PASS_BASE0 or PASS_BASE1 and holds, in bytes from
 the base:
@@ -652,7 +681,8 @@ only.
 
 For a triangle drawn without clipping, corner ``k`` is source vertex ``k``, so
 the weights are (0, 0), (1, 0) and (0, 1). The source vertices of a strip
-triangle are taken in the order given under primitive assembly.
+triangle are taken in the order given under primitive assembly, and the
+corners of points and lines are given under Points and lines.
 
 Fine segments and coarse words
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -718,8 +748,11 @@ assembly, as if the draw began again at the next beat. Triangle lists take
 vertices ``(3i, 3i+1, 3i+2)``. Strips take ``(i, i+1, i+2)`` for even ``i``
 and ``(i+1, i, i+2)`` for odd ``i``, counted from the last restart. Fans take
 ``(0, i+1, i+2)`` counted from the last restart. Point lists take every
-vertex, line lists ``(2i, 2i+1)`` and line strips ``(i, i+1)``. Vertices left
-over at the end of a draw are discarded.
+vertex ``i``, line lists ``(2i, 2i+1)`` and line strips ``(i, i+1)``, counted
+from the last restart. Vertices left over at the end of a draw are
+discarded. The primitives of a draw are numbered from 0 in assembly order
+across restarts, and this number is the primitive index of the source record,
+whether the primitive is drawn or dropped.
 
 Per-vertex arithmetic
 ~~~~~~~~~~~~~~~~~~~~~
@@ -754,12 +787,186 @@ In this order, each counted as listed in the register map:
    sent to the clipper (CNT_CLIPPED);
 4. otherwise the primitive goes to setup as it is.
 
-The clipper clips against the near (``z >= 0``), far (``z <= w``) and w
-(``w >= 2^-20``) planes and the guard band, classifying and interpolating each
-plane with its own distance, and emits a triangle fan whose corners carry
-their source weights. In this revision of the block the clipper is not
-present: a primitive that needs it is counted in CNT_CLIPPED and dropped.
-Points and lines are also counted in CNT_CLIPPED and dropped.
+A triangle or line segment sent to the clipper is replaced by what the
+clipper emits, in its place in the stream, as described under Clipping. Points
+and lines take these decisions with the narrower band given under Points and
+lines.
+
+Clipping
+~~~~~~~~
+
+The clipper takes a triangle with corners ``V0``, ``V1``, ``V2`` in the corner
+order of primitive assembly, or a line segment with corners ``V0``, ``V1``.
+Each clipper vertex holds the position ``(x, y, z, w)`` after the denormal
+flush and the FP32 weights ``(b1, b2)`` of source vertices 1 and 2. The
+weights of ``V0``, ``V1`` and ``V2`` are (0, 0), (1.0, 0) and (0, 1.0). The
+polygon ``P0 ... Pn-1`` starts as the corners in that order and is clipped
+against seven planes in the order of the table. Each plane gives every vertex
+a signed distance ``d``. The vertex is outside the plane when ``d < 0`` and
+inside otherwise, so a zero distance of either sign is inside. The same
+distance is used to classify the vertex and to place new vertices.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Plane
+     - Distance ``d``
+   * - 1
+     - w
+     - ``fadd(w, -2^-20)``
+   * - 2
+     - near
+     - ``z``
+   * - 3
+     - far
+     - ``fadd(w, -z)``
+   * - 4
+     - x low
+     - ``fadd(fmul(x, VP_SCALE_X), fmul(w, fadd(VP_OFFSET_X, 4096.0)))``
+   * - 5
+     - x high
+     - ``fadd(fmul(x, -VP_SCALE_X), fmul(w, fadd(4096.0, -VP_OFFSET_X)))``
+   * - 6
+     - y low
+     - ``fadd(fmul(y, VP_SCALE_Y), fmul(w, fadd(VP_OFFSET_Y, 4096.0)))``
+   * - 7
+     - y high
+     - ``fadd(fmul(y, -VP_SCALE_Y), fmul(w, fadd(4096.0, -VP_OFFSET_Y)))``
+
+A negated operand such as ``-VP_SCALE_X`` is the FP32 value with its sign bit
+inverted, which is exact. For ``w > 0`` the last four planes are the guard band
+``xs >= -4096``, ``xs <= 4096``, ``ys >= -4096`` and ``ys <= 4096`` in screen
+pixels, multiplied by ``w`` so that no divide is needed. A segment is clipped
+with 4032.0 in place of 4096.0 in planes 4 to 7, which leaves room for its
+expansion. The viewport words are those in effect for the primitive's draw.
+
+For each plane, in order:
+
+1. When no vertex is outside, the polygon is unchanged.
+2. When every vertex is outside, the polygon is empty and the primitive emits
+   nothing.
+3. Otherwise a triangle's polygon is rebuilt by visiting the edges ``(Pi,
+   Pi+1)`` for ``i = 0 ... n-1``, with ``Pn = P0``. An inside ``Pi`` is
+   appended, and when exactly one of ``Pi`` and ``Pi+1`` is outside, the
+   intersection of the edge is appended after it. A segment keeps ``P0``,
+   or replaces it with the intersection when it is outside, followed by
+   ``P1`` or the intersection in the same way.
+
+The intersection of an edge is computed from its endpoints in canonical order,
+so two primitives that share an edge get the same bits. The key of a vertex is
+the 128-bit unsigned integer ``{x, y, z, w}`` of its flushed FP32 bit
+patterns, ``x`` in the most significant word. ``E`` is the endpoint with the
+smaller key and ``F`` the other one, and ``dE`` and ``dF`` are their distances
+to the plane. Then::
+
+   q = fadd(dE, -dF)
+   t = fmul(dE, recip(q))
+   c = fadd(cE, fmul(t, fadd(cF, -cE)))   for c in x, y, z, w, b1, b2
+
+A convex polygon gains at most one vertex per plane, so a triangle ends with
+at most ten vertices and the clipper holds ten. The primitive is dropped and
+emits nothing when any of the following occurs:
+
+* a distance computed for any plane is NaN or infinite
+* a ``q`` is NaN or infinite
+* a component of an intersection is NaN or infinite
+* the inside vertices plus the intersections of a plane number more than
+  ten, which rounding can cause only in a polygon that is nearly degenerate
+* ``xs`` or ``ys`` of an output corner is NaN or infinite
+
+Each corner of the final polygon, whether an original vertex or an
+intersection, takes steps 3 to 5 of the per-vertex arithmetic with the
+viewport of the primitive's draw, whatever its ``w`` (an intersection on the w
+plane can round to just below ``2^-20``). ``X`` and ``Y`` are then clamped to
+``[-2^20, 2^20 - 1]``, because a corner on a guard-band plane can round just
+past the band. The corner's weights go to the source record as ``f2i(fmul(b1,
+2^20))`` and ``f2i(fmul(b2, 2^20))``, each clamped to ``[0, 2^20]``, and its
+``w`` as the clipped FP32 value.
+
+A triangle whose final polygon has ``m >= 3`` vertices is emitted as the fan
+``(P0, Pk, Pk+1)`` for ``k = 1 ... m-2``, in increasing ``k``. Every fan
+triangle carries the primitive index and draw index of its source triangle,
+goes through setup as any triangle and takes its own ID there. A segment that
+keeps two vertices goes to line expansion with its clipped ends, their ``w``
+and weights. The source primitive was counted in CNT_CLIPPED when it was sent
+to the clipper, and an empty or dropped result is not counted again. The
+pipeline of clip holds the stream while a primitive is clipped, so the emitted
+triangles stay in submission order with the primitives around them.
+
+Points and lines
+~~~~~~~~~~~~~~~~
+
+A point or line that leaves the per-primitive decisions for setup is expanded
+in screen space to a quadrilateral with corners ``Q0`` to ``Q3``, which goes
+to setup as two triangles. The point size ``S`` is POINT_SIZE[15:0] and the
+line width ``L`` is POINT_SIZE[31:16], both in 1/256 pixel, and a line width
+field of zero gives ``L = 256``. The word in effect for a primitive is the
+last one before its draw in the ring.
+
+The per-primitive decisions take a point with its one vertex and a line with
+its two. A vertex of a point or line counts as outside the guard band also
+when ``X`` or ``Y`` lies outside ``[-2^20 + 2^14, 2^20 - 2^14 - 1]``, the
+band [-4032, 4032) pixels, so that every corner lies inside the guard band. A
+point outside this band is counted in CNT_CLIPPED and dropped, since none of
+it can reach a render target. A point with the near, far or w-plane bit is
+culled by the second decision. A line sent to the clipper is clipped as a
+segment whose guard-band planes use 4032.0 in place of 4096.0, and its
+clipped ends are expanded as below.
+
+A line runs from its first end ``(X0, Y0)`` to its second end ``(X1, Y1)``,
+which are the vertices in assembly order or the clipped ends. It is x-major
+when ``|X1 - X0| >= |Y1 - Y0|``, so a tie and a line of zero length are
+x-major, and y-major otherwise. With ``h = S >> 1`` for a point at ``(X, Y)``
+and ``h = L >> 1`` for a line, the corners are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Point
+     - x-major line
+     - y-major line
+   * - ``Q0``
+     - ``(X - h, Y - h)``
+     - ``(X0, Y0 - h)``
+     - ``(X0 - h, Y0)``
+   * - ``Q1``
+     - ``(X - h + S, Y - h)``
+     - ``(X1, Y1 - h)``
+     - ``(X1 - h, Y1)``
+   * - ``Q2``
+     - ``(X - h + S, Y - h + S)``
+     - ``(X1, Y1 - h + L)``
+     - ``(X1 - h + L, Y1)``
+   * - ``Q3``
+     - ``(X - h, Y - h + S)``
+     - ``(X0, Y0 - h + L)``
+     - ``(X0 - h + L, Y0)``
+
+A line is thus widened across its minor axis, and its ends are cut square to
+the major axis. Every corner coordinate is clamped to ``[-2^20, 2^20 - 1]``,
+which can take effect only for a clipped end that rounding has placed more
+than 32 pixels outside its planes.
+
+Triangle 0 has the corners ``(Q0, Q1, Q2)`` and triangle 1 the corners ``(Q0,
+Q2, Q3)``, as corners 0, 1 and 2 in that order, and triangle 0 goes to setup
+first. A corner takes the depth ``Z``, the clip-space ``w`` and the source
+weights of the end it is made from: ``Q0`` and ``Q3`` from the first end,
+``Q1`` and ``Q2`` from the second, and every corner of a point from the point.
+The ends of an unclipped line have the weights (0, 0) and (1.0, 0), a point
+has (0, 0), and clipped ends carry their weights from the clipper. Both
+triangles carry the primitive index and draw index of the point or line in
+their source records.
+
+The two triangles are never face-culled. Otherwise setup treats each as any
+triangle: each is rejected and counted on its own for zero area or a box off
+the target, and each that is accepted takes the next primitive ID. The two
+triangles therefore take consecutive IDs unless one is rejected or a pass
+ends between them, and a line of zero length gives two zero-area triangles.
+Coverage follows the top-left rule, and the diagonal ``Q0 Q2`` covers a
+sample in exactly one of the two triangles. A point therefore covers exactly
+the samples with ``X - h <= Px < X - h + S`` and ``Y - h <= Py < Y - h + S``.
 
 Triangle setup
 ~~~~~~~~~~~~~~
@@ -978,52 +1185,116 @@ Faults and abort
 
    * - Code
      - Fault
+     - Primitive ID
      - Address field
    * - 1
      - illegal opcode
+     - 0xFFFF
      - ring address of the header
    * - 2
      - packet past RING_TAIL
+     - 0xFFFF
      - ring address of the header
    * - 3
      - state out of range
+     - 0xFFFF
      - ring address of the offending dword
    * - 4
      - stream framing
+     - 0xFFFF
      - zero
    * - 5
      - bin window
+     - 0xFFFF
      - first failing byte address
    * - 6
      - render-target window
+     - 0xFFFF
      - first failing byte address
    * - 7
      - front-end bus error
+     - by burst, below
      - burst address
    * - 8
      - back-end bus error
+     - by burst, below
      - burst address
    * - 9
      - shader tag not outstanding
+     - 0xFFFF
      - the tag
    * - 10
      - watchdog
+     - 0xFFFF
      - zero
    * - 11
      - shader time limit
+     - 0xFFFF
      - the tag
 
 A fault logs a record (code, context, pass, primitive ID, address) in a FIFO
-of eight records. Further faults while it is full are counted as lost. Faults
-of cmd and clip carry the number of the open pass, or of the next pass when
-none is open, and primitive 0xFFFF. A pass that is aborted, or fails its
-bin-window check, has used its number. A stream framing fault is raised at
-the counted last beat when it lacks ``vs_tlast``, or at an earlier beat that
-has it. The address of a render-target window fault is the first byte of the
+of eight records, in the order the faults are raised. Faults raised in the
+same cycle are logged in any order. A fault raised while the log holds eight
+records is counted in FAULT_STATUS lost, which saturates at 255, so every
+raised fault is either logged or counted. A read burst with ``SLVERR`` or
+``DECERR`` on any of its beats is one fault. FAULT_POP drops the oldest record
+and leaves the lost count unchanged. A FAULT_POP with no record held is
+ignored. The fault clear sets the lost count to zero and keeps the records
+held.
+
+Order of faults
+~~~~~~~~~~~~~~~
+
+The faults of the command stream (codes 1 to 3), the framing fault and the
+bin-window fault are raised in ring order. cmd decodes ahead of the stream,
+but it raises a packet's fault only when clip and setup have finished every
+packet and stream beat ahead of that packet, and clip raises a framing fault
+only when setup has taken every primitive assembled from the beats ahead of
+the failing beat. The first of these faults in ring order therefore starts
+the abort, and the packets behind it raise nothing. A draw ahead of a bad
+packet whose beats never arrive holds the packet's fault back until the
+watchdog expires. Bus errors, render-target window faults, shader faults and
+the watchdog are raised when the block detects them, so their order against
+other faults depends on the timing of the block and of memory. A packet or
+framing fault that is still held back when such a fault starts the abort is
+not raised.
+
+Pass and primitive of a record
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Faults of cmd and clip, the watchdog and a bus error on a ring read name the
+pass that setup holds open when the fault is raised, or the number of the
+next pass when none is open. For a packet or framing fault this is the pass
+in which the faulting packet or beat would have been binned, because of the
+order above: after an END_FRAME it is the next pass. A bin-window fault names
+the pass whose region failed the check. A bus error on a setup-record or
+fine-segment burst names the pass that the burst belongs to, and a back-end
+fault the pass being rendered. A pass that is aborted, or fails its
+bin-window check, has used its number.
+
+A bus error names a primitive by the burst that failed:
+
+* a burst of setup records: the lowest primitive whose record the burst
+  writes, in whole or in part;
+* a burst of state records: the primitive whose setup record follows the
+  burst's first state record;
+* a fine-segment burst of the front end, write or read: ``64 g`` for the
+  group ``g`` of the burst's first segment, which is the lowest ID a bit of
+  that segment can stand for;
+* a setup-record read of the back end: that primitive;
+* any other burst (ring reads, state-record and fine-mask reads of the back
+  end, tile loads and stores): 0xFFFF.
+
+Abort
+~~~~~
+
+The first fault starts an abort. A stream framing fault is detected at the
+counted last beat when it lacks ``vs_tlast``, or at an earlier beat that has
+it. The address of a render-target window fault is the first byte of the
 first failing row, taking the surfaces in the order scratch color load,
 scratch depth load, color or scratch color store, depth store. Code 11 is
 logged once per abort, with the tag of the first quad retired without a
-response. The first fault starts an abort: every unit stops starting work and
+response. During the abort every unit stops starting work and
 discards its queued work, issued bursts complete and every outstanding AXI
 response is received, and both pass buffers are freed. A render-target tile
 whose resolve store has started is completed, so no render-target tile is
@@ -1034,12 +1305,56 @@ use until its response arrives or the block is reset. Such a late response is
 accepted without a fault and only frees the tag. When the abort has finished,
 STATUS has ``fault`` set, IRQ_STATUS ``fault`` is set and the block is idle,
 within 2,000 cycles of the fault. No write falls outside the windows during
-an abort.
+an abort. The fault clears CONTROL.enable when it starts the abort.
+
+A fault raised during an abort, or while STATUS ``fault`` is set, is logged
+or counted as lost and has no other effect. Only bus errors on bursts issued
+before the abort and shader faults can be raised then.
 
 From the abort until software clears the fault, clip accepts and discards
-every vertex beat. Software must stop and drain its vertex source before it
-clears the fault. It then writes RING_HEAD and RING_TAIL and sets
-CONTROL.enable. The first draw after the clear opens a new frame.
+every vertex beat. Discarding is not work: once the abort has finished,
+STATUS reads idle and not busy on every cycle until the clear, whether beats
+arrive or not.
+
+Restart
+~~~~~~~
+
+Software must stop and drain its vertex source before it clears the fault.
+It then writes RING_HEAD and RING_TAIL and sets CONTROL.enable. The state
+after the clear is that after reset except for the items below, so the
+restarted work is a function of the registers and the ring alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - After the fault clear
+   * - registers written by software
+     - kept
+   * - CONTROL.enable
+     - clear, since the fault cleared it
+   * - RING_HEAD
+     - kept: the offset of the faulting packet after a packet fault,
+       otherwise the offset after the last packet that cmd decoded, which
+       may lie past the point of the fault
+   * - IRQ_STATUS
+     - kept, until software clears the bits
+   * - fault log
+     - records kept, lost count zero
+   * - counters and FRAME_COUNT
+     - kept
+   * - state words
+     - reset values, so software sends its state again
+   * - frames and passes
+     - the first draw or END_FRAME opens a new frame, whose first pass takes
+       number 0 and pass buffer 0
+   * - shader tags
+     - a tag whose quad was retired without a response stays out of use
+       until the response arrives
+
+After a packet or framing fault the counters hold exactly the work ahead of
+the fault in ring order. After any other fault they depend on how far the
+front end had got.
 
 NaN and infinite vertices, zero-area triangles, culled and clipped-away
 primitives are not faults.

@@ -40,9 +40,12 @@ Harness
      - a cycle limit in every test, so a hang fails with a list of what was
        outstanding
 
-The FP32 vertex arithmetic of the model is checked against 9,371 vectors
+The FP32 vertex arithmetic of the model is checked against 12,281 vectors
 made with softfloatpy (``scripts/gen_fp_vectors.py``, output in
-``dv/tests/cases``).
+``dv/tests/cases``). Among them are 717 triangles and segments through the
+clipper, with every output vertex, and the 2,197 output corners through the
+divide, viewport and fixed point. The generator implements the clipping rules
+a second time, in Python, so the model and the vectors are independent.
 
 Invariants
 ----------
@@ -56,7 +59,12 @@ The three invariants of the block are checked on every test that renders:
   walk checker, and the model's check), and blends commit per sample in API
   order (the order-list checker and bit-exact colors);
 * shared edges are watertight under the top-left rule (the model's
-  invariant tests on random meshes, and bit-exact coverage at the top level).
+  invariant tests on random meshes, bit-exact coverage at the top level, and
+  ``geom_*watertight*``, which count the hits of every sample in the shader
+  requests over meshes that are clipped and unclipped and fans around one
+  vertex, drawn with the depth test off; a sample more than a pixel inside
+  the visible outline must be hit once, one more than a pixel outside never,
+  and no sample twice).
 
 Assertions
 ----------
@@ -85,6 +93,16 @@ Test plan
      - ``fe_bad_w``, ``model_fp``
    * - vertices at -4096 and just below 4096
      - ``fe_guard_edges``, ``clip_edges``
+   * - triangles cut by each clipping plane alone and by all seven, a floor
+       reaching behind the eye (w = -1), shared edges taken in both
+       directions, overflow to infinity, zero area, and random triangles
+       across every plane, compared with the model's clipping functions
+     - ``clip_planes_1``, ``clip_planes_2``, ``clip_random_*``,
+       ``clip_special``
+   * - point lists, line lists and line strips with restarts, sizes of 1
+       and 64 pixels and odd sizes, major-axis ties, zero-length lines,
+       vertices on the edges of the narrower band and lines clipped there
+     - ``clip_prims_1``, ``clip_prims_2``
    * - one triangle over all 4,096 tiles, then small triangles over a fine
        region of random bits
      - ``fe_full_screen_spill``, ``fe_core_spill``; at the top level
@@ -103,14 +121,36 @@ Test plan
      - ``top_hiz_in_flight``, ``be_front_hiz``
    * - 1920x720 and 1000x600 with the window set to the surface
      - ``top_odd_1920x720``, ``top_odd_1000x600``
+   * - back-to-back frames on one target, some of them END_FRAME alone, so
+       that both tile sets hold the same tile from two passes
+     - ``fault_top_empty_frames``, ``wb_backpressure``, ``fault_top_fuzz_*``
    * - reset alone in mid-traffic, access in the first cycle after reset
      - ``fe_reset_mid``, ``top_reset_mid``, ``fault_*_regs``
    * - an AXI error on a fine-mask read while the next pass bins
      - ``top_fault_fine_read``, ``top_fault_fine_read_last``
    * - every fault code, lost records, restart after the clear
      - ``fault_fe_*``, ``fault_top_*``
+   * - the primitive a front-end bus error names, alignment bits, RING_HEAD
+       refused while fetching is enabled
+     - ``fe_fault_mask_write``, ``fe_fault_record_write``,
+       ``fe_fault_ring_read``, ``fe_regs``
    * - 2,000 fuzzed command and vertex streams
      - ``fault_fe_fuzz_1`` to ``_10``, ``fault_top_fuzz_*``
+   * - triangles through the near plane, the far plane, behind the eye, at w
+       close to zero and past the guard band, in lists, strips and fans with
+       restarts
+     - ``geom_near``, ``geom_far``, ``geom_behind``, ``geom_wzero``,
+       ``geom_guard``, ``geom_strips_fans``, ``model_clip``
+   * - the reversed-depth floor with a corner at w = -1, cut and mostly drawn
+     - ``geom_floor``, ``model_clip``
+   * - the largest polygon (nine vertices)
+     - ``geom_worst``, ``model_fp``
+   * - points, line lists and line strips with restarts, clipped lines
+     - ``geom_prim_types``, ``geom_s1_prim_types``, ``model_clip``
+   * - random scenes of every topology in which about 30% of the
+       primitives go to the clipper
+     - ``fe_geom_mix_*``, ``fe_t16_geom_mix``, ``fe_p512_geom_mix``,
+       ``geom_random_*``, ``geom_s1_random``, ``geom_t16_p512_q1_random``
    * - binner and back-end rates
      - ``fe_binner_rate``, ``top_rate_rgba8``, ``top_rate_rgba16f``,
        ``top_q1_rate``
@@ -141,17 +181,98 @@ cover-point coverage, merges the runs and fails below 90% lines or branches
 of ``rtl/``, or on a cover point never hit. Exclusions are listed in
 ``dv/coverage/exclusions.txt`` with their reasons.
 
-``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults, drawn once with
+``dv/mutants/mutants.tsv`` holds the one-line RTL faults drawn once as 30 with
 ``shuf`` across the units (``scripts/mutants.py draw``), half of them in
 control logic. Each row names the unit test that must catch it. These are
 deliberate test bugs: ``make mutants`` applies each one to a copy of the tree
 and runs its test, and only a failing test (a check, an assertion or the
 cycle watchdog) kills it. A build error or a wall-clock time-out is no kill.
 
+A row's line is found by its old text in the row's file, so rows survive
+edits elsewhere in the file. Where the old text occurs more than once, the
+last column (``after``) holds the nearest line above it that occurs once, and
+the row's line is the first line with the old text below that one. The file
+and line columns record where the line was last found, which moves when a
+module is split. A row whose text is not found
+exactly once fails, and it leaves the table only when its line is gone or
+the mutant does not build. Each test first runs unmutated, and a row whose
+test fails unmutated fails as well. ``.ci/run`` runs ``make mutants`` after
+``make test``, with the results of that run standing in for the unmutated
+runs and the test run's compiler cache shared by the copies. Every row is
+one test in the closing ``N passed, N failed`` line: a killed row passes,
+and a survivor, a row that does not build, times out or is not found fails.
+A waived row is not run and counts as neither, and neither does a survivor
+listed as ``mutant:ID`` in ``dv/known_issues.txt``. Row 27 left the table
+because its mutant does not build, and row 8 because the state-word replay of chd_cmd_decode that held its line was
+rewritten and the line is gone.
+
+The named test did not reach some rows as drawn. These rows name the test
+that kills them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Test
+     - How it is caught
+   * - 10, 17
+     - setup keeps a stage valid or a pass open through an abort
+     - ``fe_core_abort``
+     - a stale primitive after the abort breaks ID order or the counters
+   * - 13
+     - zs reserves blend-queue room in the two cycles after reset
+     - ``fault_top_regs``
+     - the block reads busy and refuses a register write in the first
+       cycle after reset
+   * - 26
+     - bin offers a pass whose last write failed before the abort
+     - ``fe_core_fault_last``
+     - the error is put on the pass's last write response and the abort is
+       held back 24 cycles, in which no pass may be offered
+   * - 30
+     - the window-fault walk never ends
+     - ``wb_window_walk``
+     - the watchdog, on a limit that cuts a tile's last store row
+
+Two rows are waived, because no test at the ports can tell them from the
+design:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Reason
+   * - 25
+     - ``prim_index`` of chd_clip_assemble resets to all ones
+     - Every DRAW token loads the index with zero before the draw's first
+       primitive, and no primitive is assembled outside a draw, so the reset
+       value is never read.
+   * - 29
+     - ``clip_progress`` is set in the first cycle after reset
+     - The pulse only reloads the watchdog count, which reset has already
+       set to the same limit, and the watchdog does not count while the
+       block is idle, as it is after reset.
+
+Row 23, which sets the reset value of VP_OFFSET_Y in clip to a NaN, is
+killed by ``clip_reset_words``, which draws after reset with no VP_OFFSET_Y
+word. Such a vertex is sent to the clipper, which holds its own copy of the
+viewport, so the drawn triangles match and the counters show the fault.
+
+One survivor remains and is listed in ``dv/known_issues.txt``. Row 24 changes
+the default of ``prep_sb`` in chd_wb_blocks, which is read only when
+``prep_go`` is set, so it needs an equivalence proof. eqy on chd_wb_blocks
+proved 8,904 of its 8,905 partitions. The one left is ``prep_sb`` itself,
+which differs while ``prep_go`` is low, so the proof still needs ``prep_sb``
+taken out of the matched nets and a run that completes.
+
 What is not run
 ---------------
 
-Coverage, the proofs, the mutants and ``make test-long`` are not part of
-``.ci/run``. Synthesis and layout (``make synth``, ``make pnr``) have not been
-run, so the 575 MHz clock is not yet shown. ``dv/known_issues.txt`` lists
+Coverage, the proofs and ``make test-long`` are not part of ``.ci/run``.
+The whole design has not been synthesized and ``make pnr`` has not been run.
+Five units were synthesized one by one and timed before placement (``make
+synth`` with ``CHD_TOP``, then ``make timing``), and two of them miss the
+575 MHz clock, as the README states. ``dv/known_issues.txt`` lists
 every failing test, missed target and known weakness.
