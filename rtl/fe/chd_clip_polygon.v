@@ -213,7 +213,7 @@ module chd_clip_polygon (
   reg [ FP32_W-1:0] distance[0:DISTANCE_SLOTS-1];
   reg [ FP32_W-1:0] band    [     0:CONSTANTS-1];
 
-  function [4:0] entry_at;
+  function automatic [4:0] entry_at;
     input bank;
     input [SLOT_W-1:0] slot;
     begin
@@ -310,7 +310,9 @@ module chd_clip_polygon (
     distance_const_at[1] <= distance_s2_const;
     distance_index_at[1] <= distance_s2_index;
     distance_plane_at[1] <= distance_s2_plane;
-    for (distance_stage = 2; distance_stage <= DISTANCE_AT; distance_stage = distance_stage + 1) begin
+    for (
+        distance_stage = 2; distance_stage <= DISTANCE_AT; distance_stage = distance_stage + 1
+    ) begin
       distance_const_at[distance_stage] <= distance_const_at[distance_stage-1];
       distance_index_at[distance_stage] <= distance_index_at[distance_stage-1];
       distance_plane_at[distance_stage] <= distance_plane_at[distance_stage-1];

@@ -66,24 +66,27 @@ module chd_clip_project (
   output reg out_bad;
 
   // operands held for the divide, w held for the output
-  reg     [FP32_W-1:0] x_at[1:DIVIDE_AT];
-  reg     [FP32_W-1:0] y_at[1:DIVIDE_AT];
-  reg     [FP32_W-1:0] z_at[1:DIVIDE_AT];
-  reg     [FP32_W-1:0] w_at[ 1:FIXED_AT];
-  integer              i;
+  reg     [FP32_W-1:0] x_at         [1:DIVIDE_AT];
+  reg     [FP32_W-1:0] y_at         [1:DIVIDE_AT];
+  reg     [FP32_W-1:0] z_at         [1:DIVIDE_AT];
+  reg     [FP32_W-1:0] w_at         [ 1:FIXED_AT];
+  integer              stage;
+  integer              bad_stage;
+  integer              weight_stage;
+  integer              depth_stage;
 
   always @(posedge clk) begin
     x_at[1] <= in_x;
     y_at[1] <= in_y;
     z_at[1] <= in_z;
     w_at[1] <= in_w;
-    for (i = 2; i <= DIVIDE_AT; i = i + 1) begin
-      x_at[i] <= x_at[i-1];
-      y_at[i] <= y_at[i-1];
-      z_at[i] <= z_at[i-1];
+    for (stage = 2; stage <= DIVIDE_AT; stage = stage + 1) begin
+      x_at[stage] <= x_at[stage-1];
+      y_at[stage] <= y_at[stage-1];
+      z_at[stage] <= z_at[stage-1];
     end
-    for (i = 2; i <= FIXED_AT; i = i + 1) begin
-      w_at[i] <= w_at[i-1];
+    for (stage = 2; stage <= FIXED_AT; stage = stage + 1) begin
+      w_at[stage] <= w_at[stage-1];
     end
   end
 
@@ -181,8 +184,8 @@ module chd_clip_project (
 
   always @(posedge clk) begin
     bad_at[1] <= (x_screen[30:23] == 8'hFF) | (y_screen[30:23] == 8'hFF);
-    for (i = 2; i <= FP_F2I_LATENCY; i = i + 1) begin
-      bad_at[i] <= bad_at[i-1];
+    for (bad_stage = 2; bad_stage <= FP_F2I_LATENCY; bad_stage = bad_stage + 1) begin
+      bad_at[bad_stage] <= bad_at[bad_stage-1];
     end
   end
 
@@ -258,9 +261,9 @@ module chd_clip_project (
   always @(posedge clk) begin
     weight1_at[1] <= weight1_fixed;
     weight2_at[1] <= weight2_fixed;
-    for (i = 2; i <= WEIGHT_DELAY; i = i + 1) begin
-      weight1_at[i] <= weight1_at[i-1];
-      weight2_at[i] <= weight2_at[i-1];
+    for (weight_stage = 2; weight_stage <= WEIGHT_DELAY; weight_stage = weight_stage + 1) begin
+      weight1_at[weight_stage] <= weight1_at[weight_stage-1];
+      weight2_at[weight_stage] <= weight2_at[weight_stage-1];
     end
   end
 
@@ -273,8 +276,8 @@ module chd_clip_project (
 
   always @(posedge clk) begin
     depth_at[1] <= z_clamped;
-    for (i = 2; i <= DEPTH_DELAY + 1; i = i + 1) begin
-      depth_at[i] <= depth_at[i-1];
+    for (depth_stage = 2; depth_stage <= DEPTH_DELAY + 1; depth_stage = depth_stage + 1) begin
+      depth_at[depth_stage] <= depth_at[depth_stage-1];
     end
   end
 
