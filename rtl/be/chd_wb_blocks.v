@@ -327,7 +327,7 @@ module chd_wb_blocks (
       always @(*) begin
         prep_load[g] = loads;
         prep_want[g] = (phase[g] == PHASE_WAIT) & ready_to_prep & (~loads | (fence_ok & load_free));
-        skip_want[g] = (phase[g] == PHASE_READY) & owned & end_seen[slot] & empty & ~aborting;
+        skip_want[g] = (phase[g] == PHASE_READY) & owned & end_seen[slot] & empty & rt_continue;
         store_want[g] = (phase[g] == PHASE_READY) & owned & end_seen[slot] & ~empty &
             zs_idle_q[g] & blend_idle_q[g] & rt_continue & loads_done & ~dep_wait & store_free;
       end

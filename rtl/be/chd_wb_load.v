@@ -400,14 +400,21 @@ module chd_wb_load (
     end
   end
 
+  // one fault per burst: the first error beat reports, the rest of the
+  // burst is quiet
+  reg burst_error_seen;
+  wire r_error = r_fire & wb_rresp[1] & ~burst_error_seen;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_beat <= 4'd0;
+      burst_error_seen <= 1'b0;
       load_fault_valid <= 1'b0;
     end else begin
-      load_fault_valid <= r_fire & wb_rresp[1];
+      load_fault_valid <= r_error;
       if (r_fire) begin
         r_beat <= r_burst_end ? 4'd0 : r_beat + 4'd1;
+        burst_error_seen <= ~r_burst_end & (burst_error_seen | wb_rresp[1]);
       end
     end
   end
@@ -415,6 +422,8 @@ module chd_wb_load (
   always @(posedge clk) begin
     if (r_fire) begin
       row <= row_next;
+    end
+    if (r_error) begin
       load_fault_pass <= desc[D_PASS+:8];
       load_fault_addr <= desc[D_ADDR+:32];
     end

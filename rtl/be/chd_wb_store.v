@@ -515,7 +515,10 @@ module chd_wb_store (
   wire surface_end = row_end & (seq_depth | ~seq_job[J_DEPTH]);
   wire buffer_end = surface_end & ~second_row;
   wire [1:0] seq_tile = {seq_job[J_SET], seq_job[J_SLOT]};
-  wire keep = ~fe_abort | (seq_job[J_RT] & tile_started[seq_tile]);
+  // the started flag reaches the tile slots two cycles after the first
+  // burst, so a burst of the same tile in between counts as started too
+  wire started_here = store_started_valid & ({store_started_set, store_started_slot} == seq_tile);
+  wire keep = ~fe_abort | (seq_job[J_RT] & (tile_started[seq_tile] | started_here));
   wire burst_start = (seq_beat == 3'd0);
   wire drop = seq_have & burst_start & ~keep;
   wire emit = seq_have & ~drop & beat_ready;

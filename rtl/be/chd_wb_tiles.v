@@ -635,7 +635,7 @@ module chd_wb_tiles (
       wb_tile_credit_valid <= 1'b0;
       wb_tile_credit_set   <= 1'b0;
     end else begin
-      wb_tile_credit_valid <= tile_complete_go & ~fe_abort;
+      wb_tile_credit_valid <= tile_complete_go & ~fe_abort & ~abort_q;
       wb_tile_credit_set   <= complete_slot[1];
     end
   end
