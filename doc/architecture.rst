@@ -519,8 +519,11 @@ after the abort, and setup's pass counter restarts at 0.
 
 In the last pass of a frame, a tile whose resolve store has started retires
 its quads and completes the store, so no render-target tile is left
-half-written. Every other tile is dropped unwritten, and its quads are waited
-for and discarded. A store to a scratch multisample surface stops at a burst
+half-written. The store counts from the first burst issued for the tile, and
+the blocks of such a tile that lie outside the render target are still retired
+during the abort. Every other tile is dropped unwritten, and its quads are
+waited for and discarded. No block is prepared, loaded or stored in the cycle
+in which the back end's abort ends, as that cycle clears the tile slots. A store to a scratch multisample surface stops at a burst
 boundary, because the aborted frame is abandoned. Loads keep few enough
 bursts outstanding to drain quickly.
 

@@ -485,8 +485,10 @@ module chd_cmd_regs (
   end
 
   // status, interrupts and counters
-  assign idle_now = units_quiet & cmd_quiet &
-      ((abort_state == FAULTED) | ((abort_state == RUN) & (~regs_enable | ring_empty)));
+  // the block reads idle from the end of the abort to the clear, also while
+  // clip discards vertex beats, since the discard is not work
+  assign idle_now = (abort_state == FAULTED) |
+      (units_quiet & cmd_quiet & (abort_state == RUN) & (~regs_enable | ring_empty));
   wire irq_clear_write = write_fire & (write_offset == REG_IRQ_STATUS);
   wire [2:0] irq_clear = irq_clear_write ? (wdata[2:0] & byte_mask[2:0]) : 3'd0;
   wire [2:0] irq_set;
