@@ -707,14 +707,17 @@ module chd_wb (
       .load_progress(load_progress)
   );
 
-  // faults: one record per cycle, window first; a second fault of a source
-  // that arrives while its first is still held is dropped
+  // faults: one record per cycle, window first. A source's next fault is taken
+  // in the cycle its held one goes out, so one source alone loses none; a fault
+  // of a source whose held one waits behind another source's is dropped.
   reg [2:0] pending;
   reg [7:0] pending_code[0:2];
   reg [7:0] pending_pass[0:2];
   reg [31:0] pending_addr[0:2];
   wire [2:0] raise = {load_fault_valid, beat_fault_valid, check_fault_valid};
   wire [1:0] pick = pending[0] ? 2'd0 : pending[1] ? 2'd1 : 2'd2;
+  wire [2:0] leaving = pending & (3'b001 << pick);
+  wire [2:0] take = raise & (~pending | leaving);
   integer i;
 
   always @(posedge clk or negedge rst_n) begin
@@ -724,10 +727,10 @@ module chd_wb (
     end else begin
       wb_fault_valid <= |pending;
       for (i = 0; i < 3; i = i + 1) begin
-        if (pending[i] && pick == i[1:0]) begin
+        if (leaving[i]) begin
           pending[i] <= 1'b0;
         end
-        if (raise[i] && !pending[i]) begin
+        if (take[i]) begin
           pending[i] <= 1'b1;
         end
       end
@@ -735,17 +738,17 @@ module chd_wb (
   end
 
   always @(posedge clk) begin
-    if (check_fault_valid && !pending[0]) begin
+    if (take[0]) begin
       pending_code[0] <= FAULT_RT_WINDOW;
       pending_pass[0] <= check_fault_pass;
       pending_addr[0] <= check_fault_addr;
     end
-    if (beat_fault_valid && !pending[1]) begin
+    if (take[1]) begin
       pending_code[1] <= FAULT_BE_BUS;
       pending_pass[1] <= beat_fault_pass;
       pending_addr[1] <= beat_fault_addr;
     end
-    if (load_fault_valid && !pending[2]) begin
+    if (take[2]) begin
       pending_code[2] <= FAULT_BE_BUS;
       pending_pass[2] <= load_fault_pass;
       pending_addr[2] <= load_fault_addr;
