@@ -199,8 +199,9 @@ the mutant does not build. Each test first runs unmutated, and a row whose
 test fails unmutated fails as well. ``.ci/run`` runs ``make mutants`` after
 ``make test``, with the results of that run standing in for the unmutated
 runs and the test run's compiler cache shared by the copies. Every row is
-one test in the closing ``N passed, N failed`` line: a killed row passes,
-and a survivor, a row that does not build, times out or is not found fails.
+one test in the closing ``N passed, N failed`` line: a killed row and a row
+proved equivalent pass, and a survivor, a row that does not build, times out
+or is not found fails.
 A waived row is not run and counts as neither, and neither does a survivor
 listed as ``mutant:ID`` in ``dv/known_issues.txt``. Row 27 left the table
 because its mutant does not build, and row 8 because the state-word replay of chd_cmd_decode that held its line was
@@ -260,12 +261,30 @@ killed by ``clip_reset_words``, which draws after reset with no VP_OFFSET_Y
 word. Such a vertex is sent to the clipper, which holds its own copy of the
 viewport, so the drawn triangles match and the counters show the fault.
 
-One survivor remains and is listed in ``dv/known_issues.txt``. Row 24 changes
-the default of ``prep_sb`` in chd_wb_blocks, which is read only when
-``prep_go`` is set, so it needs an equivalence proof. eqy on chd_wb_blocks
-proved 8,904 of its 8,905 partitions. The one left is ``prep_sb`` itself,
-which differs while ``prep_go`` is low, so the proof still needs ``prep_sb``
-taken out of the matched nets and a run that completes.
+Row 24 sets the default of ``prep_sb`` in chd_wb_blocks to all ones. The
+default is read only while no block is picked, and every use of ``prep_sb``
+is then gated by ``prep_fire``, so no test can kill the row. Its test column
+names an eqy configuration instead (``eqy:dv/mutants/eqy/row_24.eqy``), and
+``make mutants`` runs eqy with the tree as gold and the copy that holds the
+row as gate. The row passes, printed as ``proved equivalent by eqy``, only
+when eqy reports PASS for every partition. A missing eqy or configuration, a
+partition that fails or stays undecided, a run longer than 30 minutes and a
+result that cannot be read all fail the row.
+
+The proof is made on chd_wb_tiles. ``prep_slot`` and ``prep_is_load`` are
+outputs of chd_wb_blocks that follow ``prep_sb``, so they differ at its ports
+as well, and eqy on chd_wb_blocks alone fails on that partition.
+chd_wb_tiles reads both only together with ``prep_fire``. The nets that
+differ (``prep_sb``, ``prep_slot``, ``prep_is_load`` and ``prep_info``) are
+left out of the matched nets, together with ``prep_go``, ``prep_fire`` and
+``prepared_now``. Every partition that reads them therefore derives them from
+``prep_want`` in both designs and is proved as a whole, while every register
+and output keeps its match. All 892 partitions of the default build are
+proved, each by an induction of length 1, so the result is a full proof and
+not a bounded one. The run takes about five minutes on two cores. The same
+configuration with TILE_SIZE=16, PASS_PRIMS=512, SAMPLES=1 or
+QUADS_PER_CLOCK=1 set on chd_wb_tiles also proves every partition, but only
+the default build is part of ``make mutants``.
 
 What is not run
 ---------------

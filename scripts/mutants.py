@@ -13,7 +13,9 @@ A row's line is found by its old text in its file. Where that text occurs more
 than once, the row's last column holds the nearest line above it that occurs
 once, and the row's line is the first one with the old text after it. A row
 whose text is not found exactly once fails. A row whose test is "waived" is
-not run; its reason is given in doc/verification.rst.
+not run; its reason is given in doc/verification.rst. A row whose test is
+"eqy:CONFIG" is not simulated: eqy compares the tree (gold) with the mutated
+copy (gate), and the row passes only when eqy proves every partition.
 """
 import argparse
 import os
@@ -36,8 +38,10 @@ UNIT_DIRS = ["rtl/fe", "rtl/be"]
 HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\tafter\n"
 FIELDS = 9
 WAIVED = "waived"
+EQY = "eqy:"
+EQY_TIMEOUT = 1800
 # verdicts that count as passed and as neither passed nor failed
-PASSED = ("KILLED",)
+PASSED = ("KILLED", "EQUIVALENT")
 UNCOUNTED = ("WAIVED", "KNOWN")
 KNOWN_ISSUES = os.path.join(ROOT, "dv", "known_issues.txt")
 RESULT_HEADER = "id\tunit\tfile\tline\tclass\ttest\tverdict\tseconds\tdetail\n"
@@ -211,6 +215,46 @@ def verdict_of(output, test):
     return "KILLED", detail
 
 
+def prove(slot, config, log_path, cores, timeout):
+    """Verdict of eqy on config, run in a folder where gold is the tree and
+    gate is the slot's mutated copy."""
+    if not shutil.which("eqy"):
+        return "ERROR", "eqy not found", 0.0
+    if not os.path.exists(os.path.join(ROOT, config)):
+        return "ERROR", "%s is missing" % config, 0.0
+    folder = os.path.join(slot, "eqy")
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    os.symlink(ROOT, os.path.join(folder, "gold"))
+    os.symlink(os.path.join(slot, "src"), os.path.join(folder, "gate"))
+    # timeout kills the whole process group, so no yosys or solver outlives eqy
+    command = ["timeout", "-k", "30", str(timeout), "eqy", "-j", cores, "-d", "work",
+               os.path.join(ROOT, config)]
+    with open(log_path, "w") as log:
+        status, cpu = run_tests.run_timed(command, timeout + 60, cwd=folder, stdout=log,
+                                          stderr=subprocess.STDOUT)
+    log_name = os.path.relpath(log_path, ROOT)
+    if status in (None, 124, 137):
+        return "TIMEOUT", "eqy ran past %d s, log %s" % (timeout, log_name), cpu
+    work = os.path.join(folder, "work")
+    try:
+        with open(os.path.join(work, "partition.list")) as handle:
+            partitions = sum(1 for line in handle if line.strip())
+        with open(os.path.join(work, "summary_targets.list")) as handle:
+            targets = handle.read().split()
+        proved = 0
+        for target in targets:
+            with open(os.path.join(work, target)) as handle:
+                proved += handle.read().split()[:1] == ["PASS"]
+    except OSError:
+        return "ERROR", "eqy exited with %s and left no partition results, log %s" % (status, log_name), cpu
+    if status == 0 and os.path.exists(os.path.join(work, "PASS")) and 0 < partitions == len(targets) == proved:
+        return "EQUIVALENT", "proved equivalent by eqy, all %d partitions, %.0f s cpu, log %s" % (
+            partitions, cpu, log_name), cpu
+    return "UNPROVED", "eqy proved %d of %d partitions (exit %s), log %s" % (
+        proved, partitions, status, log_name), cpu
+
+
 def read_baseline(path):
     """Test states from a results file of scripts/run_tests.py."""
     states = {}
@@ -255,6 +299,8 @@ def bench_weights(rows):
     for row in rows:
         bench = benches.get(bench_of.get(row[7], ""))
         weights[row[7]] = run_tests.list_weight(os.path.join(ROOT, bench["file_list"])) if bench else 0
+        if row[7].startswith(EQY):
+            weights[row[7]] = float("inf")
     return weights
 
 
@@ -330,6 +376,12 @@ def run(args):
                 lines[index] = lines[index].replace(row[5], row[6], 1)
                 with open(path, "w") as handle:
                     handle.write("\n".join(lines))
+            if test.startswith(EQY):
+                verdict, detail, cpu = prove(slot, test[len(EQY):], os.path.join(log_dir, name + ".log"),
+                                             cores, args.timeout or EQY_TIMEOUT)
+                with print_lock:
+                    cpu_seconds[0] += cpu
+                return verdict, detail, time.time() - start
             command = [sys.executable, os.path.join(slot, "src", "scripts", "run_tests.py"),
                        "--build-dir", os.path.join(slot, "src", tests_dir), "--jobs", cores,
                        "--test", test, "--known-issues", os.devnull]
@@ -362,7 +414,7 @@ def run(args):
 
     # each test must pass unmutated, so a failure can be credited to the mutant;
     # the states of a test run already made can stand in for this
-    tests = sorted({row[7] for row in runnable})
+    tests = sorted({row[7] for row in runnable if not row[7].startswith(EQY)})
     baseline = {}
     known = read_baseline(args.baseline_from) if args.baseline_from else {}
     for test in tests:
