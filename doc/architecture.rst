@@ -355,6 +355,13 @@ meet in one bank. A quad carries its position, pass and primitive ID, 16
 coverage bits, the depth of each covered sample and the barycentrics of each
 pixel center relative to the triangle as rasterized.
 
+The setup, block and quad pipelines of rast each advance on an enable that is
+computed from their own registers. Setup and the block test each end in an
+output register with one spare entry, so a stall downstream reaches their
+enables one clock later and never in the cycle in which it appears. A block
+that the depth test drops still waits for room in that output, which keeps
+the compare against the zs bounds off the enables.
+
 Depth and stencil
 ~~~~~~~~~~~~~~~~~
 

@@ -119,16 +119,16 @@ module chd_rast_block (
   output reg rast_tile_done_valid;
   output reg rast_tile_done_set;
 
-  output reg out_valid;
+  output wire out_valid;
   input wire out_ready;
-  output reg [1:0] out_kind;
-  output reg out_last;
-  output reg out_null;
-  output reg [AXIS_W-1:0] out_block_x;
-  output reg [AXIS_W-1:0] out_block_y;
-  output reg out_accept;
-  output reg [3*EDGE_ACC_W-1:0] out_n;
-  output reg [DEPTH_ACC_W-1:0] out_d;
+  output wire [1:0] out_kind;
+  output wire out_last;
+  output wire out_null;
+  output wire [AXIS_W-1:0] out_block_x;
+  output wire [AXIS_W-1:0] out_block_y;
+  output wire out_accept;
+  output wire [3*EDGE_ACC_W-1:0] out_n;
+  output wire [DEPTH_ACC_W-1:0] out_d;
   output wire idle;
 
   // block range of the clipped box
@@ -239,7 +239,7 @@ module chd_rast_block (
     end
   endfunction
 
-  // stage 1: steps to the block origin
+  // stage 1: origin of the block row and the column step
   reg valid_s1;
   reg [1:0] kind_s1;
   reg last_s1;
@@ -251,46 +251,42 @@ module chd_rast_block (
   reg [2:0] func_s1;
   reg widen_s1;
   reg full_s1;
-  reg [3*EDGE_ACC_W-1:0] n_tile_s1;
+  reg [3*EDGE_ACC_W-1:0] n_row_s1;
   reg [3*EDGE_ACC_W-1:0] col_s1;
-  reg [3*EDGE_ACC_W-1:0] row_s1;
   reg [3*EDGE_ACC_W-1:0] rise_s1;
   reg [3*EDGE_ACC_W-1:0] fall_s1;
-  reg [DEPTH_ACC_W-1:0] d_tile_s1;
-  reg [DEPTH_ACC_W-1:0] d_col_s1;
   reg [DEPTH_ACC_W-1:0] d_row_s1;
+  reg [DEPTH_ACC_W-1:0] d_col_s1;
   reg [ZRISE_W-1:0] zrise_s1;
   reg [ZRISE_W-1:0] zfall_s1;
 
   integer e;
   always @(posedge clk) begin
     if (en) begin
-      kind_s1   <= in_kind;
-      last_s1   <= last_block;
-      null_s1   <= null_entry;
-      set_s1    <= in_set;
-      bx_s1     <= cur_bx;
-      by_s1     <= cur_by;
-      hiz_s1    <= in_hiz_enable;
-      func_s1   <= in_hiz_func;
-      widen_s1  <= in_widen_enable;
-      full_s1   <= in_widen_full;
-      n_tile_s1 <= in_n_tile;
-      rise_s1   <= in_rise;
-      fall_s1   <= in_fall;
+      kind_s1  <= in_kind;
+      last_s1  <= last_block;
+      null_s1  <= null_entry;
+      set_s1   <= in_set;
+      bx_s1    <= cur_bx;
+      by_s1    <= cur_by;
+      hiz_s1   <= in_hiz_enable;
+      func_s1  <= in_hiz_func;
+      widen_s1 <= in_widen_enable;
+      full_s1  <= in_widen_full;
+      rise_s1  <= in_rise;
+      fall_s1  <= in_fall;
       for (e = 0; e < 3; e = e + 1) begin
         col_s1[e*EDGE_ACC_W+:EDGE_ACC_W] <= edge_step(
             step_bx, in_a[e*COEF_W+:COEF_W], in_a3[e*COEF3_W+:COEF3_W]
         );
-        row_s1[e*EDGE_ACC_W+:EDGE_ACC_W] <= edge_step(
+        n_row_s1[e*EDGE_ACC_W+:EDGE_ACC_W] <= in_n_tile[e*EDGE_ACC_W+:EDGE_ACC_W] + edge_step(
             step_by, in_b[e*COEF_W+:COEF_W], in_b3[e*COEF3_W+:COEF3_W]
         );
       end
-      d_tile_s1 <= in_d_tile;
-      d_col_s1  <= depth_step(step_bx, in_gx, in_gx3);
-      d_row_s1  <= depth_step(step_by, in_gy, in_gy3);
-      zrise_s1  <= in_zrise;
-      zfall_s1  <= in_zfall;
+      d_row_s1 <= in_d_tile + depth_step(step_by, in_gy, in_gy3);
+      d_col_s1 <= depth_step(step_bx, in_gx, in_gx3);
+      zrise_s1 <= in_zrise;
+      zfall_s1 <= in_zfall;
     end
   end
 
@@ -327,12 +323,12 @@ module chd_rast_block (
       widen_s2 <= widen_s1;
       full_s2  <= full_s1;
       for (e_1 = 0; e_1 < 3; e_1 = e_1 + 1) begin
-        n_s2[e_1*EDGE_ACC_W+:EDGE_ACC_W] <= n_tile_s1[e_1*EDGE_ACC_W+:EDGE_ACC_W] +
-            col_s1[e_1*EDGE_ACC_W+:EDGE_ACC_W] + row_s1[e_1*EDGE_ACC_W+:EDGE_ACC_W];
+        n_s2[e_1*EDGE_ACC_W+:EDGE_ACC_W] <= n_row_s1[e_1*EDGE_ACC_W+:EDGE_ACC_W] +
+            col_s1[e_1*EDGE_ACC_W+:EDGE_ACC_W];
       end
       rise_s2  <= rise_s1;
       fall_s2  <= fall_s1;
-      d_s2     <= d_tile_s1 + d_col_s1 + d_row_s1;
+      d_s2     <= d_row_s1 + d_col_s1;
       zrise_s2 <= zrise_s1;
       zfall_s2 <= zfall_s1;
     end
@@ -501,43 +497,30 @@ module chd_rast_block (
   wire waiting_s4 = tested_s4 & ~block_ready[slot_s4];
   wire visit_s4 = tested_s4 & ~(hiz_s4 & depth_fails);
   wire emit_s4 = ~prim_s4 | visit_s4 | last_s4;
-  wire out_free = ~out_valid | out_ready;
-  // a block waits for a free output even when the depth test drops it, which
-  // keeps the depth compare off the enable of the stages and the setup behind
-  wire done_s4 = valid_s4 & ~waiting_s4 & out_free;
+
+  // a block leaves stage 4 whenever the output skid has room, even when the
+  // depth test drops it, so the enable of the stages and of the setup output
+  // comes from registers alone and the quad stage's ready stops at the skid
+  wire out_room;
+  wire done_s4 = valid_s4 & ~waiting_s4 & out_room;
   wire emit_fire = done_s4 & emit_s4;
 
   assign en = ~valid_s4 | done_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid            <= 1'b0;
       rast_widen_valid     <= 1'b0;
       rast_tile_done_valid <= 1'b0;
     end else if (flush) begin
-      out_valid            <= 1'b0;
       rast_widen_valid     <= 1'b0;
       rast_tile_done_valid <= 1'b0;
     end else begin
-      if (out_free) begin
-        out_valid <= emit_fire;
-      end
       rast_widen_valid     <= done_s4 & visit_s4 & widen_s4;
       rast_tile_done_valid <= done_s4 & (kind_s4 == TTOK_TILE_END);
     end
   end
 
   always @(posedge clk) begin
-    if (emit_fire) begin
-      out_kind    <= kind_s4;
-      out_last    <= last_s4;
-      out_null    <= (kind_s4 == TTOK_PRIM) & ~visit_s4;
-      out_block_x <= bx_s4;
-      out_block_y <= by_s4;
-      out_accept  <= inside_s4;
-      out_n       <= n_s4;
-      out_d       <= d_s4;
-    end
     if (done_s4) begin
       rast_widen_set     <= set_s4;
       rast_widen_block   <= block_s4;
@@ -547,6 +530,28 @@ module chd_rast_block (
     end
   end
 
-  assign idle = ~started & ~valid_s1 & ~valid_s2 & ~valid_s3 & ~valid_s4 & ~out_valid;
+  // output skid
+  localparam OUT_W = 2 + 1 + 1 + 2 * AXIS_W + 1 + 3 * EDGE_ACC_W + DEPTH_ACC_W;
+
+  wire skid_valid;
+
+  chd_skid #(
+      .WIDTH(OUT_W)
+  ) u_out_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(emit_fire & ~flush),
+      .in_ready(out_room),
+      .in_data({
+        kind_s4, last_s4, (kind_s4 == TTOK_PRIM) & ~visit_s4, bx_s4, by_s4, inside_s4, n_s4, d_s4
+      }),
+      .out_valid(skid_valid),
+      .out_ready(out_ready | flush),
+      .out_data({out_kind, out_last, out_null, out_block_x, out_block_y, out_accept, out_n, out_d})
+  );
+
+  assign out_valid = skid_valid & ~flush;
+
+  assign idle = ~started & ~valid_s1 & ~valid_s2 & ~valid_s3 & ~valid_s4 & ~skid_valid;
 
 endmodule

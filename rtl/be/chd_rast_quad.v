@@ -68,6 +68,8 @@ module chd_rast_quad (
   localparam GX3_W = GX_W + 2;
   localparam DEPTH_ACC_W = 54;
   localparam DO_W = 48;
+  localparam DEPTH_LOW_W = 27;
+  localparam DEPTH_HIGH_W = DEPTH_ACC_W - DEPTH_LOW_W;
   localparam POINTS = QUAD_PIXELS * SAMPLES;
   localparam CENTERS = 2 * QUAD_PIXELS;
   localparam CLIP_W = TILE_SHIFT;
@@ -231,7 +233,7 @@ module chd_rast_quad (
     end
   endgenerate
 
-  // stage 1: steps to each quad
+  // stage 1: the quad row's origin, shared by the lanes, and each lane's column step
   reg [1:0] kind_s1;
   reg quads_s1;
   reg accept_s1;
@@ -239,12 +241,10 @@ module chd_rast_quad (
   reg [AXIS_W-1:0] by_s1;
   reg [1:0] row_s1;
   reg [2*LANES-1:0] col_s1;
-  reg [3*EDGE_ACC_W-1:0] n_s1;
+  reg [3*EDGE_ACC_W-1:0] n_row_s1;
   reg [3*EDGE_ACC_W-1:0] qx_s1[0:LANES-1];
-  reg [3*EDGE_ACC_W-1:0] qy_s1;
-  reg [DEPTH_ACC_W-1:0] d_s1;
+  reg [DEPTH_ACC_W-1:0] d_row_s1;
   reg [DEPTH_ACC_W-1:0] gqx_s1[0:LANES-1];
-  reg [DEPTH_ACC_W-1:0] gqy_s1;
   reg [3*POINTS*SO_W-1:0] so_s1;
   reg [CENTERS*SO_W-1:0] pc_s1;
   reg [POINTS*DO_W-1:0] do_s1;
@@ -266,10 +266,9 @@ module chd_rast_quad (
       by_s1     <= in_block_y;
       row_s1    <= cur_row;
       col_s1    <= lane_col;
-      n_s1      <= in_n;
-      d_s1      <= in_d;
+      d_row_s1  <= in_d + depth_step(cur_row, prim_gy, prim_gy3);
       for (e = 0; e < 3; e = e + 1) begin
-        qy_s1[e*EDGE_ACC_W+:EDGE_ACC_W] <= edge_step(
+        n_row_s1[e*EDGE_ACC_W+:EDGE_ACC_W] <= in_n[e*EDGE_ACC_W+:EDGE_ACC_W] + edge_step(
             cur_row, prim_b[e*COEF_W+:COEF_W], prim_b3[e*COEF3_W+:COEF3_W]
         );
         for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -280,7 +279,6 @@ module chd_rast_quad (
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         gqx_s1[lane] <= depth_step(lane_col[2*lane+:2], prim_gx, prim_gx3);
       end
-      gqy_s1         <= depth_step(cur_row, prim_gy, prim_gy3);
       so_s1          <= prim_so;
       pc_s1          <= prim_pc;
       do_s1          <= prim_do;
@@ -326,10 +324,10 @@ module chd_rast_quad (
       col_s2    <= col_s1;
       for (lane_1 = 0; lane_1 < LANES; lane_1 = lane_1 + 1) begin
         for (e_1 = 0; e_1 < 3; e_1 = e_1 + 1) begin
-          nq_s2[lane_1][e_1*EDGE_ACC_W+:EDGE_ACC_W] <= n_s1[e_1*EDGE_ACC_W+:EDGE_ACC_W] +
-              qx_s1[lane_1][e_1*EDGE_ACC_W+:EDGE_ACC_W] + qy_s1[e_1*EDGE_ACC_W+:EDGE_ACC_W];
+          nq_s2[lane_1][e_1*EDGE_ACC_W+:EDGE_ACC_W] <= n_row_s1[e_1*EDGE_ACC_W+:EDGE_ACC_W] +
+              qx_s1[lane_1][e_1*EDGE_ACC_W+:EDGE_ACC_W];
         end
-        dq_s2[lane_1] <= d_s1 + gqx_s1[lane_1] + gqy_s1;
+        dq_s2[lane_1] <= d_row_s1 + gqx_s1[lane_1];
       end
       so_s2          <= so_s1;
       pc_s2          <= pc_s1;
@@ -362,7 +360,9 @@ module chd_rast_quad (
   wire [LANES*3*POINTS-1:0] inside_next;
   wire [LANES*QUAD_PIXELS-1:0] pixel_in_next;
   wire [LANES*CENTERS*EDGE_ACC_W-1:0] center_next;
-  wire [LANES*POINTS*DEPTH_ACC_W-1:0] ds_next;
+  wire [LANES*POINTS*(DEPTH_LOW_W+1)-1:0] ds_low_next;
+  wire [POINTS*DEPTH_HIGH_W-1:0] do_high_next;
+  wire [LANES*DEPTH_HIGH_W-1:0] dq_high_next;
   wire [2*LANES*QUAD_COORD_W-1:0] position_next;
 
   genvar t;
@@ -383,11 +383,13 @@ module chd_rast_quad (
             nq_s2[l][((k<QUAD_PIXELS)?0 : 2)*EDGE_ACC_W+:EDGE_ACC_W] +
             {{(EDGE_ACC_W - SO_W) {offset[SO_W-1]}}, offset};
       end
+      // sample depths are summed in two halves over stages 3 and 4, because
+      // each lane's origin feeds every sample's adder
       for (k = 0; k < POINTS; k = k + 1) begin : g_depth
-        wire [DO_W-1:0] offset = do_s2[k*DO_W+:DO_W];
-        assign ds_next[(l*POINTS+k)*DEPTH_ACC_W+:DEPTH_ACC_W] = dq_s2[l] +
-            {{(DEPTH_ACC_W - DO_W) {offset[DO_W-1]}}, offset};
+        assign ds_low_next[(l*POINTS+k)*(DEPTH_LOW_W+1)+:DEPTH_LOW_W+1] =
+            {1'b0, dq_s2[l][0+:DEPTH_LOW_W]} + {1'b0, do_s2[k*DO_W+:DEPTH_LOW_W]};
       end
+      assign dq_high_next[l*DEPTH_HIGH_W+:DEPTH_HIGH_W] = dq_s2[l][DEPTH_LOW_W+:DEPTH_HIGH_W];
       for (k = 0; k < QUAD_PIXELS; k = k + 1) begin : g_pixel_in
         wire [CLIP_W-1:0] pixel_x = {bx_s2, col_s2[2*l+:2], k[0]};
         wire [CLIP_W-1:0] pixel_y = {by_s2, row_s2, k[1]};
@@ -395,6 +397,13 @@ module chd_rast_quad (
       end
       assign position_next[2*l*QUAD_COORD_W+:2*QUAD_COORD_W] = {
         by_s2, row_s2, bx_s2, col_s2[2*l+:2]
+      };
+    end
+
+    for (k = 0; k < POINTS; k = k + 1) begin : g_depth_high
+      wire [DO_W-DEPTH_LOW_W-1:0] offset = do_s2[k*DO_W+DEPTH_LOW_W+:DO_W-DEPTH_LOW_W];
+      assign do_high_next[k*DEPTH_HIGH_W+:DEPTH_HIGH_W] = {
+        {(DEPTH_ACC_W - DO_W) {offset[DO_W-DEPTH_LOW_W-1]}}, offset
       };
     end
   endgenerate
@@ -405,7 +414,9 @@ module chd_rast_quad (
   reg [LANES*3*POINTS-1:0] inside_s3;
   reg [LANES*QUAD_PIXELS-1:0] pixel_in_s3;
   reg [LANES*CENTERS*EDGE_ACC_W-1:0] center_s3;
-  reg [LANES*POINTS*DEPTH_ACC_W-1:0] ds_s3;
+  reg [LANES*POINTS*(DEPTH_LOW_W+1)-1:0] ds_low_s3;
+  reg [POINTS*DEPTH_HIGH_W-1:0] do_high_s3;
+  reg [LANES*DEPTH_HIGH_W-1:0] dq_high_s3;
   reg [2*LANES*QUAD_COORD_W-1:0] position_s3;
   reg [FP32_W-1:0] rarea_s3;
   reg [PRIM_ID_W-1:0] id_s3;
@@ -421,7 +432,9 @@ module chd_rast_quad (
       inside_s3      <= inside_next;
       pixel_in_s3    <= pixel_in_next;
       center_s3      <= center_next;
-      ds_s3          <= ds_next;
+      ds_low_s3      <= ds_low_next;
+      do_high_s3     <= do_high_next;
+      dq_high_s3     <= dq_high_next;
       position_s3    <= position_next;
       rarea_s3       <= rarea_s2;
       id_s3          <= id_s2;
@@ -441,7 +454,11 @@ module chd_rast_quad (
       for (k = 0; k < 16; k = k + 1) begin : g_bit
         if ((k % 4) < SAMPLES) begin : g_sample
           localparam POINT = (k / 4) * SAMPLES + (k % 4);
-          wire [DEPTH_ACC_W-1:0] value = ds_s3[(l*POINTS+POINT)*DEPTH_ACC_W+:DEPTH_ACC_W];
+          wire [DEPTH_LOW_W:0] low = ds_low_s3[(l*POINTS+POINT)*(DEPTH_LOW_W+1)+:DEPTH_LOW_W+1];
+          wire [DEPTH_HIGH_W-1:0] high = dq_high_s3[l*DEPTH_HIGH_W+:DEPTH_HIGH_W] +
+              do_high_s3[POINT*DEPTH_HIGH_W+:DEPTH_HIGH_W] +
+              {{(DEPTH_HIGH_W - 1) {1'b0}}, low[DEPTH_LOW_W]};
+          wire [DEPTH_ACC_W-1:0] value = {high, low[DEPTH_LOW_W-1:0]};
           wire covered = quads_s3 & pixel_in_s3[l*QUAD_PIXELS+k/4] & (accept_s3 |
               (inside_s3[(l*3)*POINTS+POINT] & inside_s3[(l*3+1)*POINTS+POINT] &
                inside_s3[(l*3+2)*POINTS+POINT]));
