@@ -387,12 +387,24 @@ response queue.
 The quads at one position of one tile buffer set form a list in issue order.
 A quad retires when its response has returned and every older quad at its
 position has retired. Quads at different positions retire freely, two per
-clock, taken from ready queues split by color bank. The lists are held as a
+clock, one from each color bank. The lists are held as a
 head and tail per position, a next pointer per tag and a returned flag per
 tag, updated over two stages with forwarding. A tag is outstanding from the
 clock after its issue until its first response. A response with a tag that is
 not outstanding is a fault and is dropped, and a tag returns to the pool when
 its quad has retired and its response has arrived.
+
+Each bank holds one quad about to retire in a retire slot. The quad in the
+slot reads the lists and the two arrays when the retire queue has room, and
+the slot is refilled in the same clock. A quad made ready by the second list
+stage goes into a free slot directly, either the successor of a retiring quad
+at its position, which has priority, or a quad whose response finds it oldest
+at its position. Every ready quad also enters a ready set, from which the
+pick fills the slot in clocks with no direct load. The pick sees the ready
+set one clock late and skips the group of tags it took in the previous clock.
+A quad stays in the ready set until it leaves the slot, so the slot's tag is
+masked out of the pick. A list of returned quads at one position retires one
+quad every two clocks.
 
 Blend and writeback
 ~~~~~~~~~~~~~~~~~~~

@@ -16,7 +16,13 @@ module chd_order_list_checker #(
     input logic claim,
     input logic [TAG_BITS_USED-1:0] free_tag,
     input logic retire_valid,
-    input logic [TAG_BITS_USED-1:0] ready_tag,
+    input logic [TAG_BITS_USED-1:0] retire_tag,
+    input logic retire_slot_valid,
+    input logic [TAG_BITS_USED-1:0] retire_slot_tag,
+    input logic [(1<<TAG_BITS_USED)-1:0] slot_mask,
+    input logic ready_take,
+    input logic chain_load,
+    input logic response_load,
     input logic [POS_BITS_USED-1:0] retire_pos,
     input logic issue_s1_valid,
     input logic [TAG_BITS_USED-1:0] issue_s1_tag,
@@ -44,7 +50,22 @@ module chd_order_list_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (ready & ~(inlist & returned)) == 0);
   a_retire_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    retire_valid |-> ready[ready_tag] && inlist[ready_tag] && returned[ready_tag]);
+    retire_valid |-> ready[retire_tag] && inlist[retire_tag] && returned[retire_tag]);
+
+  // the retire slot holds a ready quad, hidden from the pick, and is loaded once per clock
+  a_slot_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire_slot_valid |-> ready[retire_slot_tag] && (slot_mask == (1 << retire_slot_tag)));
+  a_slot_one_load :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {ready_take, chain_load, response_load}
+  ));
+  a_slot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire_slot_valid && !retire_valid |=> retire_slot_valid && $stable(
+      retire_slot_tag
+  ));
+
   a_timeout_missing :
   assert property (@(posedge clk) disable iff (!rst_n)
     rsp_s1_valid && rsp_s1_timeout |-> rsp_s1_accept && inlist[rsp_s1_tag]);
@@ -59,7 +80,7 @@ module chd_order_list_checker #(
         a_retire_in_order :
         assert (order.exists(
             int'(retire_pos)
-        ) && order[int'(retire_pos)].size() != 0 && order[int'(retire_pos)][0] == int'(ready_tag));
+        ) && order[int'(retire_pos)].size() != 0 && order[int'(retire_pos)][0] == int'(retire_tag));
         if (order.exists(int'(retire_pos)) && order[int'(retire_pos)].size() != 0)
           void'(order[int'(retire_pos)].pop_front());
       end

@@ -153,12 +153,19 @@ module chd_order_list (
     end
   end
 
-  // retire stage 0
+  // retire pick into the retire slot
   wire ready_found;
   wire [BANK_TAG_W-1:0] ready_tag;
-  wire [LIST_POS_W-1:0] retire_pos = where[ready_tag];
-  reg retire_last;
-  reg [BANK_TAG_W-1:0] retire_next;
+  reg retire_slot_valid;
+  reg [BANK_TAG_W-1:0] retire_slot_tag;
+  wire slot_open = ~retire_slot_valid | retire_valid;
+  wire chain_load;
+  wire response_load;
+  wire ready_take = ready_found & slot_open & ~chain_load & ~response_load;
+
+  // the slot's tag stays ready until it retires, so it is hidden from the
+  // pick, which would otherwise take it again two clocks later
+  wire [BANK_TAGS-1:0] slot_mask = {{(BANK_TAGS - 1) {1'b0}}, retire_slot_valid} << retire_slot_tag;
 
   chd_order_pick #(
       .WIDTH(BANK_TAGS),
@@ -166,25 +173,48 @@ module chd_order_list (
   ) u_ready_pick (
       .clk  (clk),
       .rst_n(rst_n),
-      .bits (ready),
-      .take (retire_valid),
+      .bits (ready & ~slot_mask),
+      .take (ready_take),
       .found(ready_found),
       .index(ready_tag)
   );
 
-  assign retire_valid = retire_enable & ready_found;
-  assign retire_tag   = ready_tag;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_slot_valid <= 1'b0;
+    end else begin
+      retire_slot_valid <= chain_load | response_load | ready_take | ~slot_open;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (chain_load) begin
+      retire_slot_tag <= retire_s1_next;
+    end else if (response_load) begin
+      retire_slot_tag <= rsp_s1_tag;
+    end else if (ready_take) begin
+      retire_slot_tag <= ready_tag;
+    end
+  end
+
+  // retire stage 0
+  wire [LIST_POS_W-1:0] retire_pos = where[retire_slot_tag];
+  reg retire_last;
+  reg [BANK_TAG_W-1:0] retire_next;
+
+  assign retire_valid = retire_enable & retire_slot_valid;
+  assign retire_tag   = retire_slot_tag;
 
   always @(*) begin
     if (issue_s1_valid && issue_s1_pos == retire_pos) begin
       retire_last = 1'b0;
     end else begin
-      retire_last = (tail[retire_pos] == ready_tag);
+      retire_last = (tail[retire_pos] == retire_slot_tag);
     end
-    if (issue_s1_valid && issue_s1_linked && issue_s1_prev == ready_tag) begin
+    if (issue_s1_valid && issue_s1_linked && issue_s1_prev == retire_slot_tag) begin
       retire_next = issue_s1_tag;
     end else begin
-      retire_next = next[ready_tag];
+      retire_next = next[retire_slot_tag];
     end
   end
 
@@ -246,6 +276,13 @@ module chd_order_list (
   // stage 1 reads
   wire next_returned = returned[retire_s1_next] |
       (response_in_s1_accept & rsp_s1_tag == retire_s1_next);
+  wire response_first = response_in_s1_accept & inlist[rsp_s1_tag] & ~returned[rsp_s1_tag];
+
+  // a quad made ready by stage 1 goes straight to a free slot, the successor
+  // of a retiring quad first, which saves the clocks of the pick. it also
+  // joins the ready set, so the pick takes it if the slot is busy.
+  assign chain_load = retire_s1_valid & ~retire_s1_last & next_returned & slot_open;
+  assign response_load = response_first & rsp_s1_head & slot_open & ~chain_load;
 
   // stage registers
   always @(posedge clk or negedge rst_n) begin
@@ -269,10 +306,10 @@ module chd_order_list (
     end
     if (retire_valid) begin
       retire_s1_pos <= retire_pos;
-      retire_s1_tag <= ready_tag;
+      retire_s1_tag <= retire_slot_tag;
       retire_s1_last <= retire_last;
       retire_s1_next <= retire_next;
-      retire_s1_nocover <= nocover[ready_tag];
+      retire_s1_nocover <= nocover[retire_slot_tag];
     end
     if (response_valid) begin
       rsp_s1_tag <= response_tag;
@@ -301,7 +338,7 @@ module chd_order_list (
     end else begin
       if (rsp_s1_valid && rsp_s1_accept) begin
         if (!rsp_s1_timeout) pending[rsp_s1_tag] <= 1'b0;
-        if (inlist[rsp_s1_tag] && !returned[rsp_s1_tag]) begin
+        if (response_first) begin
           returned[rsp_s1_tag] <= 1'b1;
           nocover[rsp_s1_tag]  <= rsp_s1_timeout;
           if (rsp_s1_head) ready[rsp_s1_tag] <= 1'b1;
@@ -322,8 +359,7 @@ module chd_order_list (
         inlist[retire_s1_tag] <= 1'b0;
       end
 
-      // a picked quad leaves the ready set at once
-      if (retire_valid) ready[ready_tag] <= 1'b0;
+      if (retire_valid) ready[retire_slot_tag] <= 1'b0;
 
       if (claim) held[free_tag] <= 1'b1;
       if (release_retire) held[retire_s1_tag] <= 1'b0;
