@@ -192,6 +192,14 @@ interpolations. The final corners then take the divide, viewport and
 fixed-point steps of unclipped vertices in a pipeline of their own.
 Primitives that need no clipping pass the clipper without delay.
 
+The clipper's sequencer and polygon buffer are in ``chd_clip_polygon``. It
+issues work to three pipelines, each in its own module, which read the buffer
+through its ports: ``chd_clip_polygon_distance`` holds the band constants,
+the distance table and the per-plane outside flags,
+``chd_clip_polygon_edge`` orders the endpoints of each crossing edge and
+interpolates the new vertex, and ``chd_clip_polygon_fan`` projects the final
+corners and builds the fan triangles.
+
 Triangle setup
 ~~~~~~~~~~~~~~
 

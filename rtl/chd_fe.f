@@ -19,6 +19,9 @@ fe/chd_clip.v
 fe/chd_clip_assemble.v
 fe/chd_clip_expand.v
 fe/chd_clip_polygon.v
+fe/chd_clip_polygon_distance.v
+fe/chd_clip_polygon_edge.v
+fe/chd_clip_polygon_fan.v
 fe/chd_clip_intersect.v
 fe/chd_clip_distance.v
 fe/chd_clip_project.v

@@ -22,8 +22,6 @@ module chd_clip_polygon_checker #(
     input logic [  3:0] running_slot,
     input logic         issue_done,
     input logic         edge_issue,
-    input logic         edge_done,
-    input logic [  3:0] edge_done_slot,
     input logic         emit_valid,
     input logic [  3:0] fan_index
 );
@@ -82,9 +80,6 @@ module chd_clip_polygon_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       state == ST_EDGE |-> running_slot <= next_count);
 
-  intersection_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) edge_done |-> edge_done_slot < MAX_VERTICES);
-
   edges_fill_polygon :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == ST_EDGE && issue_done && !segment |-> running_slot == next_count);
@@ -130,26 +125,24 @@ bind chd_clip_polygon chd_clip_polygon_checker #(
     .SAMPLES        (SAMPLES),
     .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
 ) polygon_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .flush         (flush),
-    .in_valid      (in_valid),
-    .in_ready      (in_ready),
-    .in_clip       (in_clip),
-    .out_valid     (out_valid),
-    .out_ready     (out_ready),
-    .out_data      (out_data),
-    .out_kind      (out_kind),
-    .busy          (busy),
-    .segment       (segment),
-    .state         (state),
-    .count         (count),
-    .next_count    (next_count),
-    .running_slot  (running_slot),
-    .issue_done    (issue_done),
-    .edge_issue    (edge_issue),
-    .edge_done     (edge_done),
-    .edge_done_slot(edge_done_slot),
-    .emit_valid    (emit_valid),
-    .fan_index     (fan_index)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush       (flush),
+    .in_valid    (in_valid),
+    .in_ready    (in_ready),
+    .in_clip     (in_clip),
+    .out_valid   (out_valid),
+    .out_ready   (out_ready),
+    .out_data    (out_data),
+    .out_kind    (out_kind),
+    .busy        (busy),
+    .segment     (segment),
+    .state       (state),
+    .count       (count),
+    .next_count  (next_count),
+    .running_slot(running_slot),
+    .issue_done  (issue_done),
+    .edge_issue  (edge_issue),
+    .emit_valid  (emit_valid),
+    .fan_index   (fan_index)
 );

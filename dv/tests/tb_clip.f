@@ -10,6 +10,9 @@
 ../../rtl/fe/chd_clip_assemble.v
 ../../rtl/fe/chd_clip_expand.v
 ../../rtl/fe/chd_clip_polygon.v
+../../rtl/fe/chd_clip_polygon_distance.v
+../../rtl/fe/chd_clip_polygon_edge.v
+../../rtl/fe/chd_clip_polygon_fan.v
 ../../rtl/fe/chd_clip_intersect.v
 ../../rtl/fe/chd_clip_distance.v
 ../../rtl/fe/chd_clip_project.v
