@@ -702,7 +702,20 @@ module chd_setup (
   assign setup_quiet = ~token_valid & ~valid_s1 & ~valid_s2 & ~valid_s3 & ~valid_s4 & ~valid_s5 &
       decide_quiet & record_quiet & writer_quiet & ~writer_fault_valid & ~writer_fault_held &
       ~fault_valid_q;
-  assign setup_progress = (token_valid & token_ready) | (beat_valid & beat_ready) |
-      (rec_bvalid & rec_bready);
+
+  // progress is registered, so the decision stage's consume does not reach
+  // the watchdog in cmd within the same clock
+  reg progress_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      progress_q <= 1'b0;
+    end else begin
+      progress_q <= (token_valid & token_ready) | (beat_valid & beat_ready) |
+          (rec_bvalid & rec_bready);
+    end
+  end
+
+  assign setup_progress = progress_q;
 
 endmodule
