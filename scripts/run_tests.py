@@ -20,6 +20,10 @@ KNOWN_ISSUES = os.path.join(ROOT, "dv", "known_issues.txt")
 DEFAULT_FILE_LIST = "rtl/chd_top.f"
 MIN_VERILATOR = (5, 52)
 PASS_LINE = "TEST PASSED"
+# wall seconds of the largest bench build on two cores, and of a build whose
+# model code the compiler cache holds
+BUILD_SECONDS = 240
+FOLLOWER_SECONDS = 60
 
 
 def fail(message):
@@ -77,14 +81,18 @@ def read_tests(path):
             fail("tests.txt line %d: test %s listed twice" % (number, fields[0]))
         names.add(fields[0])
         timeout = None
+        weight = 0
         args = []
         for arg in fields[2:]:
-            match = re.match(r"^\+timeout=(\d+)$", arg)
-            if match:
-                timeout = int(match.group(1))
+            match = re.match(r"^\+(timeout|weight)=(\d+)$", arg)
+            if match and match.group(1) == "timeout":
+                timeout = int(match.group(2))
+            elif match:
+                weight = int(match.group(2))
             else:
                 args.append(arg)
-        tests.append({"name": fields[0], "bench": fields[1], "args": args, "timeout": timeout})
+        tests.append({"name": fields[0], "bench": fields[1], "args": args, "timeout": timeout,
+                      "weight": weight})
     return tests
 
 
@@ -201,6 +209,56 @@ def run_timed(command, timeout, **options):
         time.sleep(0.1)
 
 
+ASSERT_CTL_QUERY = re.compile(r"\b(\w+(?:->\w+)*)->assertCtlGet\(")
+ASSERT_CTL_TABLE = re.compile(r"\bchd::assert_ctl\((\w+(?:->\w+)*), ")
+ASSERT_CTL_CHANGE = re.compile(r"\bassert(?:Ctl|OnSet|OnClear|On)\s*\(")
+
+
+def table_assert_control(obj_dir, user_sources):
+    """Number of the generated model's assertion-control queries that go to
+    chd::assert_ctl (dv/harness/assert_ctl.h), none where the model or a
+    testbench source changes assertion control."""
+    generated = sorted(os.path.join(obj_dir, name) for name in os.listdir(obj_dir)
+                       if name.endswith((".cpp", ".h")))
+    texts = {}
+    for path in generated + user_sources:
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            texts[path] = handle.read()
+    keep = any(ASSERT_CTL_CHANGE.search(text) for text in texts.values())
+    swapped = 0
+    rewritten = set()
+    for path in generated:
+        if keep:
+            text, count = ASSERT_CTL_TABLE.subn(r"\1->assertCtlGet(", texts[path])
+        else:
+            text, count = ASSERT_CTL_QUERY.subn(r"chd::assert_ctl(\1, ", texts[path])
+        if count:
+            with open(path, "w", encoding="utf-8") as handle:
+                handle.write(text)
+            rewritten.add(path)
+        swapped += text.count("chd::assert_ctl(")
+
+    # Verilator skips an unchanged design only when its outputs keep the sizes
+    # and times it recorded, so the records of rewritten files are renewed
+    for name in os.listdir(obj_dir):
+        if not name.endswith("__verFiles.dat") or not rewritten:
+            continue
+        stamps = os.path.join(obj_dir, name)
+        with open(stamps, encoding="utf-8") as handle:
+            lines = handle.read().split("\n")
+        for index, line in enumerate(lines):
+            match = re.match(r'^T\s.*\s(".*?") "(.*)"$', line)
+            if match and match.group(2) in rewritten:
+                stat = os.stat(match.group(2))
+                lines[index] = 'T %9d %8d %11d %11d %11d %11d %s "%s"' % (
+                    stat.st_size, stat.st_ino, stat.st_mtime_ns // 10**9, stat.st_mtime_ns % 10**9,
+                    stat.st_ctime_ns // 10**9, stat.st_ctime_ns % 10**9, match.group(1),
+                    match.group(2))
+        with open(stamps, "w", encoding="utf-8") as handle:
+            handle.write("\n".join(lines))
+    return swapped
+
+
 def build_bench(name, bench, verilator, build_dir, jobs, opt, build_timeout, coverage=False):
     bench_dir = os.path.join(build_dir, name)
     os.makedirs(bench_dir, exist_ok=True)
@@ -220,7 +278,7 @@ def build_bench(name, bench, verilator, build_dir, jobs, opt, build_timeout, cov
 
     include_dirs = ["dv/harness", "dv/model", "dv/tests"]
     command = [
-        verilator, "--cc", "--exe", "--build", "--assert",
+        verilator, "--cc", "--exe", "--assert",
         "--x-assign", "unique", "--x-initial", "unique",
         "-j", str(jobs),
         # one object per generated file, whatever the cores: the same processor
@@ -231,11 +289,8 @@ def build_bench(name, bench, verilator, build_dir, jobs, opt, build_timeout, cov
         "--Mdir", os.path.join(bench_dir, "obj"),
         "-o", binary,
         "+incdir+" + os.path.join(ROOT, "rtl", "include"),
-        # the model's evaluation code and the testbench at the chosen level,
-        # its run-once initial code unoptimized, which halves the build
-        "-MAKEFLAGS", "OPT_FAST=" + opt,
-        "-MAKEFLAGS", "OPT_SLOW=-O0",
-        "-MAKEFLAGS", "OPT_GLOBAL=-O2",
+        # found on the include path, so the generated header names no folder of the tree
+        "--compiler-include", "assert_ctl.h",
     ]
     for folder in include_dirs:
         command += ["-CFLAGS", "-I" + os.path.join(ROOT, folder)]
@@ -249,6 +304,11 @@ def build_bench(name, bench, verilator, build_dir, jobs, opt, build_timeout, cov
                     os.path.join(ROOT, "dv", "coverage", "chd_coverage_dump.sv")]
     command.append(testbench)
     command += sources("dv/harness") + sources("dv/model")
+    obj_dir = os.path.join(bench_dir, "obj")
+    # the model's evaluation code and the testbench at the chosen level, its
+    # run-once initial code unoptimized, which halves the build
+    make = ["make", "-C", obj_dir, "-f", "V%s.mk" % bench["top"], "-j", str(jobs),
+            "OPT_FAST=" + opt, "OPT_SLOW=-O0", "OPT_GLOBAL=-O2"]
 
     # every bench compiles the same harness, model and Verilator runtime, so a
     # compiler cache shared by the benches of one build folder saves most of it
@@ -264,6 +324,18 @@ def build_bench(name, bench, verilator, build_dir, jobs, opt, build_timeout, cov
         log.flush()
         status, cpu = run_timed(command, build_timeout, cwd=ROOT, stdout=log,
                                 stderr=subprocess.STDOUT, env=environment)
+        if status == 0:
+            harness = os.path.join(ROOT, "dv", "harness")
+            swapped = table_assert_control(obj_dir, [testbench] + sorted(
+                os.path.join(harness, name) for name in os.listdir(harness)
+                if name.endswith((".cpp", ".h"))))
+            log.write("\n%d assertion-control queries answered from a table\n\n" % swapped)
+            log.write(" ".join(make) + "\n\n")
+            log.flush()
+            left = max(1, build_timeout - (time.time() - start))
+            status, make_cpu = run_timed(make, left, cwd=ROOT, stdout=log,
+                                         stderr=subprocess.STDOUT, env=environment)
+            cpu += make_cpu
     if status is None:
         return None, "build timed out after %d s" % build_timeout
     if status != 0 or not os.path.exists(binary):
@@ -389,25 +461,29 @@ def main():
     os.makedirs(build_dir, exist_ok=True)
     jobs = max(1, options.jobs)
     tokens = Tokens(jobs)
-    # the largest designs are built first, with two cores each when cores are
-    # short, so the longest builds do not end up last
+    # the largest designs get two cores each when cores are short
     weights = {name: list_weight(os.path.join(ROOT, benches[name]["file_list"]))
                for name in {test["bench"] for test in selected if test["bench"] in benches}}
     needed = sorted(weights, key=lambda name: (-weights[name], name))
     share = max(1, jobs // max(1, min(len(needed), jobs)))
     heaviest = max(weights.values()) if weights else 0
     build_jobs = {name: max(share, 2 if weights[name] * 4 > heaviest * 3 else 1) for name in needed}
-    # a test is long when it gives its own +timeout or took over a minute in
-    # the last run in this folder; long tests start as soon as their bench is
-    # built, ahead of further builds, and their benches are built first
+
+    # builds and tests queue for cores longest path first: a test's path is its
+    # run time, a bench's is its build and its longest test. A run time is the
+    # test's +weight or its seconds in the last run in this folder, whichever
+    # is longer; a build is reckoned from the Verilog it reads
     last_seconds = read_results(os.path.join(build_dir, "results.tsv"))
-    expected = {test["name"]: max(test["timeout"] or 0, last_seconds.get(test["name"], 0.0))
+    expected = {test["name"]: max(test["weight"], last_seconds.get(test["name"], 0.0))
                 for test in selected}
     longest = {name: max(expected[test["name"]] for test in selected if test["bench"] == name)
                for name in needed}
-    needed.sort(key=lambda name: (-(longest[name] > 60), -weights[name], name))
+    build_seconds = {name: BUILD_SECONDS * weights[name] / max(1, heaviest) for name in needed}
+    needed.sort(key=lambda name: (-build_seconds[name] - longest[name], name))
+
     # a bench with the top module and parameters of one before it waits for that
-    # build, so the compiler cache serves it the same model code
+    # build, so the compiler cache serves it the same model code, and the
+    # leader's path takes in its followers'
     leader = {}
     first_of = {}
     for name in needed:
@@ -416,6 +492,14 @@ def main():
             leader[name] = first_of[key]
         else:
             first_of[key] = name
+    path = {}
+    for name in needed:
+        if name in leader:
+            path[name] = FOLLOWER_SECONDS + longest[name]
+        else:
+            path[name] = build_seconds[name] + max([longest[name]] + [
+                FOLLOWER_SECONDS + longest[other] for other in leader if leader[other] == name])
+    needed.sort(key=lambda name: (-path[name], name))
     built = {name: threading.Event() for name in needed}
 
     print_lock = threading.Lock()
@@ -441,7 +525,7 @@ def main():
         report(line)
 
     def run_one(test, binary):
-        taken = tokens.take(1, priority=0 if expected[test["name"]] > 60 else 2)
+        taken = tokens.take(1, priority=-expected[test["name"]])
         try:
             limit = options.timeout if test["timeout"] is None else test["timeout"]
             # coverage counters slow the model about twofold
@@ -459,8 +543,7 @@ def main():
         def build_one(name, wanted, ticket=None):
             if name in leader:
                 built[leader[name]].wait()
-            # a follower builds from the cache, so it goes ahead of the other builds
-            taken = tokens.take(wanted, ticket, priority=0 if name in leader else 1)
+            taken = tokens.take(wanted, ticket, priority=-path[name])
             try:
                 binary, detail = build_bench(name, benches[name], verilator, build_dir, taken,
                                              options.opt, options.build_timeout, options.coverage)
@@ -489,7 +572,7 @@ def main():
         builders = []
         for name in needed:
             # a follower asks for its cores once its leader is built
-            ticket = None if name in leader else tokens.reserve(1)
+            ticket = None if name in leader else tokens.reserve(-path[name])
             builder = threading.Thread(target=build_one, args=(name, build_jobs[name], ticket))
             builder.start()
             builders.append(builder)
