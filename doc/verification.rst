@@ -121,6 +121,11 @@ Test plan
      - ``top_hiz_in_flight``, ``be_front_hiz``
    * - 1920x720 and 1000x600 with the window set to the surface
      - ``top_odd_1920x720``, ``top_odd_1000x600``
+   * - targets whose last row of 8x8 blocks is one quad row high and whose
+       last block column is partial, under layers of opaque and blended
+       geometry across the bottom edge, with the scratch surfaces and the
+       depth store compared sample by sample
+     - ``top_bottom_edge``, ``top_q1_bottom_edge``
    * - back-to-back frames on one target, some of them END_FRAME alone, so
        that both tile sets hold the same tile from two passes
      - ``fault_top_empty_frames``, ``wb_backpressure``, ``fault_top_fuzz_*``
@@ -130,6 +135,10 @@ Test plan
      - ``top_fault_fine_read``, ``top_fault_fine_read_last``
    * - every fault code, lost records, restart after the clear
      - ``fault_fe_*``, ``fault_top_*``
+   * - two write-back fault sources within a few clocks (scratch loads and
+       stores answered SLVERR together, or a render-target window fault
+       among write-response errors), every fault held or counted lost
+     - ``fault_top_wb_pair_*``
    * - the primitive a front-end bus error names, alignment bits, RING_HEAD
        refused while fetching is enabled
      - ``fe_fault_mask_write``, ``fe_fault_record_write``,

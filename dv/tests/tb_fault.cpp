@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <map>
 #include <memory>
 #include <set>
@@ -2205,6 +2206,309 @@ int test_empty_load_abort(FaultBench& b) {
   restart_after_abort(b, run, what);
   return b.env.finish();
 }
+
+// the first write-back burst, load or store, that touches one of the ranges
+// once armed, taken at its address handshake
+class RangeWatch : public Component {
+ public:
+  RangeWatch(Env& env, Dut* top) : Component(env, "range watch"), top_(top) {}
+
+  uint64_t seen = 0;
+  uint64_t addr = 0;
+  std::function<void()> on_seen;
+  // called once, this many cycles after the burst was seen
+  uint64_t close_after = 0;
+  std::function<void()> on_close;
+
+  void arm(const std::vector<std::pair<uint64_t, uint64_t>>& ranges, bool write) {
+    ranges_ = ranges;
+    write_ = write;
+    armed_ = true;
+    seen = 0;
+  }
+
+  void sample() override {
+    if (!armed_) return;
+    const bool fire = write_ ? (top_->m_be_awvalid && top_->m_be_awready) : (top_->m_be_arvalid && top_->m_be_arready);
+    if (!fire || (((write_ ? top_->m_be_awid : top_->m_be_arid) >> 2) & 3u) != 1u) return;
+    const uint64_t a = write_ ? top_->m_be_awaddr : top_->m_be_araddr;
+    const uint64_t end = a + 32 * ((uint64_t)(write_ ? top_->m_be_awlen : top_->m_be_arlen) + 1);
+    for (const auto& r : ranges_) {
+      if (end <= r.first || a >= r.second) continue;
+      seen = env_.cycle;
+      addr = a;
+      armed_ = false;
+      if (on_seen) on_seen();
+      return;
+    }
+  }
+
+  void commit() override {
+    if (!seen || !on_close || env_.cycle < seen + close_after) return;
+    on_close();
+    on_close = nullptr;
+  }
+
+ private:
+  Dut* top_;
+  std::vector<std::pair<uint64_t, uint64_t>> ranges_;
+  bool write_ = true;
+  bool armed_ = false;
+};
+
+// the clipped byte range of every row of tile (tx, ty) on a surface, from
+// row first_row of the tile on
+std::vector<std::pair<uint64_t, uint64_t>> tile_rows(const FaultBench& b, const TargetSetup& t, uint32_t base,
+                                                     uint32_t pitch, int pixel_bytes, int tx, int ty, int first_row) {
+  std::vector<std::pair<uint64_t, uint64_t>> rows;
+  const int ts = b.build.tile_size;
+  const int x0 = tx * ts, x1 = std::min(t.width, x0 + ts);
+  for (int y = ty * ts + first_row; y < std::min(t.height, (ty + 1) * ts); ++y) {
+    const uint64_t row = base + (uint64_t)y * pitch;
+    rows.push_back({row + (uint64_t)(x0 * pixel_bytes), row + (uint64_t)(x1 * pixel_bytes)});
+  }
+  return rows;
+}
+
+// two write-back fault sources within a few clocks of each other in a
+// two-pass RGBA16F frame at 4x. With pair=load_store, once the first scratch
+// load of tile number tile in the last pass is issued, every load and store
+// of wb for the next span cycles is answered SLVERR, so load and
+// write-response faults arrive together; span is shorter than the memory
+// latency, so every failing burst is issued before the first fault. With
+// pair=window_store the window ends 32 bytes short of the scratch depth
+// surface, so the last tile of the first pass fails its check, while the
+// scratch stores of the tile ahead of it are answered SLVERR (of its last
+// rows pixel rows, the whole tile by default). With pair=window_last the colour surface goes last and the window
+// ends 32 bytes short of it, so the last tile fails its check in the last
+// pass, and loads and stores are answered SLVERR for span cycles from the
+// first resolve store of tile number tile (arm=store). The memory latency
+// of these runs is chosen so that the errors land within a few clocks of the
+// window fault. Every fault must be held as a record or counted lost, the
+// abort clean and the restart exact.
+int test_wb_pair(FaultBench& b) {
+  const std::string pair = b.env.args.str("pair", "load_store");
+  const int arm_tile = (int)b.env.args.num("tile", 1);
+  const int error_rows = (int)b.env.args.num("rows", b.build.tile_size);
+  const int span = (int)b.env.args.num("span", 24);
+  AbortRun run;
+  run.target = packed_target(b, (int)b.env.args.num("width", 128), (int)b.env.args.num("height", 64), 2);
+  const int ts = b.build.tile_size, samples = b.build.samples;
+  if (pair == "window_last") {
+    // the colour surface goes last, so that only the last tile's resolve
+    // store reaches the end of the window
+    TargetSetup& m = run.target;
+    const uint32_t sample_pixels = (uint32_t)((m.width + 15) / 16 * 16 * samples), rows = (uint32_t)m.height;
+    auto align = [](uint32_t v) { return (v + 63u) & ~63u; };
+    m.scratch_color_base = m.color_base;
+    m.scratch_depth_base = align(m.scratch_color_base + sample_pixels * (uint32_t)m.bytes() * rows);
+    m.depth_base = align(m.scratch_depth_base + sample_pixels * 4u * rows);
+    m.color_base = align(m.depth_base + sample_pixels * 4u * rows);
+    b.setup.rt_lo = m.scratch_color_base;
+    b.setup.rt_hi = m.color_base + m.pitch() * (rows - 1) + (uint32_t)(m.width * m.bytes());
+  }
+  const TargetSetup& t = run.target;
+  const Scene s = two_pass_frame(b, t, false);
+  const uint32_t color_pitch = (uint32_t)((t.width + 15) / 16 * 16 * samples * t.bytes());
+  const uint32_t depth_pitch = (uint32_t)((t.width + 15) / 16 * 16 * samples * 4);
+  const int tiles_x = (t.width + ts - 1) / ts, tiles_y = (t.height + ts - 1) / ts;
+  const uint32_t window_hi = b.setup.rt_hi;
+  uint32_t window_addr = 0;
+
+  RangeWatch* watch = new RangeWatch(b.env, b.top);
+  if (pair == "load_store" || pair == "window_last") {
+    watch->on_seen = [&b] {
+      for (bool write : {false, true}) {
+        AxiErrorRule rule;
+        rule.requester = 1;
+        rule.reads = !write;
+        rule.writes = write;
+        rule.count = -1;
+        rule.resp = 2;
+        b.be_axi->error_rules.push_back(rule);
+      }
+    };
+    watch->close_after = (uint64_t)span;
+    if (span > 0) watch->on_close = [&b] { b.be_axi->error_rules.clear(); };
+    if (b.env.args.str("arm", "load") == "store")
+      watch->arm(tile_rows(b, t, t.color_base, t.pitch(), t.bytes(), arm_tile % tiles_x, arm_tile / tiles_x, 0), true);
+    else
+      watch->arm(tile_rows(b, t, t.scratch_color_base, color_pitch, samples * t.bytes(), arm_tile % tiles_x,
+                           arm_tile / tiles_x, 0),
+                 false);
+    if (pair == "window_last") {
+      if (tiles_x > 4 || tiles_y > 2) b.env.error("test scene: the target must fit in one block of tiles");
+      b.setup.rt_hi = window_hi - 32;
+      window_addr = t.color_base + (uint32_t)(t.height - 1) * t.pitch() + (uint32_t)((tiles_x - 1) * ts * t.bytes());
+    }
+  } else if (pair == "window_store") {
+    // the last tile in block order is the bottom-right one while the target
+    // fits in one block, and only its last scratch depth row reaches the cut
+    if (tiles_x > 4 || tiles_y > 2) b.env.error("test scene: the target must fit in one block of tiles");
+    b.setup.rt_hi = window_hi - 32;
+    const int last_x = tiles_x - 1, last_y = tiles_y - 1;
+    window_addr = t.scratch_depth_base + (uint32_t)(t.height - 1) * depth_pitch + (uint32_t)(last_x * ts * samples * 4);
+    const int ahead = tiles_x * last_y + last_x - (int)b.env.args.num("ahead", 1);
+    const int ahead_x = ahead % tiles_x, ahead_y = ahead / tiles_x;
+    std::vector<std::pair<uint64_t, uint64_t>> rows =
+        tile_rows(b, t, t.scratch_color_base, color_pitch, samples * t.bytes(), ahead_x, ahead_y, ts - error_rows);
+    const auto depth_rows = tile_rows(b, t, t.scratch_depth_base, depth_pitch, samples * 4, ahead_x, ahead_y,
+                                      ts - error_rows);
+    rows.insert(rows.end(), depth_rows.begin(), depth_rows.end());
+    for (const auto& r : rows) {
+      AxiErrorRule rule;
+      rule.requester = 1;
+      rule.reads = false;
+      rule.lo = r.first;
+      rule.hi = r.second;
+      rule.count = -1;
+      rule.resp = 2;
+      b.be_axi->error_rules.push_back(rule);
+    }
+  } else {
+    b.env.error("unknown pair '" + pair + "'");
+    return b.env.finish();
+  }
+
+  if (b.env.args.has("write_latency")) b.be_axi->cfg.write_latency = (int)b.env.args.num("write_latency", 60);
+  start_abort_frame(b, run, s);
+  // no write at or past the end of the window, nor below its start
+  uint64_t outside = 0;
+  const uint64_t window_lo = b.setup.rt_lo, window_end = b.setup.rt_hi;
+  // a burst answered with an error leaves memory as it was, so its beats are
+  // kept and applied before the whole-tile check, which asks whether every
+  // burst of a started tile was issued
+  std::vector<AxiWriteEvent> failed_beats;
+  auto scratch_count = b.be_axi->on_write;
+  b.be_axi->on_write = [&, scratch_count](const AxiWriteEvent& ev) {
+    if (scratch_count) scratch_count(ev);
+    if (ev.resp) failed_beats.push_back(ev);
+    if (ev.strb && (ev.addr < window_lo || ev.addr + 32 > window_end)) {
+      for (int i = 0; i < 32; ++i) {
+        const uint64_t byte = ev.addr + (uint64_t)i;
+        if (((ev.strb >> i) & 1u) && (byte < window_lo || byte >= window_end)) {
+          ++outside;
+          break;
+        }
+      }
+    }
+  };
+  const md::Pass& first = b.model->passes()[(size_t)b.seg_pass];
+  const md::Pass& last = b.model->passes()[(size_t)b.seg_pass + 1];
+  if (!b.env.run_until([&] { return b.probe->irq_rise != 0; }, 8000000, "the fault interrupt")) return b.env.finish();
+
+  // the write-back errors taken, and the expectations of their records
+  std::vector<AxiErrorEvent> events;
+  int reads = 0, writes = 0;
+  for (const AxiErrorEvent& ev : b.be_axi->error_events) {
+    if (((ev.id >> 2) & 3u) != 1u) continue;
+    events.push_back(ev);
+    (ev.write ? writes : reads) += 1;
+  }
+  b.env.info(strf("errors armed at cycle %llu, first error taken at cycle %llu, first record logged between cycles "
+                  "%llu and %llu",
+                  (unsigned long long)watch->seen, (unsigned long long)(events.empty() ? 0 : events.front().cycle),
+                  (unsigned long long)b.probe->clear_before, (unsigned long long)b.probe->logged_by));
+  std::vector<Expect> expects;
+  for (const AxiErrorEvent& ev : events) {
+    Expect e;
+    e.code = 8;
+    e.addrs = {(uint32_t)ev.addr};
+    e.passes = {first.number, last.number};
+    e.prims = {kNoPrim};
+    e.earliest = ev.cycle;
+    e.exact = true;
+    e.what = "write-back fault pair (" + pair + ")";
+    expects.push_back(e);
+  }
+  if (pair != "load_store") {
+    Expect e;
+    e.code = 6;
+    e.addrs = {window_addr};
+    e.passes = {pair == "window_store" ? first.number : last.number};
+    e.prims = {kNoPrim};
+    e.what = "write-back fault pair (" + pair + ")";
+    expects.push_back(e);
+  }
+  run.fault_cycle = events.empty() ? b.probe->clear_before : std::min(events.front().cycle, b.probe->clear_before);
+  Record r;
+  b.await_fault(expects, 4000, &r);
+  if (b.env.stopped()) return b.env.finish();
+  b.env.figure("abort_cycles", strf("%llu", (unsigned long long)(b.probe->irq_rise - run.fault_cycle)));
+
+  // every held record is a distinct fault of the pair, and with the lost
+  // count they add up to every fault raised
+  std::vector<bool> used(expects.size(), false);
+  std::vector<Record> held;
+  for (int i = 0; i < r.held() && i < 8 && !b.env.stopped(); ++i) {
+    const Record x = b.read_record();
+    held.push_back(x);
+    bool ok = false;
+    for (size_t k = 0; k < expects.size() && !ok; ++k) {
+      if (used[k] || !b.matches(x, expects[k])) continue;
+      used[k] = true;
+      ok = true;
+    }
+    if (!ok) b.env.error(strf("record %d: %s is none of the faults raised, or one of them twice", i, x.text().c_str()));
+    b.wr(reg::kFaultPop, 0);
+  }
+  const int window_faults = pair != "load_store" && used.back() ? 1 : 0;
+  const int raised = (int)events.size() + window_faults;
+  std::string codes;
+  for (const Record& x : held) codes += strf("%s%u", codes.empty() ? "" : ",", x.code);
+  b.env.info(strf("%d load and %d write-response errors taken by wb, window fault %s; %d records held (codes %s), %d "
+                  "lost",
+                  reads, writes, window_faults ? "logged" : "not logged", r.held(), codes.c_str(), r.lost()));
+  if (r.held() + r.lost() != raised)
+    b.env.error(strf("%d write-back faults raised (%d load errors, %d write-response errors, %d window faults), but "
+                     "FAULT_STATUS holds %d records and counts %d lost",
+                     raised, reads, writes, window_faults, r.held(), r.lost()));
+  if (r.held() > 8 || (raised >= 8 && r.held() != 8))
+    b.env.error(strf("FAULT_STATUS holds %d records of %d faults raised, the log has eight", r.held(), raised));
+
+  // how close the two sources came
+  long long gap = -1;
+  if (pair == "load_store" || (pair == "window_last" && !window_faults)) {
+    for (const AxiErrorEvent& x : events)
+      for (const AxiErrorEvent& y : events)
+        if (!x.write && y.write) {
+          const long long d = std::llabs((long long)x.cycle - (long long)y.cycle);
+          if (gap < 0 || d < gap) gap = d;
+        }
+  } else if (window_faults && !events.empty()) {
+    // the oldest record's fault lies between the last poll that found no
+    // record and the first that found one; a window fault logged behind a
+    // bus error was raised before that error's abort took effect
+    const uint64_t lo = held.front().code == 6 ? b.probe->clear_before : events.front().cycle;
+    const uint64_t hi = held.front().code == 6 ? b.probe->logged_by : events.front().cycle;
+    for (const AxiErrorEvent& y : events) {
+      const long long d = y.cycle < lo ? (long long)(lo - y.cycle) : (y.cycle > hi ? (long long)(y.cycle - hi) : 0);
+      if (gap < 0 || d < gap) gap = d;
+    }
+  }
+  b.env.figure("fault_sources", strf("%d load errors, %d write-response errors, %d window faults", reads, writes,
+                                     window_faults));
+  b.env.figure("closest_pair_cycles", gap < 0 ? std::string("none") : strf("%lld", gap));
+  b.env.figure("records_held_lost", strf("%d, %d", r.held(), r.lost()));
+  if (gap < 0) b.env.error("test scene: the two fault sources did not both fault");
+
+  b.env.ticks(400);
+  for (const AxiWriteEvent& ev : failed_beats) {
+    for (int i = 0; i < 32; ++i)
+      if ((ev.strb >> i) & 1u) b.mem.write8(ev.addr + (uint64_t)i, (uint8_t)(ev.data[i / 4] >> (8 * (i % 4))));
+  }
+  if (outside) b.env.error(strf("%llu write beats outside the render-target window", (unsigned long long)outside));
+  const md::Frame& f = b.model->frames()[(size_t)b.seg_frame];
+  const int color = whole_tiles(b, f.color, f.rt.width(), run.old_color, "colour surface", nullptr);
+  const int depth = whole_tiles(b, f.depth, f.rt.width(), run.old_depth, "depth store surface", nullptr);
+  b.env.info(strf("%d colour and %d depth store tiles written before the abort ended", color, depth));
+  if (pair == "window_store" && (color || depth))
+    b.env.error("the colour or depth store surface was written in a frame aborted in its first pass");
+  if (b.rd(reg::kFrameCount) != b.frame_base) b.env.error("FRAME_COUNT advanced by an aborted frame");
+  b.be_axi->on_write = nullptr;
+  restart_after_abort(b, run, "write-back fault pair (" + pair + ")");
+  return b.env.finish();
+}
 #endif
 
 #if !CHD_FAULT_TOP
@@ -3333,6 +3637,7 @@ int main(int argc, char** argv) {
 #if CHD_FAULT_TOP
   if (env.test == "store_abort") return test_store_abort(bench);
   if (env.test == "empty_load_abort") return test_empty_load_abort(bench);
+  if (env.test == "wb_pair") return test_wb_pair(bench);
 #endif
 #if !CHD_FAULT_TOP
   if (env.test == "be_report") return test_be_report(bench);

@@ -12,6 +12,7 @@
 #include "axil.h"
 #include "chd_model.h"
 #include "fp_vectors.h"
+#include "ring_feed.h"
 #include "scene.h"
 #include "sim.h"
 #include "verilated.h"
@@ -381,39 +382,7 @@ class FeBench {
   void submit(const Scene& scene, size_t skip_beats = 0) {
     model->run(scene.dwords, ring_tail, scene.beats);
     if (dry) return;
-    for (size_t i = skip_beats; i < scene.beats.size(); ++i) {
-      const md::Beat& b = scene.beats[i];
-      StreamBeat sb;
-      sb.xyzw[0] = b.x;
-      sb.xyzw[1] = b.y;
-      sb.xyzw[2] = b.z;
-      sb.xyzw[3] = b.w;
-      sb.restart = b.restart;
-      sb.last = b.last;
-      stream->push(sb);
-    }
-    size_t pos = 0;
-    size_t packet = 0;
-    while (pos < scene.dwords.size() && !env.stopped()) {
-      const uint32_t head = regs->read_now(reg::kRingHead);
-      const uint32_t used = (ring_tail + ring_size - head) % ring_size;
-      const uint32_t space = ring_size - 4 - used;
-      size_t end = pos;
-      while (packet < scene.packet_ends.size() && (scene.packet_ends[packet] - pos) * 4 <= space) {
-        end = scene.packet_ends[packet];
-        ++packet;
-      }
-      if (end == pos) {
-        env.ticks(200);
-        continue;
-      }
-      for (size_t i = pos; i < end; ++i) {
-        mem.write32(kRingBase + ring_tail, scene.dwords[i]);
-        ring_tail = (ring_tail + 4) % ring_size;
-      }
-      regs->write_now(reg::kRingTail, ring_tail);
-      pos = end;
-    }
+    feed_scene(env, *stream, *regs, mem, scene, kRingBase, ring_size, ring_tail, 200, skip_beats);
   }
 
   // runs until every pass the model expects has been released and the block is idle

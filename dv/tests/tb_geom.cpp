@@ -10,6 +10,7 @@
 #include "axi_mem.h"
 #include "axil.h"
 #include "chd_model.h"
+#include "ring_feed.h"
 #include "scene.h"
 #include "shader_model.h"
 #include "sim.h"
@@ -146,37 +147,7 @@ class GeomBench {
       add_surface_windows(f.scratch_color, f.rt.pixel_bytes(), "scratch colour");
       add_surface_windows(f.scratch_depth, 4, "scratch depth");
     }
-    for (const md::Beat& b : scene.beats) {
-      StreamBeat sb;
-      sb.xyzw[0] = b.x;
-      sb.xyzw[1] = b.y;
-      sb.xyzw[2] = b.z;
-      sb.xyzw[3] = b.w;
-      sb.restart = b.restart;
-      sb.last = b.last;
-      stream->push(sb);
-    }
-    size_t pos = 0, packet = 0;
-    while (pos < scene.dwords.size() && !env.stopped()) {
-      const uint32_t head = regs->read_now(reg::kRingHead);
-      const uint32_t used = (ring_tail + ring_size - head) % ring_size;
-      const uint32_t space = ring_size - 4 - used;
-      size_t end = pos;
-      while (packet < scene.packet_ends.size() && (scene.packet_ends[packet] - pos) * 4 <= space) {
-        end = scene.packet_ends[packet];
-        ++packet;
-      }
-      if (end == pos) {
-        env.ticks(500);
-        continue;
-      }
-      for (size_t i = pos; i < end; ++i) {
-        mem.write32(kRingBase + ring_tail, scene.dwords[i]);
-        ring_tail = (ring_tail + 4) % ring_size;
-      }
-      regs->write_now(reg::kRingTail, ring_tail);
-      pos = end;
-    }
+    feed_scene(env, *stream, *regs, mem, scene, kRingBase, ring_size, ring_tail, 500);
   }
 
   void add_surface_windows(const md::Surface& s, int granule, const char* name) {

@@ -10,6 +10,7 @@
 #include "axi_mem.h"
 #include "axil.h"
 #include "chd_model.h"
+#include "ring_feed.h"
 #include "scene.h"
 #include "shader_model.h"
 #include "sim.h"
@@ -151,38 +152,7 @@ class TopBench {
       add_surface_windows(f.scratch_color, f.rt.pixel_bytes(), "scratch colour");
       add_surface_windows(f.scratch_depth, 4, "scratch depth");
     }
-    for (size_t i = skip_beats; i < scene.beats.size(); ++i) {
-      const md::Beat& b = scene.beats[i];
-      StreamBeat sb;
-      sb.xyzw[0] = b.x;
-      sb.xyzw[1] = b.y;
-      sb.xyzw[2] = b.z;
-      sb.xyzw[3] = b.w;
-      sb.restart = b.restart;
-      sb.last = b.last;
-      stream->push(sb);
-    }
-    size_t pos = 0, packet = 0;
-    while (pos < scene.dwords.size() && !env.stopped()) {
-      const uint32_t head = regs->read_now(reg::kRingHead);
-      const uint32_t used = (ring_tail + ring_size - head) % ring_size;
-      const uint32_t space = ring_size - 4 - used;
-      size_t end = pos;
-      while (packet < scene.packet_ends.size() && (scene.packet_ends[packet] - pos) * 4 <= space) {
-        end = scene.packet_ends[packet];
-        ++packet;
-      }
-      if (end == pos) {
-        env.ticks(500);
-        continue;
-      }
-      for (size_t i = pos; i < end; ++i) {
-        mem.write32(kRingBase + ring_tail, scene.dwords[i]);
-        ring_tail = (ring_tail + 4) % ring_size;
-      }
-      regs->write_now(reg::kRingTail, ring_tail);
-      pos = end;
-    }
+    feed_scene(env, *stream, *regs, mem, scene, kRingBase, ring_size, ring_tail, 500, skip_beats);
   }
 
   void add_surface_windows(const md::Surface& s, int granule, const char* name) {
@@ -1289,6 +1259,104 @@ int test_fault_store_scratch(TopBench& b) {
   return b.env.finish();
 }
 
+// blend words of the bottom-edge layers: alpha over, additive, and a random
+// equation with random factors and write mask
+uint32_t layer_blend(Rng& rng) {
+  switch (rng.range(0, 2)) {
+    case 0:
+      return (0xfu << 23) | 1u | (6u << 7) | (7u << 11) | (1u << 15) | (7u << 19);
+    case 1:
+      return (0xfu << 23) | 1u | (1u << 7) | (1u << 11) | (1u << 15) | (1u << 19);
+    default:
+      return ((uint32_t)rng.range(1, 15) << 23) | 1u | ((uint32_t)rng.range(0, 4) << 1) |
+             ((uint32_t)rng.range(0, 4) << 4) | ((uint32_t)rng.range(0, 14) << 7) | ((uint32_t)rng.range(0, 14) << 11) |
+             ((uint32_t)rng.range(0, 14) << 15) | ((uint32_t)rng.range(0, 14) << 19);
+  }
+}
+
+// small triangles whose boxes reach the last two pixel rows or the last
+// block column
+void edge_triangles(Scene& s, Rng& rng, const TargetSetup& t, int count) {
+  std::vector<md::Beat> list;
+  for (int i = 0; i < count; ++i) {
+    const bool right = rng.chance(0.3);
+    const double cx = right ? t.width - rng.uniform(0.5, (double)(t.width % 8 + 2)) : rng.uniform(0.5, t.width - 0.5);
+    const double cy = right ? rng.uniform(0.5, t.height - 0.5) : t.height - rng.uniform(0.25, 3.0);
+    const double size = rng.uniform(0.8, 3.5);
+    for (int k = 0; k < 3; ++k)
+      list.push_back(
+          pixel_vertex(cx + rng.uniform(-size, size), cy + rng.uniform(-size, size), rng.uniform(0.05, 0.95), t));
+  }
+  s.draw(kTriList, list);
+}
+
+// targets whose last row of 8x8 blocks is one quad row high and whose last
+// block column is partial, under layers of opaque and blended geometry across
+// the bottom edge. The first frame spans two passes, so its scratch surfaces
+// hold every sample of the first pass, and the depth store holds every
+// sample of the last pass of each frame.
+int test_bottom_edge(TopBench& b) {
+  Rng& rng = b.env.scene_rng;
+  struct Size {
+    int width, height, format;
+  };
+  // 34 rows also leave a last tile row two pixels high
+  const Size sizes[] = {{117, 90, 0}, {45, 34, 2}, {203, 66, 1}};
+  const int layers = (int)b.env.args.num("layers", 10);
+  Scene s;
+  for (int f = 0; f < 3; ++f) {
+    TargetSetup t = b.target_for(f, sizes[f].width, sizes[f].height, sizes[f].format);
+    t.depth_store = true;
+    t.clear_rg = (uint32_t)random_half(rng) | ((uint32_t)random_half(rng) << 16);
+    t.clear_ba = (uint32_t)random_half(rng) | ((uint32_t)random_half(rng) << 16);
+    t.clear_depth = (uint32_t)rng.range(0x400000, 0xffffff) | ((uint32_t)rng.range(0, 255) << 24);
+    begin_frame(s, t);
+    const double w = t.width, h = t.height;
+
+    if (f == 0) {
+      // more than a pass, as a few of them miss the target or have no area
+      for (int made = 0; made < b.build.pass_prims + 300;) {
+        if (rng.chance(0.3)) {
+          const uint32_t blend = rng.chance(0.5) ? layer_blend(rng) : 0xfu << 23;
+          s.set_state(1, {(uint32_t)rng.range(1, 7) | 8u | 16u, 0u, 0u, blend});
+        }
+        const int n = (int)rng.range(20, 120);
+        edge_triangles(s, rng, t, n);
+        made += n;
+      }
+    }
+
+    for (int layer = 0; layer < layers; ++layer) {
+      if (layer % 4 == 3) {
+        random_draw_state(s, rng, (int)rng.range(0, 7));
+        s.set_word(0, 0);
+      } else if (layer % 2 == 0) {
+        s.set_state(1, {(rng.chance(0.5) ? 1u : 3u) | 8u | 16u, 0u, 0u, 0xfu << 23});
+      } else {
+        s.set_state(1, {(rng.chance(0.7) ? 3u | 8u : 0u), 0u, 0u, layer_blend(rng)});
+      }
+      const double z = rng.uniform(0.1, 0.9);
+      const double x0 = rng.uniform(-6.0, 0.4 * w), x1 = rng.uniform(0.6 * w, w + 6.0);
+      const double y0 = h - rng.uniform(0.3, 12.0), y1 = h + rng.uniform(-0.4, 5.0);
+      std::vector<md::Beat> list = rect_beats(t, x0, y0, x1, y1, z);
+      // slanted edges through the last quad row and the last block column
+      for (int i = 0; i < 6; ++i) {
+        const double cx = rng.chance(0.3) ? w - rng.uniform(-2.0, 6.0) : rng.uniform(0.0, w);
+        list.push_back(pixel_vertex(cx - rng.uniform(2.0, 20.0), h - rng.uniform(0.0, 2.5), rng.uniform(0.1, 0.9), t));
+        list.push_back(pixel_vertex(cx + rng.uniform(2.0, 20.0), h - rng.uniform(-1.0, 2.5), rng.uniform(0.1, 0.9), t));
+        list.push_back(pixel_vertex(cx + rng.uniform(-8.0, 8.0), h - rng.uniform(1.5, 10.0), z, t));
+        if (rng.chance(0.5)) std::swap(list[list.size() - 1], list[list.size() - 2]);
+      }
+      s.draw(kTriList, list);
+    }
+    s.end_frame();
+  }
+  run(b, s, 20000000);
+  if (!b.dry && (b.model->frames().empty() || b.model->frames()[0].passes.size() != 2))
+    b.env.error("test scene: the first frame does not span two passes");
+  return b.env.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1316,6 +1384,7 @@ int main(int argc, char** argv) {
   if (env.test == "shader_depth") return test_shader_depth(bench);
   if (env.test == "fault_load_last") return test_fault_load_last(bench);
   if (env.test == "fault_store_scratch") return test_fault_store_scratch(bench);
+  if (env.test == "bottom_edge") return test_bottom_edge(bench);
   env.error("unknown test '" + env.test + "'");
   return env.finish();
 }
