@@ -535,6 +535,17 @@ end-of-abort clean-up of the tile slots runs before the block reads idle.
 Both pass buffers are then freed, once no burst is outstanding on either
 master, and only after that does cmd end the abort.
 
+Reports travel to cmd one per clock through short queues, one per source, so
+that reports raised in the same cycle are all kept. wb has three sources
+(the window check, write responses and tile loads), each with a queue of
+four records served in turn. A wb source waits while its queue holds more
+than two records: the window check takes no new tile, and the B or R channel
+holds its ready low. wb therefore never refuses a report, and it has no
+ready of its own, so the back end passes its records ahead of those of
+pfetch and order. These two queue four records each. A report that finds a
+queue of the back end or of the front end full is counted in FAULT_STATUS
+lost.
+
 cmd decodes ahead of the vertex stream, so a packet fault found by decode is
 held until clip and setup have finished every packet and beat ahead of it,
 and clip holds a framing fault until setup has taken the primitives assembled

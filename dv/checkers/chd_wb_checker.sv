@@ -48,7 +48,10 @@ module chd_wb_checker #(
     input logic wb_fault_valid,
     input logic [7:0] wb_fault_code,
     input logic [15:0] wb_fault_prim,
-    input logic wb_quiet
+    input logic wb_quiet,
+    // internal
+    input logic [2:0] fault_push,
+    input logic [2:0] fault_push_ready
 );
   /* verilator lint_on UNUSEDPARAM */
 
@@ -163,7 +166,9 @@ module chd_wb_checker #(
     end
   end
 
-  // fault records
+  // fault records: the sources wait for room, so no report is refused
+  a_fault_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (fault_push & ~fault_push_ready) == 0);
   a_fault_code :
   assert property (@(posedge clk) disable iff (!rst_n) wb_fault_valid |->
     (wb_fault_code == 8'd6 || wb_fault_code == 8'd8) && wb_fault_prim == 16'hFFFF);

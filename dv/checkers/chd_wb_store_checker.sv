@@ -18,7 +18,9 @@ module chd_wb_store_checker #(
     input logic emit,
     input logic beat_valid,
     input logic beat_ready,
-    input logic beat_first
+    input logic beat_first,
+    input logic [1:0] done_now,
+    input logic done_wait
 );
   /* verilator lint_on UNUSEDPARAM */
 
@@ -37,6 +39,12 @@ module chd_wb_store_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) drop |-> fe_abort && beat_first);
   a_emit :
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> beat_valid && beat_ready);
+
+  // a finished block held back a cycle meets no other
+  a_done_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) done_wait |-> done_now == 0);
+  c_done_both :
+  cover property (@(posedge clk) disable iff (!rst_n) done_now == 2'b11);
 
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) drop);

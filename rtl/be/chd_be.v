@@ -95,7 +95,7 @@ module chd_be (
   localparam COLOR_QUAD_W = QUAD_SAMPLES * 64;
   localparam SHADER_COORD_W = 11;
   localparam SHADER_PRIM_W = 11;
-  localparam FAULT_SOURCES = 3;
+  localparam FAULT_SOURCES = 2;
   localparam FAULT_DEPTH = 4;
   localparam FAULT_LEVEL_W = $clog2(FAULT_DEPTH) + 1;
 
@@ -1059,15 +1059,12 @@ module chd_be (
   assign m_be_awid = {BE_REQ_WB, write_awid};
   assign write_bid = m_be_bid[AXI_SUB_ID_W-1:0];
 
-  // fault reports: a short queue per source, one record per clock
+  // fault reports, one a clock: wb's, which has no ready and queues its own,
+  // then those of pfetch and order from a short queue each
   localparam FAULT_W = FAULT_CODE_W + 8 + 16 + AXI_ADDR_W;
 
-  wire [FAULT_SOURCES-1:0] fault_push = {wb_fault_valid, ord_fault_valid, pfetch_fault_valid};
+  wire [FAULT_SOURCES-1:0] fault_push = {ord_fault_valid, pfetch_fault_valid};
   wire [FAULT_SOURCES*FAULT_W-1:0] fault_push_data = {
-    wb_fault_code,
-    wb_fault_pass,
-    wb_fault_prim,
-    wb_fault_addr,
     ord_fault_code,
     ord_fault_pass,
     ord_fault_prim,
@@ -1109,38 +1106,30 @@ module chd_be (
     end
   endgenerate
 
-  // round robin after the last source served
-  reg [1:0] last_fault;
-  reg [1:0] fault_pick;
-  integer offset;
-  reg [2:0] candidate;
+  // wb first, then pfetch and order in turn
+  reg last_fault;
+  wire fault_pick = (fault_valid == 2'b11) ? ~last_fault : fault_valid[1];
 
-  always @(*) begin
-    fault_pick = 2'd0;
-    for (offset = FAULT_SOURCES; offset > 0; offset = offset - 1) begin
-      candidate = {1'b0, last_fault} + offset[2:0];
-      if (candidate >= FAULT_SOURCES) candidate = candidate - FAULT_SOURCES;
-      if (fault_valid[candidate[1:0]]) fault_pick = candidate[1:0];
-    end
-  end
-
-  assign fault_pop = (|fault_valid) ? (3'b001 << fault_pick) : 3'b000;
+  assign fault_pop = (|fault_valid && !wb_fault_valid) ? (2'b01 << fault_pick) : 2'b00;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_fault <= 2'd0;
+      last_fault <= 1'b0;
       be_fault_valid <= 1'b0;
       be_fault_dropped <= 2'd0;
     end else begin
-      if (|fault_valid) last_fault <= fault_pick;
-      be_fault_valid <= |fault_valid;
-      be_fault_dropped <= {1'b0, fault_refused[0]} + {1'b0, fault_refused[1]} +
-          {1'b0, fault_refused[2]};
+      if (|fault_valid && !wb_fault_valid) last_fault <= fault_pick;
+      be_fault_valid <= wb_fault_valid | (|fault_valid);
+      be_fault_dropped <= {1'b0, fault_refused[0]} + {1'b0, fault_refused[1]};
     end
   end
 
   always @(posedge clk) begin
-    if (|fault_valid) begin
+    if (wb_fault_valid) begin
+      {be_fault_code, be_fault_pass, be_fault_prim, be_fault_addr} <= {
+        wb_fault_code, wb_fault_pass, wb_fault_prim, wb_fault_addr
+      };
+    end else if (|fault_valid) begin
       {be_fault_code, be_fault_pass, be_fault_prim, be_fault_addr} <=
           fault_data[fault_pick*FAULT_W+:FAULT_W];
     end

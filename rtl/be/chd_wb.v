@@ -239,6 +239,21 @@ module chd_wb (
   output wire wb_quiet;
   output reg wb_progress;
 
+  // every fault source waits while its report queue is nearly full: the
+  // window check takes no tile, the response channels no response
+  localparam FAULT_SOURCES = 3;
+  localparam FAULT_DEPTH = 4;
+  localparam FAULT_LEVEL_W = $clog2(FAULT_DEPTH) + 1;
+  localparam [FAULT_LEVEL_W-1:0] FAULT_ROOM = FAULT_DEPTH - 2;
+
+  wire [FAULT_SOURCES-1:0] fault_room;
+  wire check_take;
+  wire beat_bready;
+  wire load_rready;
+
+  assign wb_bready = beat_bready & fault_room[1];
+  assign wb_rready = load_rready & fault_room[2];
+
   // window checks
   wire check_valid;
   wire check_ready;
@@ -456,8 +471,8 @@ module chd_wb (
       .fe_abort(fe_abort),
       .fe_rt_win_base(fe_rt_win_base),
       .fe_rt_win_limit(fe_rt_win_limit),
-      .check_valid(check_valid),
-      .check_ready(check_ready),
+      .check_valid(check_valid & fault_room[0]),
+      .check_ready(check_take),
       .check_set(check_set),
       .check_slot(check_slot),
       .check_pass(check_pass),
@@ -628,8 +643,8 @@ module chd_wb (
       .wb_wdata(wb_wdata),
       .wb_wstrb(wb_wstrb),
       .wb_wlast(wb_wlast),
-      .wb_bvalid(wb_bvalid),
-      .wb_bready(wb_bready),
+      .wb_bvalid(wb_bvalid & fault_room[1]),
+      .wb_bready(beat_bready),
       .wb_bid(wb_bid),
       .wb_bresp(wb_bresp),
       .b_done_valid(b_done_valid),
@@ -680,8 +695,8 @@ module chd_wb (
       .wb_arlen(wb_arlen),
       .wb_arsize(wb_arsize),
       .wb_arburst(wb_arburst),
-      .wb_rvalid(wb_rvalid),
-      .wb_rready(wb_rready),
+      .wb_rvalid(wb_rvalid & fault_room[2]),
+      .wb_rready(load_rready),
       .wb_rid(wb_rid),
       .wb_rdata(wb_rdata),
       .wb_rresp(wb_rresp),
@@ -707,61 +722,90 @@ module chd_wb (
       .load_progress(load_progress)
   );
 
-  // faults: one record per cycle, window first. A source's next fault is taken
-  // in the cycle its held one goes out, so one source alone loses none; a fault
-  // of a source whose held one waits behind another source's is dropped.
-  reg [2:0] pending;
-  reg [7:0] pending_code[0:2];
-  reg [7:0] pending_pass[0:2];
-  reg [31:0] pending_addr[0:2];
-  wire [2:0] raise = {load_fault_valid, beat_fault_valid, check_fault_valid};
-  wire [1:0] pick = pending[0] ? 2'd0 : pending[1] ? 2'd1 : 2'd2;
-  wire [2:0] leaving = pending & (3'b001 << pick);
-  wire [2:0] take = raise & (~pending | leaving);
-  integer i;
+  assign check_ready = check_take & fault_room[0];
+
+  // fault reports: a short queue per source, served in turn, one record a
+  // clock
+  localparam FAULT_W = 8 + 32;
+
+  wire [FAULT_SOURCES-1:0] fault_push = {load_fault_valid, beat_fault_valid, check_fault_valid};
+  wire [FAULT_SOURCES*FAULT_W-1:0] fault_push_data = {
+    load_fault_pass,
+    load_fault_addr,
+    beat_fault_pass,
+    beat_fault_addr,
+    check_fault_pass,
+    check_fault_addr
+  };
+  // read only by the checker, as the room check keeps every queue from refusing
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FAULT_SOURCES-1:0] fault_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [FAULT_SOURCES-1:0] fault_held;
+  wire [FAULT_SOURCES-1:0] fault_pop;
+  wire [FAULT_SOURCES*FAULT_W-1:0] fault_data;
+
+  genvar s;
+  generate
+    for (s = 0; s < FAULT_SOURCES; s = s + 1) begin : g_fault
+      wire [FAULT_LEVEL_W-1:0] level;
+
+      chd_fifo #(
+          .WIDTH(FAULT_W),
+          .DEPTH(FAULT_DEPTH)
+      ) u_fault_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .flush(1'b0),
+          .push_valid(fault_push[s]),
+          .push_ready(fault_push_ready[s]),
+          .push_data(fault_push_data[s*FAULT_W+:FAULT_W]),
+          .pop_valid(fault_held[s]),
+          .pop_ready(fault_pop[s]),
+          .pop_data(fault_data[s*FAULT_W+:FAULT_W]),
+          .level(level)
+      );
+
+      // a report can be on its way from a response taken last cycle
+      assign fault_room[s] = (level <= FAULT_ROOM);
+    end
+  endgenerate
+
+  // round robin after the last source served
+  reg [1:0] last_fault;
+  reg [1:0] fault_pick;
+
+  always @(*) begin
+    case (last_fault)
+      2'd0: fault_pick = fault_held[1] ? 2'd1 : fault_held[2] ? 2'd2 : 2'd0;
+      2'd1: fault_pick = fault_held[2] ? 2'd2 : fault_held[0] ? 2'd0 : 2'd1;
+      default: fault_pick = fault_held[0] ? 2'd0 : fault_held[1] ? 2'd1 : 2'd2;
+    endcase
+  end
+
+  assign fault_pop = (|fault_held) ? (3'b001 << fault_pick) : 3'b000;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending <= 3'b000;
+      last_fault <= 2'd0;
       wb_fault_valid <= 1'b0;
     end else begin
-      wb_fault_valid <= |pending;
-      for (i = 0; i < 3; i = i + 1) begin
-        if (leaving[i]) begin
-          pending[i] <= 1'b0;
-        end
-        if (take[i]) begin
-          pending[i] <= 1'b1;
-        end
-      end
+      if (|fault_held) last_fault <= fault_pick;
+      wb_fault_valid <= |fault_held;
     end
   end
 
   always @(posedge clk) begin
-    if (take[0]) begin
-      pending_code[0] <= FAULT_RT_WINDOW;
-      pending_pass[0] <= check_fault_pass;
-      pending_addr[0] <= check_fault_addr;
+    if (|fault_held) begin
+      wb_fault_code <= (fault_pick == 2'd0) ? FAULT_RT_WINDOW : FAULT_BE_BUS;
+      {wb_fault_pass, wb_fault_addr} <= fault_data[fault_pick*FAULT_W+:FAULT_W];
     end
-    if (take[1]) begin
-      pending_code[1] <= FAULT_BE_BUS;
-      pending_pass[1] <= beat_fault_pass;
-      pending_addr[1] <= beat_fault_addr;
-    end
-    if (take[2]) begin
-      pending_code[2] <= FAULT_BE_BUS;
-      pending_pass[2] <= load_fault_pass;
-      pending_addr[2] <= load_fault_addr;
-    end
-    wb_fault_code <= pending_code[pick];
-    wb_fault_pass <= pending_pass[pick];
-    wb_fault_addr <= pending_addr[pick];
   end
 
   assign wb_fault_prim = 16'hFFFF;
 
   assign wb_quiet = tiles_quiet & check_quiet & store_quiet & beat_quiet & load_quiet &
-      ~|pending & ~wb_fault_valid;
+      ~|fault_push & ~|fault_held & ~wb_fault_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

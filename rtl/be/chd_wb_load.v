@@ -202,7 +202,9 @@ module chd_wb_load (
   assign job_in[J_COLOR_LOG2+:3] = load_color_log2;
   assign job_in[J_DEPTH_PITCH+:17] = load_depth_pitch;
   assign job_in[J_DEPTH_LOG2+:3] = load_depth_log2;
-  assign load_ready = ~s1_valid | s1_move | fe_abort;
+  // ready comes from registers alone, because wb_blocks picks its next
+  // block after it in the same cycle
+  assign load_ready = ~s1_valid | fe_abort;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

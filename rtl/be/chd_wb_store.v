@@ -247,7 +247,10 @@ module chd_wb_store (
     end
   endgenerate
 
-  assign store_ready = ~s1_valid | s1_move;
+  // ready comes from the first stage's register alone, because wb_blocks picks
+  // its next store after it in the same cycle. A job every other cycle is
+  // ample, as every block's store takes longer.
+  assign store_ready = ~s1_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -605,19 +608,21 @@ module chd_wb_store (
     end
   end
 
-  // the block's data has left the tile buffers once its last row is staged
-  reg done_pick;
-
-  always @(*) begin
-    done_pick = becomes_full[1] & ~becomes_full[0];
-  end
+  // the block's data has left the tile buffers once its last row is staged.
+  // When both buffers take a block's last row in one cycle, buffer 1 reports
+  // a cycle later. Both are full then, so neither can take another row yet.
+  wire [STAGING-1:0] done_now = becomes_full & desc_last;
+  reg done_wait;
+  wire done_pick = done_wait | (done_now[1] & ~done_now[0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       store_done_valid <= 1'b0;
+      done_wait <= 1'b0;
       store_started_valid <= 1'b0;
     end else begin
-      store_done_valid <= |(becomes_full & desc_last);
+      store_done_valid <= |done_now | done_wait;
+      done_wait <= &done_now;
       store_started_valid <= emit & burst_start & seq_job[J_RT] & ~tile_started[seq_tile];
     end
   end
