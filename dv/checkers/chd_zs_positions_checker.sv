@@ -8,6 +8,7 @@ module chd_zs_positions_checker #(
     input logic clk,
     input logic rst_n,
     input logic [QUADS_PER_CLOCK*(1+2*$clog2(TILE_SIZE/2))-1:0] early_pos,
+    input logic [QUADS_PER_CLOCK*4-1:0] early_count,
     input logic [QUADS_PER_CLOCK-1:0] late_inc,
     input logic [QUADS_PER_CLOCK*(1+2*$clog2(TILE_SIZE/2))-1:0] retire_pos,
     input logic [QUADS_PER_CLOCK-1:0] late_dec,
@@ -26,6 +27,11 @@ module chd_zs_positions_checker #(
     a_late_dec :
     assert property (@(posedge clk) disable iff (!rst_n)
       late_dec[l] |-> late_count[retire_pos[l*POS_W+:POS_W]] != 0);
+
+    // the early stage's count is the table's entry at its position
+    a_early_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      early_count[l*4+:4] == late_count[early_pos[l*POS_W+:POS_W]]);
   end
 
 endmodule

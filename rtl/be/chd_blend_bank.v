@@ -57,6 +57,7 @@ module chd_blend_bank (
       HP_MUL_LATENCY + HP_TO_UNORM_LATENCY + 1;
   localparam STAGES = 2 + UNIT_LATENCY;
   localparam WRITE_STAGE = STAGES - 1;
+  localparam FLIGHT_W = $clog2(STAGES + 1);
   localparam SLICE_W = (SAMPLES > 1) ? $clog2(SAMPLES) : 1;
   localparam [SLICE_W-1:0] LAST_SLICE = SAMPLES[SLICE_W-1:0] - 1'b1;
   localparam GUARD_W = 4;
@@ -107,7 +108,7 @@ module chd_blend_bank (
   input wire [WORD_W-1:0] wb_wr_data;
   input wire [QUAD_SAMPLES-1:0] wb_wr_mask;
 
-  output reg [SET_BLOCKS-1:0] busy_blocks;
+  output wire [SET_BLOCKS-1:0] busy_blocks;
   output wire quiet;
   output wire progress;
 
@@ -217,11 +218,14 @@ module chd_blend_bank (
     end
   end
 
-  // read port: blend reads for the first slice of a blended quad, store reads
+  // read port: blend reads for the first slice of a blended quad, store reads.
+  // The grant leaves the hazard out, so a store read can lose a cycle to a
+  // blend read that the hazard then holds, because the hazard search is too
+  // slow for the read address select.
   wire [ADDR_W-1:0] wb_rd_word = word_of(wb_rd_set, wb_rd_quad_x, wb_rd_quad_y);
-  wire blend_read_want = in_valid & ~in_empty & need_read & ~hazard & ~guard_stall;
+  wire blend_read_want = in_valid & ~in_empty & need_read & ~guard_stall;
   wire wb_read_grant = wb_rd_valid & (~blend_read_want | favor_wb);
-  wire blend_read_grant = blend_read_want & ~wb_read_grant;
+  wire blend_read_grant = blend_read_want & ~wb_read_grant & ~hazard;
   wire issue = in_valid & ~in_empty & ~guard_stall & (~need_read | blend_read_grant);
 
   assign in_ready = (in_valid & in_empty) | (issue & slice_last);
@@ -492,18 +496,28 @@ module chd_blend_bank (
     end
   end
 
-  // blocks with a slice in flight
-  always @(*) begin : busy_search
-    integer i;
-    busy_blocks = {SET_BLOCKS{1'b0}};
-    for (i = 0; i < STAGES; i = i + 1) begin
-      busy_blocks[block_of_word(stage_word[i])] = busy_blocks[block_of_word(stage_word[i])] |
-          stage_valid[i];
+  // slices in flight per block, counted because a search of the stages is
+  // too slow for the idle flags that wb reads in the same cycle
+  wire [SET_BLOCK_W-1:0] leave_block = block_of_word(stage_word[STAGES-1]);
+
+  generate
+    for (g = 0; g < SET_BLOCKS; g = g + 1) begin : g_flight
+      localparam [SET_BLOCK_W-1:0] BLOCK = g;
+      wire enter_hit = issue & (in_block == BLOCK);
+      wire leave_hit = stage_valid[STAGES-1] & (leave_block == BLOCK);
+      reg [FLIGHT_W-1:0] flight;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          flight <= {FLIGHT_W{1'b0}};
+        end else if (enter_hit != leave_hit) begin
+          flight <= enter_hit ? flight + 1'b1 : flight - 1'b1;
+        end
+      end
+
+      assign busy_blocks[g] = (flight != {FLIGHT_W{1'b0}}) | (in_valid & (in_block == BLOCK));
     end
-    if (in_valid) begin
-      busy_blocks[in_block] = 1'b1;
-    end
-  end
+  endgenerate
 
   assign quiet = ~|stage_valid & ~rd_s1_valid & ~rd_valid & (slice == 0);
   assign progress = issue | wb_read_grant | wb_write_grant;

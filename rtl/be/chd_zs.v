@@ -141,6 +141,8 @@ module chd_zs (
   localparam EARLY_PAYLOAD_W = 1 + 2 * QUAD_COORD_W + QUAD_BARY_W;
   localparam RETIRE_PAYLOAD_W = 1 + 2 * QUAD_COORD_W + QUAD_COLOR_W + SR_USED_W + BLEND_CONST_W;
   localparam PIPES = 2 * LANES;
+  localparam QUAD_Y_LSB = LANES * (QUAD_COVERAGE_W + QUAD_DEPTHS_W + QUAD_BARY_W);
+  localparam QUAD_X_LSB = QUAD_Y_LSB + LANES * QUAD_COORD_W;
   localparam FWD_SOURCES = 2 * PIPES;
 
   input wire clk;
@@ -306,8 +308,13 @@ module chd_zs (
   wire [SET_BLOCKS*ZS_SAMPLE_W-1:0] block_clear_value;
 
   // input skid
-  wire e_valid;
-  wire e_ready;
+  wire s_valid;
+  wire s_ready;
+  wire [RAST_W-1:0] s_data;
+
+  // stage e, a beat and the late counts at its quad positions
+  reg e_valid;
+  reg [RAST_W-1:0] e_data;
   wire [1:0] e_kind;
   wire e_set;
   wire [TILE_COORD_W-1:0] e_tile_x;
@@ -358,9 +365,44 @@ module chd_zs (
         rast_depth,
         rast_bary
       }),
-      .out_valid(e_valid),
-      .out_ready(e_ready),
-      .out_data({
+      .out_valid(s_valid),
+      .out_ready(s_ready),
+      .out_data(s_data)
+  );
+
+  // the late counts are read as a beat enters stage e and kept current while
+  // it waits there, which keeps the count table out of the e_fire path
+  wire e_fire;
+  wire s_take = s_valid & s_ready;
+  wire [LANES*POS_W-1:0] s_lane_pos;
+
+  assign s_ready = ~e_valid | e_fire;
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_lookup
+      assign s_lane_pos[l*POS_W+:POS_W] = position(
+          s_data[RAST_W-3],
+          s_data[QUAD_X_LSB+l*QUAD_COORD_W+:QUAD_COORD_W],
+          s_data[QUAD_Y_LSB+l*QUAD_COORD_W+:QUAD_COORD_W]
+      );
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e_valid <= 1'b0;
+    end else if (s_ready) begin
+      e_valid <= s_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_take) begin
+      e_data <= s_data;
+    end
+  end
+
+  assign {
         e_kind,
         e_set,
         e_tile_x,
@@ -381,8 +423,7 @@ module chd_zs (
         e_coverage,
         e_depth,
         e_bary
-      })
-  );
+      } = e_data;
 
   wire e_quads = (e_kind == TTOK_PRIM);
   wire e_needs_test = e_state[SR_DEPTH_TEST_EN] | e_state[SR_STENCIL_EN];
@@ -464,11 +505,9 @@ module chd_zs (
 
   wire early_room;
   wire e_conflict = |(r_ram_use & e_ram_need);
-  wire e_fire = e_valid & (fe_abort | (early_room & ~e_conflict & ~|e_lane_full));
+  assign e_fire = e_valid & (fe_abort | (early_room & ~e_conflict & ~|e_lane_full));
   wire e_go = e_fire & ~fe_abort;
   wire [LANES-1:0] e_lane_go = e_lane_quad & {LANES{e_go}};
-
-  assign e_ready = e_fire;
 
   // tile tokens for wb
   always @(posedge clk or negedge rst_n) begin
@@ -696,6 +735,8 @@ module chd_zs (
   ) u_positions (
       .clk(clk),
       .rst_n(rst_n),
+      .lookup_load(s_take),
+      .lookup_pos(s_lane_pos),
       .early_pos(e_lane_pos),
       .early_count(e_lane_count),
       .late_inc(e_late_inc),
@@ -840,7 +881,7 @@ module chd_zs (
   );
 
   // quiet and progress
-  assign zs_quiet = ~e_valid & ~order_busy & ~blend_busy & wb_idle;
+  assign zs_quiet = ~s_valid & ~e_valid & ~order_busy & ~blend_busy & wb_idle;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -41,6 +41,8 @@ module chd_zs_blocks (
   // quads of one block in flight between the zs input and blend, at most
   // every tag plus the queues in front of and behind the order unit
   localparam BLOCK_COUNT_W = 11;
+  localparam HIT_PORTS = (INC_PORTS > DEC_PORTS) ? INC_PORTS : DEC_PORTS;
+  localparam HIT_COUNT_W = $clog2(HIT_PORTS + 1);
 
   input wire clk;
   input wire rst_n;
@@ -84,6 +86,8 @@ module chd_zs_blocks (
       reg [DEPTH_W-1:0] next_min;
       reg [DEPTH_W-1:0] next_max;
       reg [BLOCK_COUNT_W-1:0] next_count;
+      reg [HIT_COUNT_W-1:0] inc_hits;
+      reg [HIT_COUNT_W-1:0] dec_hits;
       integer k;
 
       // narrowed only at a clear; a block to be loaded takes the full range
@@ -100,20 +104,25 @@ module chd_zs_blocks (
         end
       end
 
+      // the hits are counted on few bits and applied in one add, because a
+      // chain of count-wide steps is too slow behind the early-stage fire
       always @(*) begin
-        next_count = count[b];
+        inc_hits = {HIT_COUNT_W{1'b0}};
+        dec_hits = {HIT_COUNT_W{1'b0}};
         for (k = 0; k < INC_PORTS; k = k + 1) begin
           if (inc_valid[k] &&
               {inc_set[k], inc_block[k*PIXEL_BLOCK_W+:PIXEL_BLOCK_W]} == INDEX) begin
-            next_count = next_count + 1'b1;
+            inc_hits = inc_hits + 1'b1;
           end
         end
         for (k = 0; k < DEC_PORTS; k = k + 1) begin
           if (dec_valid[k] &&
               {dec_set[k], dec_block[k*PIXEL_BLOCK_W+:PIXEL_BLOCK_W]} == INDEX) begin
-            next_count = next_count - 1'b1;
+            dec_hits = dec_hits + 1'b1;
           end
         end
+        next_count = count[b] + {{(BLOCK_COUNT_W - HIT_COUNT_W) {1'b0}}, inc_hits} -
+            {{(BLOCK_COUNT_W - HIT_COUNT_W) {1'b0}}, dec_hits};
       end
 
       always @(posedge clk or negedge rst_n) begin

@@ -1,6 +1,8 @@
 module chd_zs_positions (
     clk,
     rst_n,
+    lookup_load,
+    lookup_pos,
     early_pos,
     early_count,
     late_inc,
@@ -40,9 +42,12 @@ module chd_zs_positions (
   input wire clk;
   input wire rst_n;
 
-  // late quads outstanding at each early lane's position
+  // late quads outstanding at each early lane's position, read as a beat
+  // enters the early stage
+  input wire lookup_load;
+  input wire [LANES*POS_W-1:0] lookup_pos;
   input wire [LANES*POS_W-1:0] early_pos;
-  output wire [LANES*LATE_COUNT_W-1:0] early_count;
+  output reg [LANES*LATE_COUNT_W-1:0] early_count;
   input wire [LANES-1:0] late_inc;
   input wire [LANES*POS_W-1:0] retire_pos;
   input wire [LANES-1:0] late_dec;
@@ -71,12 +76,6 @@ module chd_zs_positions (
   genvar l;
   genvar r;
 
-  generate
-    for (l = 0; l < LANES; l = l + 1) begin : g_lookup
-      assign early_count[l*LATE_COUNT_W+:LATE_COUNT_W] = late_count[early_pos[l*POS_W+:POS_W]];
-    end
-  endgenerate
-
   // dropped quads by position
   wire [LANES*POS_W-1:0] drop_pos;
 
@@ -87,6 +86,43 @@ module chd_zs_positions (
         drop_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W],
         drop_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W]
       };
+    end
+  endgenerate
+
+  // counts of the early stage, each with this cycle's changes at its position
+  // applied, for the beat entering the stage or for the one that stays
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_lookup
+      wire [POS_W-1:0] enter_pos = lookup_pos[l*POS_W+:POS_W];
+      wire [POS_W-1:0] stay_pos = early_pos[l*POS_W+:POS_W];
+      wire [LATE_COUNT_W-1:0] enter_base = late_count[enter_pos];
+      reg [LATE_COUNT_W-1:0] enter_count;
+      reg [LATE_COUNT_W-1:0] stay_count;
+      integer m;
+
+      always @(*) begin
+        enter_count = enter_base;
+        stay_count  = early_count[l*LATE_COUNT_W+:LATE_COUNT_W];
+        for (m = 0; m < LANES; m = m + 1) begin
+          if (late_inc[m] && early_pos[m*POS_W+:POS_W] == enter_pos)
+            enter_count = enter_count + 1'b1;
+          if (late_dec[m] && retire_pos[m*POS_W+:POS_W] == enter_pos)
+            enter_count = enter_count - 1'b1;
+          if (drop_valid[m] && drop_pos[m*POS_W+:POS_W] == enter_pos)
+            enter_count = enter_count - 1'b1;
+          if (late_inc[m] && early_pos[m*POS_W+:POS_W] == stay_pos) stay_count = stay_count + 1'b1;
+          if (late_dec[m] && retire_pos[m*POS_W+:POS_W] == stay_pos) stay_count = stay_count - 1'b1;
+          if (drop_valid[m] && drop_pos[m*POS_W+:POS_W] == stay_pos) stay_count = stay_count - 1'b1;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          early_count[l*LATE_COUNT_W+:LATE_COUNT_W] <= {LATE_COUNT_W{1'b0}};
+        end else begin
+          early_count[l*LATE_COUNT_W+:LATE_COUNT_W] <= lookup_load ? enter_count : stay_count;
+        end
+      end
     end
   endgenerate
 
