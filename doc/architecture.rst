@@ -379,8 +379,9 @@ the quad is marked late and tested when it retires. zs counts the late quads
 outstanding at each position itself, because they come back through it.
 The count of each quad is read from the table as its beat enters the early
 stage, a register behind the input skid, and is updated there with every
-change at its position until the beat leaves. Early tests update the tile buffer and the block bounds (kept conservative)
-and drop quads whose coverage becomes empty. The depth and stencil buffers
+change at its position until the beat leaves. Early tests update the tile
+buffer and the block bounds (kept conservative) and drop quads whose coverage
+becomes empty. The depth and stencil buffers
 are double-buffered so that the late quads of one tile can finish while the
 next tile starts.
 
