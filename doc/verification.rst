@@ -180,7 +180,8 @@ a bounded check to depth 12 on the 64-bit, two-slot iterator of the design.
 The order proof shows that retire never reorders quads at one position, as a
 bounded check to depth 20 on four tags and two positions, with a cover task
 that reaches a reversed response and an issue and retire meeting in one
-clock.
+clock. ``.ci/run`` runs ``make formal`` beside the test stage with a limit of
+30 minutes for each task, and an undecided or timed-out task fails the run.
 
 Coverage and mutants
 --------------------
@@ -298,9 +299,11 @@ the default build is part of ``make mutants``.
 What is not run
 ---------------
 
-Coverage, the proofs and ``make test-long`` are not part of ``.ci/run``.
-The whole design has not been synthesized and ``make pnr`` has not been run.
-Five units were synthesized one by one and timed before placement (``make
-synth`` with ``CHD_TOP``, then ``make timing``), and two of them miss the
-575 MHz clock, as the README states. ``dv/known_issues.txt`` lists
-every failing test, missed target and known weakness.
+Coverage and ``make test-long`` are not part of ``.ci/run``. ``make pnr``
+has not been run. A synthesis of the whole design was stopped by the
+machine's memory limit after 1 hour 37 minutes (16.6 GB), so the units were
+synthesized one by one and timed before placement (``make synth`` with
+``CHD_TOP``, then ``make timing``). The README gives their slack, and the
+units that miss the 575 MHz clock and those not yet timed are listed.
+``dv/known_issues.txt`` lists every failing test, missed target and known
+weakness.
