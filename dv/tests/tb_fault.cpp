@@ -1896,8 +1896,8 @@ int test_mid_draw(FaultBench& b) {
 }
 
 #if CHD_FAULT_TOP
-// the first burst of the back-end master that touches [lo, hi) once armed,
-// taken at its address handshake
+// the first back-end burst that touches one of the ranges once armed, taken
+// at its address handshake, from any requester or from one alone
 class BurstWatch : public Component {
  public:
   BurstWatch(Env& env, Dut* top) : Component(env, "burst watch"), top_(top) {}
@@ -1905,10 +1905,16 @@ class BurstWatch : public Component {
   uint64_t seen = 0;
   uint64_t addr = 0;
   std::function<void()> on_seen;
+  // called once, this many cycles after the burst was seen
+  uint64_t close_after = 0;
+  std::function<void()> on_close;
+  // requester field of the burst's ID to watch, or -1 for every requester
+  int requester = -1;
 
-  void arm(uint64_t lo, uint64_t hi, bool write) {
-    lo_ = lo;
-    hi_ = hi;
+  void arm(uint64_t lo, uint64_t hi, bool write) { arm({{lo, hi}}, write); }
+
+  void arm(const std::vector<std::pair<uint64_t, uint64_t>>& ranges, bool write) {
+    ranges_ = ranges;
     write_ = write;
     armed_ = true;
     seen = 0;
@@ -1918,18 +1924,29 @@ class BurstWatch : public Component {
     if (!armed_) return;
     const bool fire = write_ ? (top_->m_be_awvalid && top_->m_be_awready) : (top_->m_be_arvalid && top_->m_be_arready);
     if (!fire) return;
+    const uint32_t id = write_ ? top_->m_be_awid : top_->m_be_arid;
+    if (requester >= 0 && ((id >> 2) & 3u) != (uint32_t)requester) return;
     const uint64_t a = write_ ? top_->m_be_awaddr : top_->m_be_araddr;
-    const uint64_t beats = (uint64_t)(write_ ? top_->m_be_awlen : top_->m_be_arlen) + 1;
-    if (a + 32 * beats <= lo_ || a >= hi_) return;
-    seen = env_.cycle;
-    addr = a;
-    armed_ = false;
-    if (on_seen) on_seen();
+    const uint64_t end = a + 32 * ((uint64_t)(write_ ? top_->m_be_awlen : top_->m_be_arlen) + 1);
+    for (const auto& r : ranges_) {
+      if (end <= r.first || a >= r.second) continue;
+      seen = env_.cycle;
+      addr = a;
+      armed_ = false;
+      if (on_seen) on_seen();
+      return;
+    }
+  }
+
+  void commit() override {
+    if (!seen || !on_close || env_.cycle < seen + close_after) return;
+    on_close();
+    on_close = nullptr;
   }
 
  private:
   Dut* top_;
-  uint64_t lo_ = 0, hi_ = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> ranges_;
   bool write_ = true;
   bool armed_ = false;
 };
@@ -2207,55 +2224,6 @@ int test_empty_load_abort(FaultBench& b) {
   return b.env.finish();
 }
 
-// the first write-back burst, load or store, that touches one of the ranges
-// once armed, taken at its address handshake
-class RangeWatch : public Component {
- public:
-  RangeWatch(Env& env, Dut* top) : Component(env, "range watch"), top_(top) {}
-
-  uint64_t seen = 0;
-  uint64_t addr = 0;
-  std::function<void()> on_seen;
-  // called once, this many cycles after the burst was seen
-  uint64_t close_after = 0;
-  std::function<void()> on_close;
-
-  void arm(const std::vector<std::pair<uint64_t, uint64_t>>& ranges, bool write) {
-    ranges_ = ranges;
-    write_ = write;
-    armed_ = true;
-    seen = 0;
-  }
-
-  void sample() override {
-    if (!armed_) return;
-    const bool fire = write_ ? (top_->m_be_awvalid && top_->m_be_awready) : (top_->m_be_arvalid && top_->m_be_arready);
-    if (!fire || (((write_ ? top_->m_be_awid : top_->m_be_arid) >> 2) & 3u) != 1u) return;
-    const uint64_t a = write_ ? top_->m_be_awaddr : top_->m_be_araddr;
-    const uint64_t end = a + 32 * ((uint64_t)(write_ ? top_->m_be_awlen : top_->m_be_arlen) + 1);
-    for (const auto& r : ranges_) {
-      if (end <= r.first || a >= r.second) continue;
-      seen = env_.cycle;
-      addr = a;
-      armed_ = false;
-      if (on_seen) on_seen();
-      return;
-    }
-  }
-
-  void commit() override {
-    if (!seen || !on_close || env_.cycle < seen + close_after) return;
-    on_close();
-    on_close = nullptr;
-  }
-
- private:
-  Dut* top_;
-  std::vector<std::pair<uint64_t, uint64_t>> ranges_;
-  bool write_ = true;
-  bool armed_ = false;
-};
-
 // the clipped byte range of every row of tile (tx, ty) on a surface, from
 // row first_row of the tile on
 std::vector<std::pair<uint64_t, uint64_t>> tile_rows(const FaultBench& b, const TargetSetup& t, uint32_t base,
@@ -2315,7 +2283,8 @@ int test_wb_pair(FaultBench& b) {
   const uint32_t window_hi = b.setup.rt_hi;
   uint32_t window_addr = 0;
 
-  RangeWatch* watch = new RangeWatch(b.env, b.top);
+  BurstWatch* watch = new BurstWatch(b.env, b.top);
+  watch->requester = 1;
   if (pair == "load_store" || pair == "window_last") {
     watch->on_seen = [&b] {
       for (bool write : {false, true}) {
