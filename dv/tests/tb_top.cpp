@@ -30,6 +30,10 @@ const uint32_t kBinWinLimit = 0x03000000;
 const uint32_t kSurfaceBase = 0x20000000;
 const uint32_t kFrameStride = 0x08000000;
 
+// blend words: source alpha over, and one plus one, each writing RGBA
+const uint32_t kBlendOver = (0xfu << 23) | 1u | (6u << 7) | (7u << 11) | (1u << 15) | (7u << 19);
+const uint32_t kBlendAdd = (0xfu << 23) | 1u | (1u << 7) | (1u << 11) | (1u << 15) | (1u << 19);
+
 class TopBench {
  public:
   TopBench(int argc, char** argv) : env(argc, argv) {
@@ -493,7 +497,7 @@ int test_multipass(TopBench& b) {
   TargetSetup t2 = b.target_for(1, 100, 70, 2);
   t2.depth_store = true;
   begin_frame(s, t2);
-  s.set_state(0, {0u, 3u | 8u | 16u, 0u, 0u, (0xfu << 23) | 1u | (6u << 7) | (7u << 11) | (1u << 15) | (7u << 19)});
+  s.set_state(0, {0u, 3u | 8u | 16u, 0u, 0u, kBlendOver});
   random_draw(s, rng, t2, 40, 30.0);
   s.end_frame();
   run(b, s, 20000000);
@@ -509,7 +513,7 @@ int test_tile_corner(TopBench& b) {
   TargetSetup t = b.target_for(0, 128, 128, 0);
   begin_frame(s, t);
   // additive blending and no depth test, so a sample drawn twice shows
-  s.set_state(1, {0u, 0u, 0u, (0xfu << 23) | 1u | (1u << 7) | (1u << 11) | (1u << 15) | (1u << 19)});
+  s.set_state(1, {0u, 0u, 0u, kBlendAdd});
   const double c = 2.0 * b.build.tile_size, d = 27.0 + 3.0 / 256.0;
   auto v = [&](double x, double y) { return pixel_vertex(x, y, 0.5, t); };
   std::vector<md::Beat> list = {v(c, c), v(c - d, c - d), v(c + d, c - d), v(c, c), v(c + d, c - d), v(c + d, c + d),
@@ -602,7 +606,7 @@ int test_reverse_return(TopBench& b) {
   TargetSetup t = b.target_for(0, 64, 64, 0);
   begin_frame(s, t);
   // src alpha over, no depth test
-  s.set_state(1, {0u, 0u, 0u, (0xfu << 23) | 1u | (6u << 7) | (7u << 11) | (1u << 15) | (7u << 19)});
+  s.set_state(1, {0u, 0u, 0u, kBlendOver});
   std::vector<md::Beat> list;
   for (int i = 0; i < 4; ++i) {
     list.push_back(pixel_vertex(10, 10, 0.5, t));
@@ -1264,9 +1268,9 @@ int test_fault_store_scratch(TopBench& b) {
 uint32_t layer_blend(Rng& rng) {
   switch (rng.range(0, 2)) {
     case 0:
-      return (0xfu << 23) | 1u | (6u << 7) | (7u << 11) | (1u << 15) | (7u << 19);
+      return kBlendOver;
     case 1:
-      return (0xfu << 23) | 1u | (1u << 7) | (1u << 11) | (1u << 15) | (1u << 19);
+      return kBlendAdd;
     default:
       return ((uint32_t)rng.range(1, 15) << 23) | 1u | ((uint32_t)rng.range(0, 4) << 1) |
              ((uint32_t)rng.range(0, 4) << 4) | ((uint32_t)rng.range(0, 14) << 7) | ((uint32_t)rng.range(0, 14) << 11) |
