@@ -214,8 +214,10 @@ proved equivalent pass, and a survivor, a row that does not build, times out
 or is not found fails.
 A waived row is not run and counts as neither, and neither does a survivor
 listed as ``mutant:ID`` in ``dv/known_issues.txt``. Row 27 left the table
-because its mutant does not build, and row 8 because the state-word replay of chd_cmd_decode that held its line was
-rewritten and the line is gone.
+because its mutant does not build, row 8 because the state-word replay of
+chd_cmd_decode that held its line was rewritten and the line is gone, and
+row 22 because the per-point offsets of chd_rast_setup_edge that held its line
+are now formed after rast's primitive queue.
 
 The named test did not reach some rows as drawn. These rows name the test
 that kills them:

@@ -32,6 +32,7 @@ be/chd_rast.v
 be/chd_rast_block.v
 be/chd_rast_delay.v
 be/chd_rast_mul.v
+be/chd_rast_multiples.v
 be/chd_rast_quad.v
 be/chd_rast_setup.v
 be/chd_rast_setup_depth.v

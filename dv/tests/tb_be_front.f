@@ -12,6 +12,7 @@
 ../../rtl/be/chd_pfetch.v
 ../../rtl/be/chd_rast_delay.v
 ../../rtl/be/chd_rast_mul.v
+../../rtl/be/chd_rast_multiples.v
 ../../rtl/be/chd_rast_setup.v
 ../../rtl/be/chd_rast_setup_depth.v
 ../../rtl/be/chd_rast_setup_edge.v

@@ -70,14 +70,10 @@ module chd_rast (
   localparam COEF_W = 23;
   localparam COEF3_W = COEF_W + 2;
   localparam EDGE_ACC_W = 46;
-  localparam SO_W = 34;
   localparam GX_W = 41;
   localparam GX3_W = GX_W + 2;
   localparam DEPTH_ACC_W = 54;
-  localparam DO_W = 48;
   localparam ZRISE_W = 50;
-  localparam POINTS = QUAD_PIXELS * SAMPLES;
-  localparam CENTERS = 2 * QUAD_PIXELS;
   localparam CLIP_W = TILE_SHIFT;
   localparam BOX_W = 4 * CLIP_W;
   localparam AXIS_W = (PIXEL_BLOCKS_PER_AXIS > 1) ? $clog2(PIXEL_BLOCKS_PER_AXIS) : 1;
@@ -86,8 +82,8 @@ module chd_rast (
   localparam IN_W = 2 + PRIM_ID_W + RECORD_W + STATE_W + TILE_W + RT_W;
   localparam TILE_DEPTH = 8;
   localparam PRIM_DEPTH = 4;
-  localparam PRIM_W = 3 * (2 * COEF_W + 2 * COEF3_W) + 2 * (GX_W + GX3_W) + 3 * POINTS * SO_W +
-      CENTERS * SO_W + POINTS * DO_W + FP32_W + BOX_W + 2 * CLIP_W + PRIM_ID_W + SR_USED_W + 64 + 1;
+  localparam PRIM_W = 3 * (2 * COEF_W + 2 * COEF3_W) + 2 * (GX_W + GX3_W) + FP32_W + BOX_W +
+      2 * CLIP_W + PRIM_ID_W + SR_USED_W + 64 + 1;
   localparam LANE_OUT_W = 1 + 2 * QUAD_COORD_W + QUAD_COVERAGE_W + QUAD_DEPTHS_W + QUAD_BARY_W;
   localparam OUT_W = 2 + TILE_W + RT_W + LANES * LANE_OUT_W + PRIM_ID_W + SR_USED_W + 64 + 1;
 
@@ -256,9 +252,6 @@ module chd_rast (
   wire [BOX_W-1:0] setup_box;
   wire setup_box_empty;
   wire [2*CLIP_W-1:0] setup_clip;
-  wire [3*POINTS*SO_W-1:0] setup_so;
-  wire [CENTERS*SO_W-1:0] setup_pc;
-  wire [POINTS*DO_W-1:0] setup_do;
   wire [FP32_W-1:0] setup_rarea;
   wire setup_idle;
 
@@ -310,9 +303,6 @@ module chd_rast (
       .out_box         (setup_box),
       .out_box_empty   (setup_box_empty),
       .out_clip        (setup_clip),
-      .out_so          (setup_so),
-      .out_pc          (setup_pc),
-      .out_do          (setup_do),
       .out_rarea       (setup_rarea),
       .idle            (setup_idle)
   );
@@ -330,9 +320,6 @@ module chd_rast (
   wire [GX3_W-1:0] prim_gx3;
   wire [GX_W-1:0] prim_gy;
   wire [GX3_W-1:0] prim_gy3;
-  wire [3*POINTS*SO_W-1:0] prim_so;
-  wire [CENTERS*SO_W-1:0] prim_pc;
-  wire [POINTS*DO_W-1:0] prim_do;
   wire [FP32_W-1:0] prim_rarea;
   wire [BOX_W-1:0] prim_box;
   wire [2*CLIP_W-1:0] prim_clip;
@@ -362,9 +349,6 @@ module chd_rast (
         setup_gx3,
         setup_gy,
         setup_gy3,
-        setup_so,
-        setup_pc,
-        setup_do,
         setup_rarea,
         setup_box,
         setup_clip,
@@ -384,9 +368,6 @@ module chd_rast (
         prim_gx3,
         prim_gy,
         prim_gy3,
-        prim_so,
-        prim_pc,
-        prim_do,
         prim_rarea,
         prim_box,
         prim_clip,
@@ -525,9 +506,6 @@ module chd_rast (
       .prim_gx3        (prim_gx3),
       .prim_gy         (prim_gy),
       .prim_gy3        (prim_gy3),
-      .prim_so         (prim_so),
-      .prim_pc         (prim_pc),
-      .prim_do         (prim_do),
       .prim_rarea      (prim_rarea),
       .prim_box        (prim_box),
       .prim_clip       (prim_clip),

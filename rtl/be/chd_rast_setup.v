@@ -41,9 +41,6 @@ module chd_rast_setup (
     out_box,
     out_box_empty,
     out_clip,
-    out_so,
-    out_pc,
-    out_do,
     out_rarea,
     idle
 );
@@ -62,13 +59,10 @@ module chd_rast_setup (
   localparam COEF_W = 23;
   localparam COEF3_W = COEF_W + 2;
   localparam EDGE_ACC_W = 46;
-  localparam SO_W = 34;
   localparam GX_W = 41;
   localparam GX3_W = GX_W + 2;
   localparam DEPTH_ACC_W = 54;
-  localparam DO_W = 48;
   localparam ZRISE_W = 50;
-  localparam POINTS = QUAD_PIXELS * SAMPLES;
   localparam CLIP_W = TILE_SHIFT;
   localparam BOX_W = 4 * CLIP_W;
   localparam RT_SIZE_LSB_H = 16;
@@ -121,9 +115,6 @@ module chd_rast_setup (
   output wire [BOX_W-1:0] out_box;
   output wire out_box_empty;
   output wire [2*CLIP_W-1:0] out_clip;
-  output wire [3*POINTS*SO_W-1:0] out_so;
-  output wire [2*QUAD_PIXELS*SO_W-1:0] out_pc;
-  output wire [POINTS*DO_W-1:0] out_do;
   output wire [FP32_W-1:0] out_rarea;
   output wire idle;
 
@@ -204,7 +195,6 @@ module chd_rast_setup (
   wire [GX3_W-1:0] gy3_s18;
   wire [ZRISE_W-1:0] zrise_s18;
   wire [ZRISE_W-1:0] zfall_s18;
-  wire [POINTS*DO_W-1:0] do_s18;
   wire [3*EDGE_ACC_W-1:0] n_tile_s18;
   wire [3*COEF_W-1:0] a_s18;
   wire [3*COEF3_W-1:0] a3_s18;
@@ -212,8 +202,6 @@ module chd_rast_setup (
   wire [3*COEF3_W-1:0] b3_s18;
   wire [3*EDGE_ACC_W-1:0] rise_s18;
   wire [3*EDGE_ACC_W-1:0] fall_s18;
-  wire [3*POINTS*SO_W-1:0] so_s18;
-  wire [2*QUAD_PIXELS*SO_W-1:0] pc_s18;
   wire [BOX_W-1:0] box_s18;
   wire box_empty_s18;
   wire [2*CLIP_W-1:0] clip_s18;
@@ -240,8 +228,7 @@ module chd_rast_setup (
       .out_gy(gy_s18),
       .out_gy3(gy3_s18),
       .out_zrise(zrise_s18),
-      .out_zfall(zfall_s18),
-      .out_do(do_s18)
+      .out_zfall(zfall_s18)
   );
 
   chd_rast_setup_edge #(
@@ -264,8 +251,6 @@ module chd_rast_setup (
       .out_b3(b3_s18),
       .out_rise(rise_s18),
       .out_fall(fall_s18),
-      .out_so(so_s18),
-      .out_pc(pc_s18),
       .out_box(box_s18),
       .out_box_empty(box_empty_s18),
       .out_clip(clip_s18)
@@ -318,8 +303,8 @@ module chd_rast_setup (
 
   // output register and spare
   localparam OUT_W = 2 + PRIM_ID_W + 1 + SR_USED_W + 64 + FP32_W + 7 + DEPTH_ACC_W + 2 * GX_W +
-      2 * GX3_W + 2 * ZRISE_W + POINTS * DO_W + 9 * EDGE_ACC_W + 6 * COEF_W + 6 * COEF3_W +
-      3 * POINTS * SO_W + 2 * QUAD_PIXELS * SO_W + BOX_W + 1 + 2 * CLIP_W;
+      2 * GX3_W + 2 * ZRISE_W + 9 * EDGE_ACC_W + 6 * COEF_W + 6 * COEF3_W +
+      BOX_W + 1 + 2 * CLIP_W;
 
   wire [OUT_W-1:0] bundle_s18 = {
     kind_s18,
@@ -336,7 +321,6 @@ module chd_rast_setup (
     gy3_s18,
     zrise_s18,
     zfall_s18,
-    do_s18,
     n_tile_s18,
     a_s18,
     a3_s18,
@@ -344,8 +328,6 @@ module chd_rast_setup (
     b3_s18,
     rise_s18,
     fall_s18,
-    so_s18,
-    pc_s18,
     box_s18,
     box_empty_s18,
     clip_s18
@@ -381,7 +363,6 @@ module chd_rast_setup (
     out_gy3,
     out_zrise,
     out_zfall,
-    out_do,
     out_n_tile,
     out_a,
     out_a3,
@@ -389,8 +370,6 @@ module chd_rast_setup (
     out_b3,
     out_rise,
     out_fall,
-    out_so,
-    out_pc,
     out_box,
     out_box_empty,
     out_clip

@@ -14,8 +14,7 @@ module chd_rast_setup_depth (
     out_gy,
     out_gy3,
     out_zrise,
-    out_zfall,
-    out_do
+    out_zfall
 );
 
   parameter TILE_SIZE = 32;
@@ -32,10 +31,8 @@ module chd_rast_setup_depth (
   localparam GX_W = 41;
   localparam GX3_W = GX_W + 2;
   localparam DEPTH_ACC_W = 54;
-  localparam DO_W = 48;
   localparam ZRISE_W = 50;
   localparam ZT_W = 48;
-  localparam POINTS = QUAD_PIXELS * SAMPLES;
   localparam ORIGIN_PAD = MUL_W - TILE_COORD_W - TILE_SHIFT - FIX_FRAC;
 
   input wire clk;
@@ -56,39 +53,6 @@ module chd_rast_setup_depth (
   output wire [GX3_W-1:0] out_gy3;
   output wire [ZRISE_W-1:0] out_zrise;
   output wire [ZRISE_W-1:0] out_zfall;
-  output wire [POINTS*DO_W-1:0] out_do;
-
-  // sample offsets in sixteenths of a pixel from the quad's top-left corner, point = 4p+s at 4x
-  /* verilator lint_off UNUSEDSIGNAL */
-  // constant functions keep integers wider than the offsets
-  function signed [DO_W-1:0] depth_step_x;
-    input integer point;
-    integer offset;
-    begin
-      if (SAMPLES == 1) offset = 8;
-      else if (point % SAMPLES == 0) offset = 6;
-      else if (point % SAMPLES == 1) offset = 14;
-      else if (point % SAMPLES == 2) offset = 2;
-      else offset = 10;
-      offset = offset + 16 * ((point / SAMPLES) % 2);
-      depth_step_x = {{(DO_W - 6) {1'b0}}, offset[5:0]};
-    end
-  endfunction
-
-  function signed [DO_W-1:0] depth_step_y;
-    input integer point;
-    integer offset;
-    begin
-      if (SAMPLES == 1) offset = 8;
-      else if (point % SAMPLES == 0) offset = 2;
-      else if (point % SAMPLES == 1) offset = 6;
-      else if (point % SAMPLES == 2) offset = 10;
-      else offset = 14;
-      offset = offset + 16 * ((point / SAMPLES) / 2);
-      depth_step_y = {{(DO_W - 6) {1'b0}}, offset[5:0]};
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire signed [MUL_W-1:0] tile_px_s0 = $signed(
       {{ORIGIN_PAD{1'b0}}, in_tile_x, {(TILE_SHIFT + FIX_FRAC) {1'b0}}}
@@ -251,7 +215,7 @@ module chd_rast_setup_depth (
       .out_of_range(gy_range_s16)
   );
 
-  // stage 17: plane origin with the rounding half, multiples and per-point products
+  // stage 17: plane origin with the rounding half and multiples
   localparam signed [DEPTH_ACC_W-1:0] ROUND_HALF = 32768;
   localparam signed [ZRISE_W-1:0] ZERO_RISE = 0;
 
@@ -262,16 +226,12 @@ module chd_rast_setup_depth (
   reg signed [GX3_W-1:0] gy3_s17;
   reg signed [ZRISE_W-1:0] zrise_s17;
   reg signed [ZRISE_W-1:0] zfall_s17;
-  reg signed [DO_W-1:0] gx_point_s17[0:POINTS-1];
-  reg signed [DO_W-1:0] gy_point_s17[0:POINTS-1];
 
   // sign-extended copies
   wire signed [ZRISE_W-1:0] gx_rise_wide_s16 = {{(ZRISE_W - GX_W) {gx_s16[GX_W-1]}}, gx_s16};
   wire signed [ZRISE_W-1:0] gy_rise_wide_s16 = {{(ZRISE_W - GX_W) {gy_s16[GX_W-1]}}, gy_s16};
   wire signed [GX3_W-1:0] gx_wide_s16 = {{(GX3_W - GX_W) {gx_s16[GX_W-1]}}, gx_s16};
   wire signed [GX3_W-1:0] gy_wide_s16 = {{(GX3_W - GX_W) {gy_s16[GX_W-1]}}, gy_s16};
-  wire signed [DO_W-1:0] gx_point_wide_s16 = {{(DO_W - GX_W) {gx_s16[GX_W-1]}}, gx_s16};
-  wire signed [DO_W-1:0] gy_point_wide_s16 = {{(DO_W - GX_W) {gy_s16[GX_W-1]}}, gy_s16};
   wire signed [DEPTH_ACC_W-1:0] zt_wide_s16 = {
     {(DEPTH_ACC_W - ZT_W) {zt_fix_s16[ZT_W-1]}}, zt_fix_s16
   };
@@ -283,7 +243,6 @@ module chd_rast_setup_depth (
   wire signed [ZRISE_W-1:0] gx_fall_s16 = gx_s16[GX_W-1] ? gx_block_s16 : ZERO_RISE;
   wire signed [ZRISE_W-1:0] gy_fall_s16 = gy_s16[GX_W-1] ? gy_block_s16 : ZERO_RISE;
 
-  integer point;
   always @(posedge clk) begin
     if (en) begin
       d_tile_s17 <= zt_wide_s16 + ROUND_HALF;
@@ -293,14 +252,10 @@ module chd_rast_setup_depth (
       gy3_s17    <= gy_wide_s16 + (gy_wide_s16 <<< 1);
       zrise_s17  <= gx_rise_s16 + gy_rise_s16;
       zfall_s17  <= gx_fall_s16 + gy_fall_s16;
-      for (point = 0; point < POINTS; point = point + 1) begin
-        gx_point_s17[point] <= gx_point_wide_s16 * depth_step_x(point);
-        gy_point_s17[point] <= gy_point_wide_s16 * depth_step_y(point);
-      end
     end
   end
 
-  // stage 18: per-point depth offsets
+  // stage 18: aligned with the edges
   reg [DEPTH_ACC_W-1:0] d_tile_s18;
   reg [GX_W-1:0] gx_s18;
   reg [GX_W-1:0] gy_s18;
@@ -308,9 +263,7 @@ module chd_rast_setup_depth (
   reg [GX3_W-1:0] gy3_s18;
   reg [ZRISE_W-1:0] zrise_s18;
   reg [ZRISE_W-1:0] zfall_s18;
-  reg [POINTS*DO_W-1:0] do_s18;
 
-  integer point_1;
   always @(posedge clk) begin
     if (en) begin
       d_tile_s18 <= d_tile_s17;
@@ -320,9 +273,6 @@ module chd_rast_setup_depth (
       gy3_s18    <= gy3_s17;
       zrise_s18  <= zrise_s17;
       zfall_s18  <= zfall_s17;
-      for (point_1 = 0; point_1 < POINTS; point_1 = point_1 + 1) begin
-        do_s18[point_1*DO_W+:DO_W] <= gx_point_s17[point_1] + gy_point_s17[point_1];
-      end
     end
   end
 
@@ -333,6 +283,5 @@ module chd_rast_setup_depth (
   assign out_gy3 = gy3_s18;
   assign out_zrise = zrise_s18;
   assign out_zfall = zfall_s18;
-  assign out_do = do_s18;
 
 endmodule

@@ -13,8 +13,6 @@ module chd_rast_setup_edge (
     out_b3,
     out_rise,
     out_fall,
-    out_so,
-    out_pc,
     out_box,
     out_box_empty,
     out_clip
@@ -34,8 +32,6 @@ module chd_rast_setup_edge (
   localparam COEF3_W = COEF_W + 2;
   localparam EDGE_ACC_W = 46;
   localparam MUL_W = 22;
-  localparam SO_W = 34;
-  localparam POINTS = QUAD_PIXELS * SAMPLES;
   localparam PIXEL_W = 13;
   localparam CLIP_W = TILE_SHIFT;
   localparam BOX_W = 4 * CLIP_W;
@@ -61,91 +57,9 @@ module chd_rast_setup_edge (
   output wire [3*COEF3_W-1:0] out_b3;
   output wire [3*EDGE_ACC_W-1:0] out_rise;
   output wire [3*EDGE_ACC_W-1:0] out_fall;
-  output wire [3*POINTS*SO_W-1:0] out_so;
-  output wire [2*QUAD_PIXELS*SO_W-1:0] out_pc;
   output wire [BOX_W-1:0] out_box;
   output wire out_box_empty;
   output wire [2*CLIP_W-1:0] out_clip;
-
-  // sample offsets in 1/256 pixel from the quad's top-left corner, point = 4p+s at 4x
-  /* verilator lint_off UNUSEDSIGNAL */
-  // constant functions keep integers wider than the offsets
-  function [9:0] sample_x;
-    input integer point;
-    integer offset;
-    begin
-      if (SAMPLES == 1) offset = 128;
-      else if (point % SAMPLES == 0) offset = 96;
-      else if (point % SAMPLES == 1) offset = 224;
-      else if (point % SAMPLES == 2) offset = 32;
-      else offset = 160;
-      offset   = offset + 256 * ((point / SAMPLES) % 2);
-      sample_x = offset[9:0];
-    end
-  endfunction
-
-  function [9:0] sample_y;
-    input integer point;
-    integer offset;
-    begin
-      if (SAMPLES == 1) offset = 128;
-      else if (point % SAMPLES == 0) offset = 32;
-      else if (point % SAMPLES == 1) offset = 96;
-      else if (point % SAMPLES == 2) offset = 160;
-      else offset = 224;
-      offset   = offset + 256 * ((point / SAMPLES) / 2);
-      sample_y = offset[9:0];
-    end
-  endfunction
-
-  // pixel centres in 1/256 pixel from the quad's top-left corner
-  function [9:0] center_x;
-    input integer pixel;
-    integer offset;
-    begin
-      offset   = 256 * (pixel % 2) + 128;
-      center_x = offset[9:0];
-    end
-  endfunction
-
-  function [9:0] center_y;
-    input integer pixel;
-    integer offset;
-    begin
-      offset   = 256 * (pixel / 2) + 128;
-      center_y = offset[9:0];
-    end
-  endfunction
-
-  // the same as multipliers of the datapath widths, the depth ones in sixteenths
-  function signed [SO_W-1:0] edge_step_x;
-    input integer point;
-    begin
-      edge_step_x = {{(SO_W - 10) {1'b0}}, sample_x(point)};
-    end
-  endfunction
-
-  function signed [SO_W-1:0] edge_step_y;
-    input integer point;
-    begin
-      edge_step_y = {{(SO_W - 10) {1'b0}}, sample_y(point)};
-    end
-  endfunction
-
-  function signed [SO_W-1:0] center_step_x;
-    input integer pixel;
-    begin
-      center_step_x = {{(SO_W - 10) {1'b0}}, center_x(pixel)};
-    end
-  endfunction
-
-  function signed [SO_W-1:0] center_step_y;
-    input integer pixel;
-    begin
-      center_step_y = {{(SO_W - 10) {1'b0}}, center_y(pixel)};
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam signed [EDGE_ACC_W-1:0] ZERO_EDGE = 0;
 
@@ -354,7 +268,7 @@ module chd_rast_setup_edge (
     end
   end
 
-  // stage 16: block corner offsets, per-point products, box relative to the tile
+  // stage 16: block corner offsets, box relative to the tile
   reg [2:0] top_left_s16;
   reg signed [COEF_W-1:0] a_s16[0:2];
   reg signed [COEF_W-1:0] b_s16[0:2];
@@ -362,10 +276,6 @@ module chd_rast_setup_edge (
   reg signed [COEF3_W-1:0] b3_s16[0:2];
   reg signed [EDGE_ACC_W-1:0] rise_s16[0:2];
   reg signed [EDGE_ACC_W-1:0] fall_s16[0:2];
-  reg signed [SO_W-1:0] a_point_s16[0:3*POINTS-1];
-  reg signed [SO_W-1:0] b_point_s16[0:3*POINTS-1];
-  reg signed [SO_W-1:0] a_center_s16[0:2*QUAD_PIXELS-1];
-  reg signed [SO_W-1:0] b_center_s16[0:2*QUAD_PIXELS-1];
   reg [BOX_W-1:0] box_s16;
   reg box_empty_s16;
   reg [2*CLIP_W-1:0] clip_s16;
@@ -380,18 +290,6 @@ module chd_rast_setup_edge (
   wire signed [PIXEL_W-1:0] rel_bottom_s15 = bottom_s15 - tile_top_s15;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire signed [SO_W-1:0] a_point_wide_s15[0:2];
-  wire signed [SO_W-1:0] b_point_wide_s15[0:2];
-
-  generate
-    for (v = 0; v < 3; v = v + 1) begin : g_point_coef
-      assign a_point_wide_s15[v] = {{(SO_W - COEF_W) {a_s15[v][COEF_W-1]}}, a_s15[v]};
-      assign b_point_wide_s15[v] = {{(SO_W - COEF_W) {b_s15[v][COEF_W-1]}}, b_s15[v]};
-    end
-  endgenerate
-
-  integer p;
-  integer point_2;
   integer e_2;
   always @(posedge clk) begin
     if (en) begin
@@ -403,16 +301,6 @@ module chd_rast_setup_edge (
         b3_s16[e_2] <= b3_s15[e_2];
         rise_s16[e_2] <= a_rise_s15[e_2] + b_rise_s15[e_2];
         fall_s16[e_2] <= a_fall_s15[e_2] + b_fall_s15[e_2];
-        for (point_2 = 0; point_2 < POINTS; point_2 = point_2 + 1) begin
-          a_point_s16[e_2*POINTS+point_2] <= a_point_wide_s15[e_2] * edge_step_x(point_2);
-          b_point_s16[e_2*POINTS+point_2] <= b_point_wide_s15[e_2] * edge_step_y(point_2);
-        end
-      end
-      for (p = 0; p < QUAD_PIXELS; p = p + 1) begin
-        a_center_s16[p] <= a_point_wide_s15[0] * center_step_x(p);
-        b_center_s16[p] <= b_point_wide_s15[0] * center_step_y(p);
-        a_center_s16[QUAD_PIXELS+p] <= a_point_wide_s15[2] * center_step_x(p);
-        b_center_s16[QUAD_PIXELS+p] <= b_point_wide_s15[2] * center_step_y(p);
       end
       box_s16 <= {
         rel_y_hi_s15[CLIP_W-1:0],
@@ -425,7 +313,7 @@ module chd_rast_setup_edge (
     end
   end
 
-  // stage 17: per-point edge offsets; the top-left rule moves to the edge value
+  // stage 17: held for the origin products
   reg [2:0] top_left_s17;
   reg [3*COEF_W-1:0] a_s17;
   reg [3*COEF_W-1:0] b_s17;
@@ -433,15 +321,11 @@ module chd_rast_setup_edge (
   reg [3*COEF3_W-1:0] b3_s17;
   reg [3*EDGE_ACC_W-1:0] rise_s17;
   reg [3*EDGE_ACC_W-1:0] fall_s17;
-  reg [3*POINTS*SO_W-1:0] so_s17;
-  reg [2*QUAD_PIXELS*SO_W-1:0] pc_s17;
   reg [BOX_W-1:0] box_s17;
   reg box_empty_s17;
   reg [2*CLIP_W-1:0] clip_s17;
 
-  integer point_3;
   integer e_3;
-  integer p_1;
   always @(posedge clk) begin
     if (en) begin
       top_left_s17 <= top_left_s16;
@@ -452,14 +336,6 @@ module chd_rast_setup_edge (
         b3_s17[e_3*COEF3_W+:COEF3_W] <= b3_s16[e_3];
         rise_s17[e_3*EDGE_ACC_W+:EDGE_ACC_W] <= rise_s16[e_3];
         fall_s17[e_3*EDGE_ACC_W+:EDGE_ACC_W] <= fall_s16[e_3];
-        for (point_3 = 0; point_3 < POINTS; point_3 = point_3 + 1) begin
-          so_s17[(e_3*POINTS+point_3)*SO_W+:SO_W] <= a_point_s16[e_3*POINTS+point_3] +
-              b_point_s16[e_3*POINTS+point_3];
-        end
-      end
-      for (p_1 = 0; p_1 < 2 * QUAD_PIXELS; p_1 = p_1 + 1) begin
-        pc_s17[p_1*SO_W+:SO_W] <= a_center_s16[p_1] + b_center_s16[p_1] +
-            {{(SO_W - 1) {1'b0}}, ~top_left_s16[(p_1<QUAD_PIXELS)?0 : 2]};
       end
       box_s17 <= box_s16;
       box_empty_s17 <= box_empty_s16;
@@ -489,8 +365,6 @@ module chd_rast_setup_edge (
   reg [3*COEF3_W-1:0] b3_s18;
   reg [3*EDGE_ACC_W-1:0] rise_s18;
   reg [3*EDGE_ACC_W-1:0] fall_s18;
-  reg [3*POINTS*SO_W-1:0] so_s18;
-  reg [2*QUAD_PIXELS*SO_W-1:0] pc_s18;
   reg [BOX_W-1:0] box_s18;
   reg box_empty_s18;
   reg [2*CLIP_W-1:0] clip_s18;
@@ -508,8 +382,6 @@ module chd_rast_setup_edge (
       b3_s18 <= b3_s17;
       rise_s18 <= rise_s17;
       fall_s18 <= fall_s17;
-      so_s18 <= so_s17;
-      pc_s18 <= pc_s17;
       box_s18 <= box_s17;
       box_empty_s18 <= box_empty_s17;
       clip_s18 <= clip_s17;
@@ -523,8 +395,6 @@ module chd_rast_setup_edge (
   assign out_b3 = b3_s18;
   assign out_rise = rise_s18;
   assign out_fall = fall_s18;
-  assign out_so = so_s18;
-  assign out_pc = pc_s18;
   assign out_box = box_s18;
   assign out_box_empty = box_empty_s18;
   assign out_clip = clip_s18;
