@@ -24,20 +24,25 @@ be/chd_blend.v
 be/chd_blend_bank.v
 be/chd_blend_sample.v
 be/chd_order.v
+be/chd_order_bank.v
 be/chd_order_list.v
 be/chd_order_pick.v
 be/chd_pfetch.v
 be/chd_pfetch_cache.v
+be/chd_pfetch_read.v
 be/chd_rast.v
+be/chd_rast_bary.v
 be/chd_rast_block.v
 be/chd_rast_delay.v
 be/chd_rast_mul.v
 be/chd_rast_multiples.v
+be/chd_rast_offsets.v
 be/chd_rast_quad.v
 be/chd_rast_setup.v
 be/chd_rast_setup_depth.v
 be/chd_rast_setup_edge.v
 be/chd_walk.v
+be/chd_walk_ids.v
 be/chd_walk_iter.v
 be/chd_wb.v
 be/chd_wb_beat.v

@@ -8,11 +8,15 @@
 ../../rtl/fp/chd_fp_f2i.v
 ../../rtl/be/chd_walk_iter.v
 ../../rtl/be/chd_walk.v
+../../rtl/be/chd_walk_ids.v
 ../../rtl/be/chd_pfetch_cache.v
 ../../rtl/be/chd_pfetch.v
+../../rtl/be/chd_pfetch_read.v
+../../rtl/be/chd_rast_bary.v
 ../../rtl/be/chd_rast_delay.v
 ../../rtl/be/chd_rast_mul.v
 ../../rtl/be/chd_rast_multiples.v
+../../rtl/be/chd_rast_offsets.v
 ../../rtl/be/chd_rast_setup.v
 ../../rtl/be/chd_rast_setup_depth.v
 ../../rtl/be/chd_rast_setup_edge.v

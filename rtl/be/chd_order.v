@@ -72,7 +72,6 @@ module chd_order (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam BANKS = 2;
-  localparam BANK_TAGS = TAGS / BANKS;
   localparam BANK_TAG_W = TAG_W - 1;
   localparam LIST_POS_W = 2 * QUAD_COORD_W;
   localparam BLEND_CONST_W = 64;
@@ -80,10 +79,6 @@ module chd_order (
   localparam SHADER_COORD_W = 11;
   localparam QUEUE_DEPTH = 4;
   localparam LEVEL_W = $clog2(QUEUE_DEPTH) + 1;
-  localparam [LEVEL_W-1:0] QUEUE_ROOM = QUEUE_DEPTH;
-  localparam FAULT_DEPTH = 2;
-  localparam FAULT_LEVEL_W = $clog2(FAULT_DEPTH) + 1;
-  localparam [FAULT_LEVEL_W-1:0] FAULT_ROOM = FAULT_DEPTH;
   localparam [15:0] NO_PRIM = 16'hFFFF;
 
   // abort cycles before missing responses are given up
@@ -179,18 +174,10 @@ module chd_order (
   wire [BANKS-1:0] issue_valid;
   wire [BANKS*LIST_POS_W-1:0] issue_pos;
   wire [BANKS-1:0] rsp_valid;
-  wire [BANKS*BANK_TAG_W-1:0] rsp_tag;
-  wire [BANKS-1:0] rsp_s1_valid;
-  wire [BANKS*BANK_TAG_W-1:0] rsp_s1_tag;
-  wire [BANKS-1:0] rsp_s1_accept;
-  wire [BANKS-1:0] rsp_s1_timeout;
-  wire [BANKS-1:0] retire_enable;
   wire [BANKS-1:0] retire_valid;
-  wire [BANKS*BANK_TAG_W-1:0] retire_tag;
   wire [BANKS-1:0] retire_s1_valid;
   wire [BANKS-1:0] retire_s1_nocover;
   wire [BANKS*BANK_TAG_W-1:0] retire_s1_tag;
-  wire [BANKS-1:0] fault_room;
   wire [BANKS-1:0] drained;
 
   // issue: every quad of the beat needs a tag of its bank and room on its lane
@@ -387,14 +374,14 @@ module chd_order (
     end
   end
 
-  // per-bank response pick, colour array, context array and retire
-  wire [BANKS-1:0] fault_push;
-  wire [BANKS*FAULT_W-1:0] fault_push_data;
+  // banks: response pick, colour and context arrays, lists and retire queue
   wire [BANKS-1:0] fault_valid;
   wire [BANKS-1:0] fault_pop;
   wire [BANKS*FAULT_W-1:0] fault_data;
   /* verilator lint_off UNUSEDSIGNAL */
-  // room for faults and retires is reserved ahead, so these pushes never wait
+  // room for faults and retires is reserved ahead, so these pushes never wait and only the
+  // checker reads them
+  wire [BANKS-1:0] fault_push;
   wire [BANKS-1:0] fault_push_ready;
   wire [BANKS-1:0] retire_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -404,150 +391,39 @@ module chd_order (
 
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
-      // response pick, alternating between lanes
-      wire [LANES-1:0] valid = queue_valid[b*LANES+:LANES];
-      wire [FAULT_LEVEL_W-1:0] fault_level;
-      wire pick_lane;
-      /* verilator lint_off UNUSEDSIGNAL */
-      // the bank bit of the tag is known from the queue
-      wire [RESPONSE_W-1:0] picked;
-      /* verilator lint_on UNUSEDSIGNAL */
-      reg [RESULT_W-1:0] rsp_s1_result;
-
-      if (LANES > 1) begin : g_two
-        reg last_lane;
-        assign pick_lane = valid[1] & (~valid[0] | ~last_lane);
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            last_lane <= 1'b0;
-          end else if (rsp_valid[b]) begin
-            last_lane <= pick_lane;
-          end
-        end
-      end else begin : g_one
-        assign pick_lane = 1'b0;
-      end
-
-      assign picked = queue_data[(b*LANES+pick_lane)*RESPONSE_W+:RESPONSE_W];
-      assign fault_room[b] = (fault_level + rsp_s1_valid[b]) < FAULT_ROOM;
-      assign rsp_valid[b] = (|valid) & fault_room[b];
-      assign rsp_tag[b*BANK_TAG_W+:BANK_TAG_W] = picked[RESPONSE_W-1-:BANK_TAG_W];
-
-      for (l = 0; l < LANES; l = l + 1) begin : g_pop
-        assign queue_pop[b*LANES+l] = rsp_valid[b] & (pick_lane == l);
-      end
-
-      always @(posedge clk) begin
-        if (rsp_valid[b]) rsp_s1_result <= picked[RESULT_W-1:0];
-      end
-
-      // a response for a tag that is not outstanding
-      assign fault_push[b] = rsp_s1_valid[b] & ~rsp_s1_accept[b];
-      assign fault_push_data[b*FAULT_W+:FAULT_W] = {rsp_s1_tag[b*BANK_TAG_W+:BANK_TAG_W], b[0]};
-
-      chd_fifo #(
-          .WIDTH(FAULT_W),
-          .DEPTH(FAULT_DEPTH)
-      ) u_fault_queue (
-          .clk(clk),
-          .rst_n(rst_n),
-          .flush(1'b0),
-          .push_valid(fault_push[b]),
-          .push_ready(fault_push_ready[b]),
-          .push_data(fault_push_data[b*FAULT_W+:FAULT_W]),
-          .pop_valid(fault_valid[b]),
-          .pop_ready(fault_pop[b]),
-          .pop_data(fault_data[b*FAULT_W+:FAULT_W]),
-          .level(fault_level)
-      );
-
-      // colour array, written when an accepted response leaves stage 1
-      wire [ RESULT_W-1:0] retire_result;
-      wire [CONTEXT_W-1:0] retire_context;
-
-      chd_ram_1r1w #(
-          .WIDTH(RESULT_W),
-          .DEPTH(BANK_TAGS),
-          .LANE_WIDTH(RESULT_W)
-      ) u_color (
-          .clk(clk),
-          .wr_en(rsp_s1_valid[b] & rsp_s1_accept[b] & ~rsp_s1_timeout[b]),
-          .wr_addr(rsp_s1_tag[b*BANK_TAG_W+:BANK_TAG_W]),
-          .wr_data(rsp_s1_result),
-          .wr_mask(1'b1),
-          .rd_en(retire_valid[b]),
-          .rd_addr(retire_tag[b*BANK_TAG_W+:BANK_TAG_W]),
-          .rd_data(retire_result)
-      );
-
-      // context array, written at issue
-      chd_ram_1r1w #(
-          .WIDTH(CONTEXT_W),
-          .DEPTH(BANK_TAGS),
-          .LANE_WIDTH(CONTEXT_W)
-      ) u_context (
-          .clk(clk),
-          .wr_en(issue_valid[b]),
-          .wr_addr(alloc_tag[b*BANK_TAG_W+:BANK_TAG_W]),
-          .wr_data(bank_context[b*CONTEXT_W+:CONTEXT_W]),
-          .wr_mask(1'b1),
-          .rd_en(retire_valid[b]),
-          .rd_addr(retire_tag[b*BANK_TAG_W+:BANK_TAG_W]),
-          .rd_data(retire_context)
-      );
-
-      chd_order_list #(
+      chd_order_bank #(
           .TILE_SIZE(TILE_SIZE),
           .PASS_PRIMS(PASS_PRIMS),
           .SAMPLES(SAMPLES),
-          .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
-      ) u_list (
+          .QUADS_PER_CLOCK(QUADS_PER_CLOCK),
+          .BANK(b)
+      ) u_bank (
           .clk(clk),
           .rst_n(rst_n),
+          .time_limit(timed_out),
+          .queue_valid(queue_valid[b*LANES+:LANES]),
+          .queue_pop(queue_pop[b*LANES+:LANES]),
+          .queue_data(queue_data[b*LANES*RESPONSE_W+:LANES*RESPONSE_W]),
           .alloc_valid(alloc_valid[b]),
           .alloc_tag(alloc_tag[b*BANK_TAG_W+:BANK_TAG_W]),
           .issue_valid(issue_valid[b]),
           .issue_pos(issue_pos[b*LIST_POS_W+:LIST_POS_W]),
+          .issue_context(bank_context[b*CONTEXT_W+:CONTEXT_W]),
           .rsp_valid(rsp_valid[b]),
-          .rsp_tag(rsp_tag[b*BANK_TAG_W+:BANK_TAG_W]),
-          .time_limit(timed_out),
-          .rsp_s1_valid(rsp_s1_valid[b]),
-          .rsp_s1_tag(rsp_s1_tag[b*BANK_TAG_W+:BANK_TAG_W]),
-          .rsp_s1_accept(rsp_s1_accept[b]),
-          .rsp_s1_timeout(rsp_s1_timeout[b]),
-          .retire_enable(retire_enable[b]),
+          .fault_push(fault_push[b]),
+          .fault_push_ready(fault_push_ready[b]),
+          .fault_valid(fault_valid[b]),
+          .fault_pop(fault_pop[b]),
+          .fault_data(fault_data[b*FAULT_W+:FAULT_W]),
           .retire_valid(retire_valid[b]),
-          .retire_tag(retire_tag[b*BANK_TAG_W+:BANK_TAG_W]),
           .retire_s1_valid(retire_s1_valid[b]),
           .retire_s1_nocover(retire_s1_nocover[b]),
           .retire_s1_tag(retire_s1_tag[b*BANK_TAG_W+:BANK_TAG_W]),
+          .retire_push_ready(retire_push_ready[b]),
+          .retire_out_valid(retire_out_valid[b]),
+          .retire_out_ready(retire_out_ready[b]),
+          .retire_out_data(retire_out_data[b*RETIRE_W+:RETIRE_W]),
           .drained(drained[b])
-      );
-
-      // retire queue; a quad given up on leaves with no coverage
-      wire [LEVEL_W-1:0] retire_level;
-      wire [CONTEXT_W-1:0] retired = retire_s1_nocover[b] ? {
-        retire_context[CONTEXT_W-1-:1+2*QUAD_COORD_W],
-        {QUAD_COVERAGE_W{1'b0}},
-        retire_context[CONTEXT_W-2-2*QUAD_COORD_W-QUAD_COVERAGE_W:0]
-      } : retire_context;
-
-      assign retire_enable[b] = (retire_level + retire_s1_valid[b]) < QUEUE_ROOM;
-
-      chd_fifo #(
-          .WIDTH(RETIRE_W),
-          .DEPTH(QUEUE_DEPTH)
-      ) u_retire_queue (
-          .clk(clk),
-          .rst_n(rst_n),
-          .flush(1'b0),
-          .push_valid(retire_s1_valid[b]),
-          .push_ready(retire_push_ready[b]),
-          .push_data({retired, retire_result}),
-          .pop_valid(retire_out_valid[b]),
-          .pop_ready(retire_out_ready[b]),
-          .pop_data(retire_out_data[b*RETIRE_W+:RETIRE_W]),
-          .level(retire_level)
       );
     end
   endgenerate

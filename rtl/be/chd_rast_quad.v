@@ -67,9 +67,6 @@ module chd_rast_quad (
   localparam DO_W = 48;
   localparam DEPTH_LOW_W = 27;
   localparam DEPTH_HIGH_W = DEPTH_ACC_W - DEPTH_LOW_W;
-  localparam ODD_W = GX_W + 4;
-  localparam EDGE_ODD_W = COEF_W + 4;
-  localparam ODD_MULTIPLES = (SAMPLES == 1) ? 2 : 8;
   localparam POINTS = QUAD_PIXELS * SAMPLES;
   localparam CENTERS = 2 * QUAD_PIXELS;
   localparam CLIP_W = TILE_SHIFT;
@@ -78,8 +75,8 @@ module chd_rast_quad (
   localparam SLOT_W = (LANES > 1) ? 1 : 2;
   localparam LAST_STAGE = 9;
   localparam TAIL_STAGES = LAST_STAGE - 4;
-  localparam LANE_TAIL_W = QUAD_COVERAGE_W + QUAD_DEPTHS_W + CENTERS + 2 * QUAD_COORD_W;
-  localparam COMMON_TAIL_W = 2 + PRIM_ID_W + SR_USED_W + 64 + 1 + 1;
+  localparam LANE_TAIL_W = QUAD_COVERAGE_W + QUAD_DEPTHS_W + 2 * QUAD_COORD_W;
+  localparam COMMON_TAIL_W = 2 + PRIM_ID_W + SR_USED_W + 64 + 1;
 
   input wire clk;
   input wire rst_n;
@@ -169,84 +166,6 @@ module chd_rast_quad (
     end
   endfunction
 
-  // sample offsets in 1/256 pixel from the quad's top-left corner, point = 4p+s at 4x
-  function integer sample_x;
-    input integer point;
-    begin
-      if (SAMPLES == 1) sample_x = 128;
-      else if (point % SAMPLES == 0) sample_x = 96;
-      else if (point % SAMPLES == 1) sample_x = 224;
-      else if (point % SAMPLES == 2) sample_x = 32;
-      else sample_x = 160;
-      sample_x = sample_x + 256 * ((point / SAMPLES) % 2);
-    end
-  endfunction
-
-  function integer sample_y;
-    input integer point;
-    begin
-      if (SAMPLES == 1) sample_y = 128;
-      else if (point % SAMPLES == 0) sample_y = 32;
-      else if (point % SAMPLES == 1) sample_y = 96;
-      else if (point % SAMPLES == 2) sample_y = 160;
-      else sample_y = 224;
-      sample_y = sample_y + 256 * ((point / SAMPLES) / 2);
-    end
-  endfunction
-
-  // pixel centres in 1/256 pixel from the quad's top-left corner
-  function integer center_x;
-    input integer pixel;
-    begin
-      center_x = 256 * (pixel % 2) + 128;
-    end
-  endfunction
-
-  function integer center_y;
-    input integer pixel;
-    begin
-      center_y = 256 * (pixel / 2) + 128;
-    end
-  endfunction
-
-  // an offset is an odd multiple 2m+1 shifted left, returned as m and as the shift
-  function integer odd_index;
-    input integer offset;
-    integer value;
-    integer bit_index;
-    begin
-      value = offset;
-      for (bit_index = 0; bit_index < 10; bit_index = bit_index + 1) begin
-        if (value % 2 == 0) value = value / 2;
-      end
-      odd_index = (value - 1) / 2;
-    end
-  endfunction
-
-  function integer odd_shift;
-    input integer offset;
-    integer value;
-    integer bit_index;
-    begin
-      value = offset;
-      odd_shift = 0;
-      for (bit_index = 0; bit_index < 10; bit_index = bit_index + 1) begin
-        if (value % 2 == 0) begin
-          value = value / 2;
-          odd_shift = odd_shift + 1;
-        end
-      end
-    end
-  endfunction
-
-  function top_left;
-    input signed [COEF_W-1:0] a;
-    input signed [COEF_W-1:0] b;
-    begin
-      top_left = (a > 0) | ((a == 0) & (b > 0));
-    end
-  endfunction
-
   // stage 0: quad slots of the block inside the primitive's box
   wire en;
   reg started;
@@ -320,7 +239,6 @@ module chd_rast_quad (
   reg [3*EDGE_ACC_W-1:0] qx_s1[0:LANES-1];
   reg [DEPTH_ACC_W-1:0] d_row_s1;
   reg [DEPTH_ACC_W-1:0] gqx_s1[0:LANES-1];
-  reg [1:0] top_left_s1;
   reg [2*CLIP_W-1:0] clip_s1;
   reg [FP32_W-1:0] rarea_s1;
   reg [PRIM_ID_W-1:0] id_s1;
@@ -352,8 +270,6 @@ module chd_rast_quad (
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         gqx_s1[lane] <= depth_step(lane_col[2*lane+:2], prim_gx, prim_gx3);
       end
-      top_left_s1[0] <= top_left(prim_a[0+:COEF_W], prim_b[0+:COEF_W]);
-      top_left_s1[1] <= top_left(prim_a[2*COEF_W+:COEF_W], prim_b[2*COEF_W+:COEF_W]);
       clip_s1        <= prim_clip;
       rarea_s1       <= prim_rarea;
       id_s1          <= prim_id;
@@ -363,108 +279,31 @@ module chd_rast_quad (
     end
   end
 
-  // odd multiples of the coefficients, registered beside stage 1
-  wire [ODD_MULTIPLES*EDGE_ODD_W-1:0] a_odd_s1[0:2];
-  wire [ODD_MULTIPLES*EDGE_ODD_W-1:0] b_odd_s1[0:2];
-  wire [ODD_MULTIPLES*ODD_W-1:0] gx_odd_s1;
-  wire [ODD_MULTIPLES*ODD_W-1:0] gy_odd_s1;
+  // point, centre and depth offsets of the primitive, ready with stage 2
+  wire [3*POINTS*SO_W-1:0] so_s2;
+  wire [ CENTERS*SO_W-1:0] pc_s2;
+  wire [  POINTS*DO_W-1:0] do_s2;
 
-  genvar v;
-  generate
-    for (v = 0; v < 3; v = v + 1) begin : g_edge_odd
-      chd_rast_multiples #(
-          .WIDTH    (COEF_W),
-          .MULTIPLES(ODD_MULTIPLES)
-      ) u_a (
-          .clk          (clk),
-          .en           (en),
-          .in_single    (prim_a[v*COEF_W+:COEF_W]),
-          .in_triple    (prim_a3[v*COEF3_W+:COEF3_W]),
-          .out_multiples(a_odd_s1[v])
-      );
-
-      chd_rast_multiples #(
-          .WIDTH    (COEF_W),
-          .MULTIPLES(ODD_MULTIPLES)
-      ) u_b (
-          .clk          (clk),
-          .en           (en),
-          .in_single    (prim_b[v*COEF_W+:COEF_W]),
-          .in_triple    (prim_b3[v*COEF3_W+:COEF3_W]),
-          .out_multiples(b_odd_s1[v])
-      );
-    end
-  endgenerate
-
-  chd_rast_multiples #(
-      .WIDTH    (GX_W),
-      .MULTIPLES(ODD_MULTIPLES)
-  ) u_gx_odd (
-      .clk          (clk),
-      .en           (en),
-      .in_single    (prim_gx),
-      .in_triple    (prim_gx3),
-      .out_multiples(gx_odd_s1)
+  chd_rast_offsets #(
+      .TILE_SIZE      (TILE_SIZE),
+      .PASS_PRIMS     (PASS_PRIMS),
+      .SAMPLES        (SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) u_offsets (
+      .clk     (clk),
+      .en      (en),
+      .prim_a  (prim_a),
+      .prim_a3 (prim_a3),
+      .prim_b  (prim_b),
+      .prim_b3 (prim_b3),
+      .prim_gx (prim_gx),
+      .prim_gx3(prim_gx3),
+      .prim_gy (prim_gy),
+      .prim_gy3(prim_gy3),
+      .out_so  (so_s2),
+      .out_pc  (pc_s2),
+      .out_do  (do_s2)
   );
-
-  chd_rast_multiples #(
-      .WIDTH    (GX_W),
-      .MULTIPLES(ODD_MULTIPLES)
-  ) u_gy_odd (
-      .clk          (clk),
-      .en           (en),
-      .in_single    (prim_gy),
-      .in_triple    (prim_gy3),
-      .out_multiples(gy_odd_s1)
-  );
-
-  // point, centre and depth offsets, each the sum of a shifted x and y multiple
-  wire [3*POINTS*SO_W-1:0] so_next;
-  wire [ CENTERS*SO_W-1:0] pc_next;
-  wire [  POINTS*DO_W-1:0] do_next;
-
-  genvar i;
-  genvar j;
-  generate
-    for (i = 0; i < POINTS; i = i + 1) begin : g_point_offset
-      localparam X_INDEX = odd_index(sample_x(i));
-      localparam Y_INDEX = odd_index(sample_y(i));
-      localparam X_SHIFT = odd_shift(sample_x(i));
-      localparam Y_SHIFT = odd_shift(sample_y(i));
-
-      for (j = 0; j < 3; j = j + 1) begin : g_edge
-        wire [EDGE_ODD_W-1:0] x_odd = a_odd_s1[j][X_INDEX*EDGE_ODD_W+:EDGE_ODD_W];
-        wire [EDGE_ODD_W-1:0] y_odd = b_odd_s1[j][Y_INDEX*EDGE_ODD_W+:EDGE_ODD_W];
-        wire [SO_W-1:0] x_term = {{(SO_W - EDGE_ODD_W) {x_odd[EDGE_ODD_W-1]}}, x_odd} << X_SHIFT;
-        wire [SO_W-1:0] y_term = {{(SO_W - EDGE_ODD_W) {y_odd[EDGE_ODD_W-1]}}, y_odd} << Y_SHIFT;
-        assign so_next[(j*POINTS+i)*SO_W+:SO_W] = x_term + y_term;
-      end
-
-      // depth offsets are in sixteenths of a pixel
-      wire [ODD_W-1:0] gx_point = gx_odd_s1[X_INDEX*ODD_W+:ODD_W];
-      wire [ODD_W-1:0] gy_point = gy_odd_s1[Y_INDEX*ODD_W+:ODD_W];
-      wire [ DO_W-1:0] gx_term = {{(DO_W - ODD_W) {gx_point[ODD_W-1]}}, gx_point} << (X_SHIFT - 4);
-      wire [ DO_W-1:0] gy_term = {{(DO_W - ODD_W) {gy_point[ODD_W-1]}}, gy_point} << (Y_SHIFT - 4);
-      assign do_next[i*DO_W+:DO_W] = gx_term + gy_term;
-    end
-
-    // the centre sums are multiples of 128, so the top-left bit is ORed in rather than added
-    for (i = 0; i < CENTERS; i = i + 1) begin : g_center_offset
-      localparam PIXEL = i % QUAD_PIXELS;
-      localparam EDGE = (i < QUAD_PIXELS) ? 0 : 2;
-      localparam X_INDEX = odd_index(center_x(PIXEL));
-      localparam Y_INDEX = odd_index(center_y(PIXEL));
-      localparam X_SHIFT = odd_shift(center_x(PIXEL));
-      localparam Y_SHIFT = odd_shift(center_y(PIXEL));
-
-      wire [EDGE_ODD_W-1:0] x_odd = a_odd_s1[EDGE][X_INDEX*EDGE_ODD_W+:EDGE_ODD_W];
-      wire [EDGE_ODD_W-1:0] y_odd = b_odd_s1[EDGE][Y_INDEX*EDGE_ODD_W+:EDGE_ODD_W];
-      wire [SO_W-1:0] x_term = {{(SO_W - EDGE_ODD_W) {x_odd[EDGE_ODD_W-1]}}, x_odd} << X_SHIFT;
-      wire [SO_W-1:0] y_term = {{(SO_W - EDGE_ODD_W) {y_odd[EDGE_ODD_W-1]}}, y_odd} << Y_SHIFT;
-      wire [SO_W-1:0] sum = x_term + y_term;
-      assign pc_next[i*SO_W+:SO_W] = sum | {{(SO_W - 1) {1'b0}}, ~top_left_s1[EDGE/2]};
-    end
-  endgenerate
 
   // stage 2: quad origins
   reg [1:0] kind_s2;
@@ -476,9 +315,6 @@ module chd_rast_quad (
   reg [2*LANES-1:0] col_s2;
   reg [3*EDGE_ACC_W-1:0] nq_s2[0:LANES-1];
   reg [DEPTH_ACC_W-1:0] dq_s2[0:LANES-1];
-  reg [3*POINTS*SO_W-1:0] so_s2;
-  reg [CENTERS*SO_W-1:0] pc_s2;
-  reg [POINTS*DO_W-1:0] do_s2;
   reg [2*CLIP_W-1:0] clip_s2;
   reg [FP32_W-1:0] rarea_s2;
   reg [PRIM_ID_W-1:0] id_s2;
@@ -504,9 +340,6 @@ module chd_rast_quad (
         end
         dq_s2[lane_1] <= d_row_s1 + gqx_s1[lane_1];
       end
-      so_s2          <= so_next;
-      pc_s2          <= pc_next;
-      do_s2          <= do_next;
       clip_s2        <= clip_s1;
       rarea_s2       <= rarea_s1;
       id_s2          <= id_s1;
@@ -619,10 +452,9 @@ module chd_rast_quad (
     end
   end
 
-  // stage 4: coverage, clamped depths, zero edge values
+  // stage 4: coverage and clamped depths
   wire [LANES*QUAD_COVERAGE_W-1:0] coverage_next;
-  wire [LANES*QUAD_DEPTHS_W-1:0] depth_next;
-  wire [LANES*CENTERS-1:0] zero_next;
+  wire [  LANES*QUAD_DEPTHS_W-1:0] depth_next;
 
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_cover
@@ -647,64 +479,34 @@ module chd_rast_quad (
           assign depth_next[l*QUAD_DEPTHS_W+DEPTH_W*k+:DEPTH_W] = {DEPTH_W{1'b0}};
         end
       end
-      for (k = 0; k < CENTERS; k = k + 1) begin : g_zero
-        assign zero_next[l*CENTERS+k] =
-            (center_s3[(l*CENTERS+k)*EDGE_ACC_W+:EDGE_ACC_W] == {EDGE_ACC_W{1'b0}});
-      end
     end
   endgenerate
 
   reg [LANES*QUAD_COVERAGE_W-1:0] coverage_s4;
-  reg [LANES*QUAD_DEPTHS_W-1:0] depth_s4;
-  reg [LANES*CENTERS-1:0] zero_s4;
+  reg [  LANES*QUAD_DEPTHS_W-1:0] depth_s4;
 
   always @(posedge clk) begin
     if (en) begin
       coverage_s4 <= coverage_next;
       depth_s4    <= depth_next;
-      zero_s4     <= zero_next;
     end
   end
 
-  // stages 4 to 9: barycentrics, fmul(i2f(N), |rarea|) with the sign of a zero fixed after
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the face sign goes round the multiplier
-  wire [FP32_W-1:0] rarea_s6;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [FP32_W-1:0] center_f_s6[0:LANES*CENTERS-1];
-  wire [FP32_W-1:0] bary_s9[0:LANES*CENTERS-1];
+  // stages 4 to 9: barycentrics
+  wire [LANES*QUAD_BARY_W-1:0] bary_s9;
 
-  chd_rast_delay #(
-      .WIDTH(FP32_W),
-      .DEPTH(FP_I2F_LATENCY)
-  ) u_rarea_s6 (
-      .clk(clk),
-      .en (en),
-      .in (rarea_s3),
-      .out(rarea_s6)
+  chd_rast_bary #(
+      .TILE_SIZE      (TILE_SIZE),
+      .PASS_PRIMS     (PASS_PRIMS),
+      .SAMPLES        (SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) u_bary (
+      .clk      (clk),
+      .en       (en),
+      .in_center(center_s3),
+      .in_rarea (rarea_s3),
+      .out_bary (bary_s9)
   );
-
-  genvar c;
-  generate
-    for (c = 0; c < LANES * CENTERS; c = c + 1) begin : g_center
-      chd_fp_i2f #(
-          .IN_W(EDGE_ACC_W)
-      ) u_i2f (
-          .clk  (clk),
-          .en   (en),
-          .value(center_s3[c*EDGE_ACC_W+:EDGE_ACC_W]),
-          .y    (center_f_s6[c])
-      );
-
-      chd_fp_mul u_mul (
-          .clk(clk),
-          .en (en),
-          .a  (center_f_s6[c]),
-          .b  ({1'b0, rarea_s6[FP32_W-2:0]}),
-          .y  (bary_s9[c])
-      );
-    end
-  endgenerate
 
   // fields carried to the last stage
   wire [LANES*LANE_TAIL_W-1:0] lane_tail_s9;
@@ -715,7 +517,6 @@ module chd_rast_quad (
   reg [SR_USED_W-1:0] state_s4;
   reg [63:0] blend_const_s4;
   reg late_s4;
-  reg negative_s4;
   reg [2*LANES*QUAD_COORD_W-1:0] position_s4;
 
   always @(posedge clk) begin
@@ -725,7 +526,6 @@ module chd_rast_quad (
       state_s4       <= state_s3;
       blend_const_s4 <= blend_const_s3;
       late_s4        <= late_s3;
-      negative_s4    <= rarea_s3[FP32_W-1];
       position_s4    <= position_s3;
     end
   end
@@ -735,7 +535,6 @@ module chd_rast_quad (
       assign lane_tail_s4[l*LANE_TAIL_W+:LANE_TAIL_W] = {
         coverage_s4[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W],
         depth_s4[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W],
-        zero_s4[l*CENTERS+:CENTERS],
         position_s4[2*l*QUAD_COORD_W+:2*QUAD_COORD_W]
       };
     end
@@ -747,7 +546,7 @@ module chd_rast_quad (
   ) u_tail (
       .clk(clk),
       .en (en),
-      .in ({lane_tail_s4, kind_s4, id_s4, state_s4, blend_const_s4, late_s4, negative_s4}),
+      .in ({lane_tail_s4, kind_s4, id_s4, state_s4, blend_const_s4, late_s4}),
       .out({lane_tail_s9, common_tail_s9})
   );
 
@@ -765,7 +564,6 @@ module chd_rast_quad (
   end
 
   // last stage
-  wire negative_s9 = common_tail_s9[0];
   wire [1:0] kind_s9 = common_tail_s9[COMMON_TAIL_W-1-:2];
   wire [LANES-1:0] lane_valid_s9;
 
@@ -773,25 +571,14 @@ module chd_rast_quad (
     for (l = 0; l < LANES; l = l + 1) begin : g_out_lane
       wire [LANE_TAIL_W-1:0] tail = lane_tail_s9[l*LANE_TAIL_W+:LANE_TAIL_W];
       wire [QUAD_COVERAGE_W-1:0] coverage = tail[LANE_TAIL_W-1-:QUAD_COVERAGE_W];
-      wire [CENTERS-1:0] zero = tail[2*QUAD_COORD_W+:CENTERS];
 
       assign lane_valid_s9[l] = (coverage != {QUAD_COVERAGE_W{1'b0}});
       assign out_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W] = coverage;
-      assign out_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W] = tail[CENTERS+2*QUAD_COORD_W+:QUAD_DEPTHS_W];
+      assign out_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W] = tail[2*QUAD_COORD_W+:QUAD_DEPTHS_W];
       assign out_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W] = tail[0+:QUAD_COORD_W];
       assign out_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W] = tail[QUAD_COORD_W+:QUAD_COORD_W];
 
-      genvar q;
-      for (q = 0; q < QUAD_PIXELS; q = q + 1) begin : g_pixel
-        wire [FP32_W-1:0] b1 = bary_s9[l*CENTERS+QUAD_PIXELS+q];
-        wire [FP32_W-1:0] b2 = bary_s9[l*CENTERS+q];
-        assign out_bary[l*QUAD_BARY_W+64*q+:FP32_W] = {
-          b1[FP32_W-1] | (zero[QUAD_PIXELS+q] & negative_s9), b1[FP32_W-2:0]
-        };
-        assign out_bary[l*QUAD_BARY_W+64*q+32+:FP32_W] = {
-          b2[FP32_W-1] | (zero[q] & negative_s9), b2[FP32_W-2:0]
-        };
-      end
+      assign out_bary[l*QUAD_BARY_W+:QUAD_BARY_W] = bary_s9[l*QUAD_BARY_W+:QUAD_BARY_W];
     end
   endgenerate
 
@@ -801,9 +588,9 @@ module chd_rast_quad (
   assign out_kind = kind_s9;
   assign out_quad_valid = lane_valid_s9;
   assign out_prim = common_tail_s9[COMMON_TAIL_W-3-:PRIM_ID_W];
-  assign out_state = common_tail_s9[2+64+:SR_USED_W];
-  assign out_blend_const = common_tail_s9[2+:64];
-  assign out_late = common_tail_s9[1];
+  assign out_state = common_tail_s9[1+64+:SR_USED_W];
+  assign out_blend_const = common_tail_s9[1+:64];
+  assign out_late = common_tail_s9[0];
 
   assign en = ~valid_s[LAST_STAGE] | ~beat_s9 | out_ready;
   assign idle = ~started & (valid_s == {LAST_STAGE{1'b0}});
