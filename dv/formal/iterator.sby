@@ -1,25 +1,27 @@
+# every set bit of a word visited exactly once, in ascending order, two a clock;
+# k-induction over the harness's stage invariant, so each task is a full proof
 [tasks]
-prove_w16
-prove_w8
-bmc_w64
+prove_w2s2
+prove_w8s1
+prove_w8s2
+prove_w16s2
+prove_w32s1
+prove_w64s2
 
 [options]
-prove_w16: mode prove
-prove_w8: mode prove
-bmc_w64: mode bmc
-bmc_w64: depth 12
+mode prove
+depth 8
 
 [engines]
-prove_w16: abc pdr
-prove_w8: abc pdr
-bmc_w64: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
-read_verilog -formal chd_walk_iter.v
-read_verilog -formal -sv chd_walk_iter_formal.sv
-prove_w16: chparam -set WIDTH 16 -set SLOTS 2 chd_walk_iter_formal
-prove_w8: chparam -set WIDTH 8 -set SLOTS 1 chd_walk_iter_formal
-bmc_w64: chparam -set WIDTH 64 -set SLOTS 2 chd_walk_iter_formal
+prove_w2s2: read_slang -G WIDTH=2 -G SLOTS=2 chd_walk_iter.v chd_walk_iter_formal.sv --top chd_walk_iter_formal
+prove_w8s1: read_slang -G WIDTH=8 -G SLOTS=1 chd_walk_iter.v chd_walk_iter_formal.sv --top chd_walk_iter_formal
+prove_w8s2: read_slang -G WIDTH=8 -G SLOTS=2 chd_walk_iter.v chd_walk_iter_formal.sv --top chd_walk_iter_formal
+prove_w16s2: read_slang -G WIDTH=16 -G SLOTS=2 chd_walk_iter.v chd_walk_iter_formal.sv --top chd_walk_iter_formal
+prove_w32s1: read_slang -G WIDTH=32 -G SLOTS=1 chd_walk_iter.v chd_walk_iter_formal.sv --top chd_walk_iter_formal
+prove_w64s2: read_slang -G WIDTH=64 -G SLOTS=2 chd_walk_iter.v chd_walk_iter_formal.sv --top chd_walk_iter_formal
 prep -top chd_walk_iter_formal
 
 [files]
