@@ -8,6 +8,8 @@ module chd_walk_iter_checker #(
     input logic                           flush,
     input logic                           in_valid,
     input logic                           in_ready,
+    input logic [              WIDTH-1:0] in_word,
+    input logic                           in_marker,
     input logic                           out_valid,
     input logic                           out_ready,
     input logic [SLOTS*$clog2(WIDTH)-1:0] out_index,
@@ -74,6 +76,65 @@ module chd_walk_iter_checker #(
           if (out_index_valid[s]) last_index <= out_index[s*INDEX_W+:INDEX_W];
         end
       end
+    end
+  end
+
+  // a beat before the last of its word carries every slot, and the next one follows at once
+  a_full_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_marker && !out_last |-> out_index_valid == '1);
+  a_no_bubble :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    out_valid && out_ready && !out_last |=> out_valid);
+
+  // every set bit of an accepted word comes out exactly once; empty words leave no beat
+  localparam int ENTRIES = 4;
+  logic [WIDTH-1:0] pending_bits[ENTRIES];
+  logic pending_marker[ENTRIES];
+  logic [1:0] entry_head;
+  logic [1:0] entry_tail;
+  logic [2:0] entry_count;
+  logic [WIDTH-1:0] left_bits;
+
+  always_comb begin
+    left_bits = pending_bits[entry_head];
+    for (int s = 0; s < SLOTS; s++) begin
+      if (out_index_valid[s]) left_bits[out_index[s*INDEX_W+:INDEX_W]] = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_head  <= '0;
+      entry_tail  <= '0;
+      entry_count <= '0;
+    end else if (flush) begin
+      entry_head  <= '0;
+      entry_tail  <= '0;
+      entry_count <= '0;
+    end else begin
+      if (out_valid && out_ready) begin
+        a_entry_known : assert (entry_count != 0);
+        a_marker_kept : assert (out_marker == pending_marker[entry_head]);
+        for (int s = 0; s < SLOTS; s++) begin
+          if (out_index_valid[s]) begin
+            a_bit_once : assert (pending_bits[entry_head][out_index[s*INDEX_W+:INDEX_W]]);
+          end
+        end
+        pending_bits[entry_head] <= left_bits;
+        if (out_last) begin
+          a_word_done : assert (left_bits == '0);
+          entry_head <= entry_head + 1'b1;
+        end
+      end
+      if (in_valid && in_ready && (in_marker || in_word != '0)) begin
+        pending_bits[entry_tail]   <= in_marker ? '0 : in_word;
+        pending_marker[entry_tail] <= in_marker;
+        entry_tail                 <= entry_tail + 1'b1;
+      end
+      entry_count <= entry_count + 3'(in_valid && in_ready && (in_marker || in_word != '0)) -
+          3'(out_valid && out_ready && out_last);
+      a_entries_bounded : assert (entry_count <= 2);
     end
   end
 
