@@ -28,9 +28,14 @@ module chd_bin_checker #(
     input logic be_release_valid,
     input logic be_release_buffer,
     input logic [1:0] bin_free,
-    input logic [1:0] state[0:1]
+    input logic [1:0] state[0:1],
+    input logic fe_fault_report,
+    input logic fault_held,
+    input logic running
 );
 
+  localparam [1:0] BUF_FREE = 2'd0;
+  localparam [1:0] BUF_READY = 2'd2;
   localparam [1:0] BUF_RENDERING = 2'd3;
 
   a_reset_quiet :
@@ -92,6 +97,40 @@ module chd_bin_checker #(
       end
     end
   end
+
+  // each buffer steps from free to binning, ready, rendering and free again; only an abort
+  // frees it early, and every free is reported
+  logic [3:0] states;
+  assign states = {state[1], state[0]};
+
+  for (genvar b = 0; b < 2; b++) begin : g_buffer
+    a_state_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !fe_abort |=> states[2*b+:2] == $past(states[2*b+:2]) ||
+          states[2*b+:2] == $past(states[2*b+:2]) + 2'd1);
+    a_abort_frees :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fe_abort |=> states[2*b+:2] == $past(states[2*b+:2]) || states[2*b+:2] == BUF_FREE);
+    a_free_reported :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      bin_free[b] |-> states[2*b+:2] == BUF_FREE && $past(states[2*b+:2]) != BUF_FREE);
+  end
+
+  // the free buffer in turn is granted at once, and the oldest binned pass is offered at
+  // once unless a fault report is pending
+  a_grant_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setup_grant_valid && bin_grant_ready |-> state[bin_grant_buffer] == BUF_FREE && !fe_abort);
+  a_grant_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && !fe_abort && states[2*next_grant+:2] == BUF_FREE |-> bin_grant_ready);
+  a_offer_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_pass_valid |-> state[fe_pass_buffer] == BUF_READY && !fe_abort);
+  a_offer_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !fe_abort && states[2*next_pass+:2] == BUF_READY && !fault_held && !fe_fault_report |->
+      fe_pass_valid);
 
   c_two_ready :
   cover property (@(posedge clk) fe_pass_valid && !fe_pass_ready && state[~fe_pass_buffer] == 2'd1);
