@@ -1,13 +1,12 @@
-# the order unit's lists never retire a quad ahead of an older quad at its position;
-# bounded proof of 20 cycles from reset at four tags and two positions
-# run from dv/formal: sby -f order.sby (tasks bmc and cover)
+# retire order of the order unit's per-position lists at eight tags and two
+# positions; k-induction over the harness's list invariant, so prove is a full proof
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 20
+prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 20
 
@@ -15,10 +14,8 @@ cover: depth 20
 smtbmc bitwuzla
 
 [script]
-read_verilog -formal -sv -I. chd_order_pick.v chd_order_list.v order_formal.sv
+read_slang -I . -G TAG_BITS=3 -G POS_BITS=1 chd_order_pick.v chd_order_list.v order_formal.sv --top order_formal
 prep -top order_formal
-memory_map
-opt -fast
 
 [files]
 ../../rtl/include/chd_params.vh

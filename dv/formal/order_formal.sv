@@ -1,22 +1,22 @@
-// ordered retire of the order unit's per-position lists, at four tags and two positions
-module order_formal (
-    input wire clk
+// ordered retire of the order unit's per-position lists
+module order_formal #(
+    parameter TAG_BITS = 3,
+    parameter POS_BITS = 1
+) (
+    input wire                clk,
+    input wire                issue_request,
+    input wire [POS_BITS-1:0] issue_pos,
+    input wire                rsp_valid,
+    input wire [TAG_BITS-1:0] rsp_tag,
+    input wire                time_limit,
+    input wire                retire_enable
 );
 
-  localparam TAG_BITS = 2;
-  localparam POS_BITS = 1;
   localparam TAG_COUNT = 1 << TAG_BITS;
+  localparam POS_COUNT = 1 << POS_BITS;
 
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
-
-  // free environment: any issue the allocator allows, any response, any tag
-  (* anyseq *) wire issue_request;
-  (* anyseq *) wire [POS_BITS-1:0] issue_pos;
-  (* anyseq *) wire rsp_valid;
-  (* anyseq *) wire [TAG_BITS-1:0] rsp_tag;
-  (* anyseq *) wire time_limit;
-  (* anyseq *) wire retire_enable;
 
   wire alloc_valid;
   wire [TAG_BITS-1:0] alloc_tag;
@@ -97,10 +97,49 @@ module order_formal (
     end
   end
 
+  // responses the shader may still give: from the issue's second stage to the
+  // first real response accepted
+  reg [TAG_COUNT-1:0] outstanding;
+  reg expect_accept;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= {TAG_COUNT{1'b0}};
+    end else begin
+      if (rsp_s1_valid && rsp_s1_accept && !rsp_s1_timeout) outstanding[rsp_s1_tag] <= 1'b0;
+      if (dut.issue_s1_valid) outstanding[dut.issue_s1_tag] <= 1'b1;
+    end
+    expect_accept <= outstanding[rsp_tag] &&
+        !(rsp_s1_valid && rsp_s1_accept && !rsp_s1_timeout && rsp_s1_tag == rsp_tag);
+  end
+
+  genvar g;
+
+  // clocks with retire enabled in which an answered oldest quad waits and nothing retires
+  localparam RETIRE_BOUND = 2;
+  reg [2:0] retire_wait;
+  wire [POS_COUNT-1:0] head_waits;
+
+  always @(posedge clk) begin
+    if (!rst_n || head_waits == {POS_COUNT{1'b0}} || !retire_enable || retire_valid) begin
+      retire_wait <= 3'd0;
+    end else if (retire_wait != 3'd7) begin
+      retire_wait <= retire_wait + 3'd1;
+    end
+  end
+
+  // the properties
+  always @(posedge clk) begin
+    if (rst_n) assert (retire_wait < RETIRE_BOUND);
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
-      // a new tag is never one still in a list
-      if (issue_valid) assert (!live[alloc_tag]);
+      // a new tag is never one still in a list or one the shader may still answer
+      if (issue_valid) assert (!live[alloc_tag] && !dut.pending[alloc_tag]);
+
+      // a real response is accepted exactly when its tag is outstanding
+      if (rsp_s1_valid && !rsp_s1_timeout) assert (rsp_s1_accept == expect_accept);
 
       // a quad leaves only once answered, and never ahead of an older quad at its position
       if (retire_valid) begin
@@ -108,11 +147,191 @@ module order_formal (
         assert (answered[retire_tag]);
         assert (older[retire_tag] == {TAG_COUNT{1'b0}});
       end
+    end
+  end
 
-      // reached within the depth: an older quad leaves after a younger one at its
-      // position was answered, and an issue links onto a quad leaving in that clock
+  // the lists as they stand once the writes of stage 1 are done
+  wire issue_s1_valid = dut.issue_s1_valid;
+  wire [POS_BITS-1:0] issue_s1_pos = dut.issue_s1_pos;
+  wire [TAG_BITS-1:0] issue_s1_tag = dut.issue_s1_tag;
+  wire issue_s1_linked = dut.issue_s1_linked;
+  wire [TAG_BITS-1:0] issue_s1_prev = dut.issue_s1_prev;
+  wire [POS_BITS-1:0] retire_s1_pos = dut.retire_s1_pos;
+  wire retire_s1_last = dut.retire_s1_last;
+  wire [TAG_BITS-1:0] retire_s1_next = dut.retire_s1_next;
+  wire merge = dut.merge;
+
+  wire in_issue_s1[0:TAG_COUNT-1];
+  reg [POS_COUNT-1:0] list_busy;
+  reg [TAG_BITS-1:0] list_head[0:POS_COUNT-1];
+  reg [TAG_BITS-1:0] list_tail[0:POS_COUNT-1];
+  reg [TAG_BITS-1:0] list_next[0:TAG_COUNT-1];
+  reg [POS_BITS-1:0] list_where[0:TAG_COUNT-1];
+  reg [TAG_COUNT-1:0] listed;
+
+  always @(*) begin
+    for (int p = 0; p < POS_COUNT; p = p + 1) begin
+      list_busy[p] = dut.busy[p];
+      list_head[p] = dut.head[p];
+      list_tail[p] = dut.tail[p];
+    end
+    for (int t = 0; t < TAG_COUNT; t = t + 1) begin
+      list_next[t]  = dut.next[t];
+      list_where[t] = dut.where[t];
+    end
+    listed = dut.inlist;
+    if (issue_s1_valid) begin
+      list_busy[issue_s1_pos] = 1'b1;
+      if (issue_s1_linked) list_next[issue_s1_prev] = issue_s1_tag;
+      else list_head[issue_s1_pos] = issue_s1_tag;
+      list_tail[issue_s1_pos] = issue_s1_tag;
+      list_where[issue_s1_tag] = issue_s1_pos;
+      listed[issue_s1_tag] = 1'b1;
+    end
+    if (retire_s1_valid) begin
+      if (retire_s1_last && !merge) list_busy[retire_s1_pos] = 1'b0;
+      if (merge) list_head[retire_s1_pos] = issue_s1_tag;
+      else if (!retire_s1_last) list_head[retire_s1_pos] = retire_s1_next;
+      listed[retire_s1_tag] = 1'b0;
+    end
+  end
+
+  // live quads per position, and quads directly between two
+  reg [TAG_COUNT-1:0] live_at[0:POS_COUNT-1];
+  always @(*) begin
+    for (int p = 0; p < POS_COUNT; p = p + 1) begin
+      for (int t = 0; t < TAG_COUNT; t = t + 1) live_at[p][t] = live[t] && position[t] == p;
+    end
+  end
+
+  generate
+    for (g = 0; g < POS_COUNT; g = g + 1) begin : g_position
+      assign head_waits[g] = list_busy[g] && answered[list_head[g]] && !in_issue_s1[list_head[g]];
+    end
+  endgenerate
+
+  wire slot_valid = dut.retire_slot_valid;
+  wire [TAG_BITS-1:0] slot_tag = dut.retire_slot_tag;
+  generate
+    for (g = 0; g < TAG_COUNT; g = g + 1) begin : g_tag
+      assign in_issue_s1[g] = issue_s1_valid && issue_s1_tag == g;
+    end
+  endgenerate
+
+  // inductive invariant: the shadow order, the lists, the tags and the picks agree
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < TAG_COUNT; b = b + 1) begin
+        assert (live[b] == listed[b]);
+        if (live[b]) begin
+          assert (list_where[b] == position[b]);
+          assert (dut.held[b]);
+          assert (!older[b][b]);
+          if (!in_issue_s1[b]) begin
+            assert (dut.where[b] == position[b]);
+            assert (answered[b] == dut.returned[b]);
+          end else begin
+            assert (!answered[b]);
+          end
+          for (int a = 0; a < TAG_COUNT; a = a + 1) begin
+            if (older[b][a]) assert (live[a] && position[a] == position[b]);
+            if (a != b && live[a] && position[a] == position[b]) begin
+              assert (older[a][b] != older[b][a]);
+            end
+            if (older[b][a]) assert ((older[a] & ~older[b]) == {TAG_COUNT{1'b0}});
+          end
+          // the next quad of a listed quad is the one directly after it
+          if (list_tail[position[b]] != b) begin
+            assert (live[list_next[b]] && position[list_next[b]] == position[b]);
+            assert (older[list_next[b]][b]);
+            assert ((older[list_next[b]] & ~older[b] & ~(1 << b)) == {TAG_COUNT{1'b0}});
+          end
+        end
+        if (dut.pending[b] || dut.inlist[b]) assert (dut.held[b]);
+        if (dut.ready[b]) begin
+          assert (live[b] && answered[b]);
+          assert (list_busy[position[b]] && list_head[position[b]] == b);
+        end
+      end
+
+      for (int p = 0; p < POS_COUNT; p = p + 1) begin
+        assert (list_busy[p] == (live_at[p] != {TAG_COUNT{1'b0}}));
+        if (list_busy[p]) begin
+          assert (live_at[p][list_head[p]] && older[list_head[p]] == {TAG_COUNT{1'b0}});
+          assert (live_at[p][list_tail[p]]);
+          for (int a = 0; a < TAG_COUNT; a = a + 1) if (live[a]) assert (!older[a][list_tail[p]]);
+        end
+      end
+
+      // an answered oldest quad is queued, so no wake-up is lost
+      for (int p = 0; p < POS_COUNT; p = p + 1) begin
+        if (list_busy[p] && answered[list_head[p]] && !in_issue_s1[list_head[p]]) begin
+          assert (dut.ready[list_head[p]] ||
+                  (retire_s1_valid && !retire_s1_last && retire_s1_next == list_head[p]));
+        end
+      end
+      assert (outstanding == dut.pending);
+
+      // stage 1
+      if (issue_s1_valid) begin
+        assert (!dut.inlist[issue_s1_tag] && !dut.pending[issue_s1_tag]);
+        if (retire_s1_valid && retire_s1_pos == issue_s1_pos && retire_s1_last) assert (merge);
+      end
+      if (retire_s1_valid) begin
+        assert (dut.inlist[retire_s1_tag] && dut.busy[retire_s1_pos]);
+        assert (dut.where[retire_s1_tag] == retire_s1_pos);
+        assert (!(issue_s1_valid && issue_s1_tag == retire_s1_tag));
+      end
+      if (rsp_s1_valid && rsp_s1_accept) begin
+        assert (!in_issue_s1[rsp_s1_tag]);
+        if (dut.rsp_s1_head && live[rsp_s1_tag]) begin
+          assert (list_busy[position[rsp_s1_tag]] && list_head[position[rsp_s1_tag]] == rsp_s1_tag);
+        end
+      end
+
+      // the retire slot holds the oldest quad of its position, answered
+      if (slot_valid) begin
+        assert (live[slot_tag] && answered[slot_tag] && !in_issue_s1[slot_tag]);
+        assert (dut.ready[slot_tag]);
+      end
+
+      // the allocation slot holds a tag out of every list, with no response due
+      if (dut.slot_valid) begin
+        assert (dut.held[dut.slot_tag]);
+        assert (!live[dut.slot_tag] && !dut.pending[dut.slot_tag] && !dut.inlist[dut.slot_tag]);
+      end
+    end
+  end
+
+  // the picks' registered first bits are still set unless taken in the clock before
+  wire [TAG_BITS-1:0] ready_first[0:1];
+  wire [TAG_BITS-1:0] free_first [0:1];
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_group
+      assign ready_first[g] = {g[0], dut.u_ready_pick.group_first[g*(TAG_BITS-1)+:TAG_BITS-1]};
+      assign free_first[g]  = {g[0], dut.u_free_pick.group_first[g*(TAG_BITS-1)+:TAG_BITS-1]};
+      always @(posedge clk) begin
+        if (rst_n) begin
+          if (dut.u_ready_pick.group_any[g] &&
+              !(dut.u_ready_pick.last_taken && dut.u_ready_pick.last_group == g)) begin
+            assert (dut.ready[ready_first[g]]);
+            assert (!(slot_valid && slot_tag == ready_first[g]));
+          end
+          if (dut.u_free_pick.group_any[g] &&
+              !(dut.u_free_pick.last_taken && dut.u_free_pick.last_group == g)) begin
+            assert (!dut.held[free_first[g]]);
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // reached: an older quad leaves after a younger one at its position was
+      // answered, and an issue links onto a quad leaving in that clock
       if (retire_valid) cover (younger_answered(retire_tag));
-      if (retire_valid && issue_valid) cover (live_at(issue_pos) == (1 << retire_tag));
+      if (retire_valid && issue_valid) cover (live_at[issue_pos] == (1 << retire_tag));
     end
   end
 
@@ -124,14 +343,6 @@ module order_formal (
       for (c = 0; c < TAG_COUNT; c = c + 1) begin
         if (live[c] && older[c][tag] && answered[c]) younger_answered = 1'b1;
       end
-    end
-  endfunction
-
-  function [TAG_COUNT-1:0] live_at;
-    input [POS_BITS-1:0] pos;
-    integer c;
-    begin
-      for (c = 0; c < TAG_COUNT; c = c + 1) live_at[c] = live[c] && position[c] == pos;
     end
   endfunction
 
