@@ -1,0 +1,27 @@
+# one primitive's bit through the WCB at 512 primitives per pass and 32-pixel tiles:
+# written into exactly one entry of its segment and read out by its eviction
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 12
+cover: mode cover
+cover: depth 12
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I . chd_mask_pick.v chd_mask_wcb.v wcb_ram_probe.sv wcb_formal.sv --top wcb_formal
+prep -top wcb_formal
+
+[files]
+../../rtl/include/chd_params.vh
+../../rtl/include/chd_defs.vh
+../../rtl/include/chd_fp.vh
+../../rtl/fe/chd_mask_pick.v
+../../rtl/fe/chd_mask_wcb.v
+wcb_ram_probe.sv
+wcb_formal.sv

@@ -1,0 +1,204 @@
+// one primitive's bit in one tile, followed through the WCB: written into exactly
+// one entry of its segment and read out by that entry's eviction
+module wcb_formal (
+    input wire         clk,
+    input wire         rec_valid,
+    input wire         rec_kind,
+    input wire         rec_buffer,
+    input wire [  8:0] rec_id,
+    input wire [  8:0] rec_block,
+    input wire [  7:0] rec_tiles,
+    input wire         victim_ready,
+    input wire         read_valid,
+    input wire [  5:0] read_entry,
+    input wire         fill_req_ready,
+    input wire         fill_wr_valid,
+    input wire [  5:0] fill_wr_entry,
+    input wire         fill_wr_half,
+    input wire [255:0] fill_wr_bits,
+    input wire         fill_clear_valid,
+    input wire [  5:0] fill_clear_entry,
+    input wire         evict_idle,
+    input wire         fill_idle
+);
+
+  localparam ENTRIES = 64;
+  localparam [0:0] BLOCK_RECORD = 1'b0;
+
+  reg  started = 1'b0;
+  wire rst_n = started;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  wire rec_ready;
+  wire victim_valid;
+  wire [5:0] victim_entry;
+  wire [511:0] read_data;
+
+  chd_mask_wcb #(
+      .TILE_SIZE      (32),
+      .PASS_PRIMS     (512),
+      .SAMPLES        (4),
+      .QUADS_PER_CLOCK(2)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fe_abort         (1'b0),
+      .rec_valid        (rec_valid),
+      .rec_ready        (rec_ready),
+      .rec_kind         (rec_kind),
+      .rec_buffer       (rec_buffer),
+      .rec_id           (rec_id),
+      .rec_block        (rec_block),
+      .rec_tiles        (rec_tiles),
+      .victim_valid     (victim_valid),
+      .victim_ready     (victim_ready),
+      .victim_entry     (victim_entry),
+      .victim_block     (),
+      .victim_group     (),
+      .victim_buffer    (),
+      .read_valid       (read_valid),
+      .read_entry       (read_entry),
+      .read_data        (read_data),
+      .fill_req_valid   (),
+      .fill_req_ready   (fill_req_ready),
+      .fill_req_entry   (),
+      .fill_req_block   (),
+      .fill_req_group   (),
+      .fill_req_buffer  (),
+      .fill_req_wait    (),
+      .fill_wr_valid    (fill_wr_valid),
+      .fill_wr_ready    (),
+      .fill_wr_entry    (fill_wr_entry),
+      .fill_wr_half     (fill_wr_half),
+      .fill_wr_bits     (fill_wr_bits),
+      .fill_clear_valid (fill_clear_valid),
+      .fill_clear_entry (fill_clear_entry),
+      .evict_idle       (evict_idle),
+      .fill_idle        (fill_idle),
+      .flush_done_valid (),
+      .flush_done_buffer(),
+      .wcb_quiet        ()
+  );
+
+  // the probed primitive, block, tile and buffer, fixed for the whole trace
+  reg       probe_buffer;
+  reg [8:0] probe_id;
+  reg [8:0] probe_block;
+  reg [2:0] probe_tile;
+
+  always @(posedge clk) begin
+    probe_buffer <= probe_buffer;
+    probe_id     <= probe_id;
+    probe_block  <= probe_block;
+    probe_tile   <= probe_tile;
+  end
+
+  wire [8:0] probe_column = {probe_tile, probe_id[5:0]};
+  wire [12:0] probe_key = {probe_buffer, probe_id[8:6], probe_block};
+
+  wire [ENTRIES-1:0] stored = dut.u_data.stored;
+  wire rec_fire = rec_valid & rec_ready;
+  wire probe_record = rec_fire && rec_kind == BLOCK_RECORD && rec_buffer == probe_buffer &&
+      rec_id == probe_id && rec_block == probe_block && rec_tiles[probe_tile];
+  wire fill_write = fill_wr_valid & ~dut.l2_valid;
+  wire fill_probe = fill_write && (fill_wr_half == probe_column[8]) && fill_wr_bits[probe_column[7:0]];
+  wire victim_fire = victim_valid & victim_ready;
+
+  // environment: the binner sends ascending IDs until a flush, a block record marks
+  // at least one tile and the probed bit once; the evict unit reads each victim once;
+  // fills write only entries waiting for a fill, and bring the probed bit back only
+  // after it was written out
+  reg [8:0] last_id;
+  reg probe_sent;
+  reg probe_stored;
+  reg [ENTRIES-1:0] handed;
+
+  always @(*) begin
+    assume (dut.u_data.column == probe_column);
+    if (rec_valid) begin
+      if (rec_kind == BLOCK_RECORD) assume (rec_tiles != 8'd0 && rec_id >= last_id);
+      if (probe_sent)
+        assume (!(rec_kind == BLOCK_RECORD && rec_buffer == probe_buffer &&
+                                rec_id == probe_id && rec_block == probe_block &&
+                                rec_tiles[probe_tile]));
+    end
+    if (read_valid) assume (handed[read_entry]);
+    if (fill_wr_valid) assume (dut.entry_filling[fill_wr_entry] && dut.entry_valid[fill_wr_entry]);
+    if (fill_clear_valid) assume (dut.entry_filling[fill_clear_entry]);
+    if (fill_probe && dut.entry_key[fill_wr_entry] == probe_key) assume (probe_stored);
+  end
+
+  // where the probed bit is: in the pipeline, in an entry, or written out
+  reg probe_l1;
+  reg probe_l2;
+  reg owner_valid;
+  reg [5:0] owner;
+  reg owner_read;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_id <= 9'd0;
+      probe_sent <= 1'b0;
+      probe_stored <= 1'b0;
+      handed <= {ENTRIES{1'b0}};
+      probe_l1 <= 1'b0;
+      probe_l2 <= 1'b0;
+      owner_valid <= 1'b0;
+      owner_read <= 1'b0;
+    end else begin
+      if (rec_fire) last_id <= (rec_kind == BLOCK_RECORD) ? rec_id : 9'd0;
+      if (probe_record) probe_sent <= 1'b1;
+      if (victim_fire) handed[victim_entry] <= 1'b1;
+      if (read_valid) handed[read_entry] <= 1'b0;
+
+      if (probe_record) probe_l1 <= 1'b1;
+      else if (dut.l1_resolve) probe_l1 <= 1'b0;
+      probe_l2 <= probe_l1 & dut.l1_resolve;
+      if (probe_l2) begin
+        owner_valid <= 1'b1;
+        owner <= dut.l2_entry;
+      end
+      if (fill_probe && dut.entry_key[fill_wr_entry] == probe_key) begin
+        owner_valid <= 1'b1;
+        owner <= fill_wr_entry;
+      end
+      owner_read <= read_valid && owner_valid && read_entry == owner;
+      if (read_valid && owner_valid && read_entry == owner) owner_valid <= 1'b0;
+      if (owner_read) probe_stored <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // the record lands on a live entry of its segment
+      if (probe_l2) begin
+        assert (dut.l2_valid);
+        assert (dut.entry_valid[dut.l2_entry] && !dut.entry_evicting[dut.l2_entry]);
+        assert (dut.entry_key[dut.l2_entry] == probe_key);
+      end
+
+      // the entry holding the bit stays until its eviction reads it, and the read carries it
+      if (owner_valid) assert (dut.entry_valid[owner] && stored[owner]);
+      if (owner_read) assert (read_data[probe_column]);
+
+      // no other entry of the segment holds the bit
+      for (int e = 0; e < ENTRIES; e = e + 1) begin
+        if (dut.entry_valid[e] && dut.entry_key[e] == probe_key && stored[e] &&
+            !(dut.l2_valid && dut.l2_allocate && dut.l2_entry == e)) begin
+          assert (owner_valid && owner == e);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (owner_read);
+      cover (owner_read && probe_sent && dut.l1_flush);
+    end
+  end
+
+endmodule
