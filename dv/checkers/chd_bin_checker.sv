@@ -103,17 +103,21 @@ module chd_bin_checker #(
   logic [3:0] states;
   assign states = {state[1], state[0]};
 
+  logic [3:0] states_before;
+
+  always @(posedge clk) states_before <= states;
+
   for (genvar b = 0; b < 2; b++) begin : g_buffer
     a_state_step :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !fe_abort |=> states[2*b+:2] == $past(states[2*b+:2]) ||
-          states[2*b+:2] == $past(states[2*b+:2]) + 2'd1);
+      !fe_abort |=> states[2*b+:2] == states_before[2*b+:2] ||
+          states[2*b+:2] == states_before[2*b+:2] + 2'd1);
     a_abort_frees :
     assert property (@(posedge clk) disable iff (!rst_n)
-      fe_abort |=> states[2*b+:2] == $past(states[2*b+:2]) || states[2*b+:2] == BUF_FREE);
+      fe_abort |=> states[2*b+:2] == states_before[2*b+:2] || states[2*b+:2] == BUF_FREE);
     a_free_reported :
     assert property (@(posedge clk) disable iff (!rst_n)
-      bin_free[b] |-> states[2*b+:2] == BUF_FREE && $past(states[2*b+:2]) != BUF_FREE);
+      bin_free[b] |-> states[2*b+:2] == BUF_FREE && states_before[2*b+:2] != BUF_FREE);
   end
 
   // the free buffer in turn is granted at once, and the oldest binned pass is offered at

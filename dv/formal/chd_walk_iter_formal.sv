@@ -29,13 +29,13 @@ module chd_walk_iter_formal #(
     probe <= probe;
   end
 
-  reg started = 1'b0;
+  reg  started = 1'b0;
 
   // reset in the first cycle only
   wire rst_n = started;
 
   // entries in flight are told apart by a tag that alternates per entry
-  reg next_tag;
+  reg  next_tag;
 
   chd_walk_iter #(
       .WIDTH (WIDTH),
@@ -61,14 +61,14 @@ module chd_walk_iter_formal #(
   );
 
   // reference state per tag: the probed bit of the word, whether it has been emitted
-  reg  [1:0] active;
-  reg  [1:0] marker;
-  reg  [1:0] probe_set;
-  reg  [1:0] probe_seen;
+  reg     [      1:0] active;
+  reg     [      1:0] marker;
+  reg     [      1:0] probe_set;
+  reg     [      1:0] probe_seen;
 
-  wire       in_fire = in_valid & in_ready;
-  wire       out_fire = out_valid & out_ready;
-  wire       in_empty = ~in_marker & (in_word == {WIDTH{1'b0}});
+  wire                in_fire = in_valid & in_ready;
+  wire                out_fire = out_valid & out_ready;
+  wire                in_empty = ~in_marker & (in_word == {WIDTH{1'b0}});
 
   // slots of this beat holding the probed bit, and slots below or at it
   reg     [SLOTS-1:0] hit;
@@ -160,27 +160,27 @@ module chd_walk_iter_formal #(
 
   // inductive invariant over the two stages, which makes the proof hold at any
   // width with a short induction
-  wire                   s1_valid = u_iter.word_valid_s1;
-  wire [      WIDTH-1:0] s1_word = u_iter.word_s1;
-  wire                   s1_marker = u_iter.marker_s1;
-  wire                   s1_tag = u_iter.meta_s1;
-  wire                   s2_valid = u_iter.valid_s2;
-  wire [SLOTS*WIDTH-1:0] s2_hot = u_iter.hot_s2;
-  wire                   s2_marker = u_iter.marker_s2;
-  wire                   s2_last = u_iter.last_s2;
-  wire                   s2_tag = u_iter.meta_s2;
+  wire                      s1_valid = u_iter.word_valid_s1;
+  wire    [      WIDTH-1:0] s1_word = u_iter.word_s1;
+  wire                      s1_marker = u_iter.marker_s1;
+  wire                      s1_tag = u_iter.meta_s1;
+  wire                      s2_valid = u_iter.valid_s2;
+  wire    [SLOTS*WIDTH-1:0] s2_hot = u_iter.hot_s2;
+  wire                      s2_marker = u_iter.marker_s2;
+  wire                      s2_last = u_iter.last_s2;
+  wire                      s2_tag = u_iter.meta_s2;
 
-  wire                   s1_empty = ~s1_marker & (s1_word == {WIDTH{1'b0}});
-  wire                   s1_entry = s1_valid & ~s1_empty;
-  wire                   same = s2_valid & s1_entry & (s2_tag == s1_tag);
-  wire [      WIDTH-1:0] probe_mask = ONE << probe;
-  wire                   s1_probe = s1_entry & ~s1_marker & ((s1_word & probe_mask) != 0);
-  wire                   s2_probe = s2_valid & (hit != {SLOTS{1'b0}});
+  wire                      s1_empty = ~s1_marker & (s1_word == {WIDTH{1'b0}});
+  wire                      s1_entry = s1_valid & ~s1_empty;
+  wire                      same = s2_valid & s1_entry & (s2_tag == s1_tag);
+  wire    [      WIDTH-1:0] probe_mask = ONE << probe;
+  wire                      s1_probe = s1_entry & ~s1_marker & ((s1_word & probe_mask) != 0);
+  wire                      s2_probe = s2_valid & (hit != {SLOTS{1'b0}});
 
   // each slot's bit and the bits at or below it
-  reg  [SLOTS*WIDTH-1:0] s2_below;
-  integer                j;
-  integer                t;
+  reg     [SLOTS*WIDTH-1:0] s2_below;
+  integer                   j;
+  integer                   t;
 
   always @(*) begin
     for (j = 0; j < SLOTS; j = j + 1) begin

@@ -24,7 +24,7 @@ module pass_formal (
   localparam [1:0] READY = 2'd2;
   localparam [1:0] RENDERING = 2'd3;
 
-  reg started = 1'b0;
+  reg  started = 1'b0;
   wire rst_n = started;
 
   always @(posedge clk) begin
