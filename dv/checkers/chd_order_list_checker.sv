@@ -12,6 +12,9 @@ module chd_order_list_checker #(
     input logic clk,
     input logic rst_n,
     input logic issue_valid,
+    input logic rsp_valid,
+    input logic [TAG_BITS_USED-1:0] rsp_tag,
+    input logic retire_enable,
     input logic alloc_valid,
     input logic claim,
     input logic [TAG_BITS_USED-1:0] free_tag,
@@ -85,6 +88,54 @@ module chd_order_list_checker #(
           void'(order[int'(retire_pos)].pop_front());
       end
       if (issue_s1_valid) order[int'(issue_s1_pos)].push_back(int'(issue_s1_tag));
+    end
+  end
+
+  // a real response is accepted exactly when its tag is outstanding, from the issue's
+  // second stage to its first accepted real response
+  logic [(1<<TAG_BITS_USED)-1:0] outstanding;
+  logic expect_accept;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      if (rsp_s1_valid && rsp_s1_accept && !rsp_s1_timeout) outstanding[rsp_s1_tag] <= 1'b0;
+      if (issue_s1_valid) outstanding[issue_s1_tag] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    expect_accept <= outstanding[rsp_tag] &&
+        !(rsp_s1_valid && rsp_s1_accept && !rsp_s1_timeout && rsp_s1_tag == rsp_tag);
+  end
+
+  a_accept_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_s1_valid && !rsp_s1_timeout |-> rsp_s1_accept == expect_accept);
+
+  // an answered oldest quad never waits more than one clock of enabled retire in which
+  // nothing retires
+  logic [(1<<TAG_BITS_USED)-1:0] answered;
+  logic [1:0] retire_wait;
+
+  function automatic logic head_waits();
+    head_waits = 1'b0;
+    foreach (order[position]) begin
+      if (order[position].size() != 0 && answered[order[position][0]]) head_waits = 1'b1;
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answered <= '0;
+      retire_wait <= '0;
+    end else begin
+      if (rsp_s1_valid && rsp_s1_accept && inlist[rsp_s1_tag]) answered[rsp_s1_tag] <= 1'b1;
+      if (retire_valid) answered[retire_tag] <= 1'b0;
+      if (issue_s1_valid) answered[issue_s1_tag] <= 1'b0;
+      retire_wait <= (head_waits() && retire_enable && !retire_valid) ? retire_wait + 1'b1 : '0;
+      a_retire_progress : assert (retire_wait < 2);
     end
   end
 
