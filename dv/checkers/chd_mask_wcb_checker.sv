@@ -35,7 +35,15 @@ module chd_mask_wcb_checker #(
     input logic [5:0] read_entry,
     input logic flush_finish,
     input logic victim_valid,
-    input logic victim_ready
+    input logic victim_ready,
+    input logic l1_resolve,
+    input logic [5:0] l1_entry,
+    input logic [KEY_BITS-1:0] l1_key,
+    input logic [$clog2(PASS_PRIMS)-1:0] l1_id,
+    input logic [7:0] l1_tiles,
+    input logic fill_wr_half,
+    input logic [255:0] fill_wr_bits,
+    input logic [511:0] read_data
 );
 
   // one entry per block of the open group: no two matchable entries share a key
@@ -85,6 +93,49 @@ module chd_mask_wcb_checker #(
   a_victim_hold :
   assert property (@(posedge clk) disable iff (!rst_n || fe_abort)
       victim_valid && !victim_ready |=> victim_valid);
+
+  // a hit resolves to the entry of the record's own segment
+  a_resolve_key :
+  assert property (@(posedge clk) disable iff (!rst_n || fe_abort)
+      l1_resolve && !l1_allocate |-> entry_valid[l1_entry] && entry_key[l1_entry] == l1_key);
+
+  // an eviction reads exactly the bits written into its entry since allocation
+  logic [511:0] expected[64];
+  logic [63:0] tracked;
+  logic [511:0] record_bits;
+  logic read_check;
+  logic [5:0] read_entry_before;
+
+  always_comb begin
+    record_bits = '0;
+    for (int k = 0; k < 8; k++) begin
+      if (l1_tiles[k]) record_bits[k*64+int'(l1_id[5:0])] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracked <= '0;
+      read_check <= 1'b0;
+    end else if (fe_abort) begin
+      tracked <= '0;
+      read_check <= 1'b0;
+    end else begin
+      read_check <= read_valid && tracked[read_entry];
+      read_entry_before <= read_entry;
+      if (read_check) begin
+        a_evict_data : assert (read_data == expected[read_entry_before]);
+      end
+      if (l1_resolve) begin
+        expected[l1_entry] <= l1_allocate ? record_bits : expected[l1_entry] | record_bits;
+        if (l1_allocate) tracked[l1_entry] <= 1'b1;
+      end
+      if (fill_write) begin
+        expected[fill_wr_entry] <= expected[fill_wr_entry] |
+            (fill_wr_half ? {fill_wr_bits, 256'd0} : {256'd0, fill_wr_bits});
+      end
+    end
+  end
 
   c_spill :
   cover property (@(posedge clk) choose && (entry_valid & ~entry_evicting) == {64{1'b1}});
