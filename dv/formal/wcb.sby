@@ -1,12 +1,11 @@
-# one primitive's bit through the WCB at 512 primitives per pass and 32-pixel tiles:
-# written into exactly one entry of its segment and read out by its eviction
+# one primitive's bit through the WCB at 512 primitives per pass
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 12
+prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 12
 

@@ -1,5 +1,4 @@
-// one primitive's bit in one tile, followed through the WCB: written into exactly
-// one entry of its segment and read out by that entry's eviction
+// one primitive's bit through the WCB
 module wcb_formal (
     input wire         clk,
     input wire         rec_valid,
@@ -107,14 +106,15 @@ module wcb_formal (
   wire fill_probe = fill_write && (fill_wr_half == probe_column[8]) && fill_wr_bits[probe_column[7:0]];
   wire victim_fire = victim_valid & victim_ready;
 
-  // environment: the binner sends ascending IDs until a flush, a block record marks
-  // at least one tile and the probed bit once; the evict unit reads each victim once;
-  // fills write only entries waiting for a fill, and bring the probed bit back only
-  // after it was written out
+  // environment of the binner, the evict unit and the fill unit
   reg [8:0] last_id;
   reg probe_sent;
   reg probe_stored;
   reg [ENTRIES-1:0] handed;
+  reg probe_l1;
+  reg probe_l2;
+  reg owner_valid;
+  reg [5:0] owner;
 
   always @(*) begin
     assume (dut.u_data.column == probe_column);
@@ -128,15 +128,18 @@ module wcb_formal (
     if (read_valid) assume (handed[read_entry]);
     if (fill_wr_valid) assume (dut.entry_filling[fill_wr_entry] && dut.entry_valid[fill_wr_entry]);
     if (fill_clear_valid) assume (dut.entry_filling[fill_clear_entry]);
-    if (fill_probe && dut.entry_key[fill_wr_entry] == probe_key) assume (probe_stored);
+    if (fill_probe && dut.entry_key[fill_wr_entry] == probe_key) begin
+      assume (probe_stored && !owner_valid);
+    end
   end
 
   // where the probed bit is: in the pipeline, in an entry, or written out
-  reg probe_l1;
-  reg probe_l2;
-  reg owner_valid;
-  reg [5:0] owner;
   reg owner_read;
+  reg [12:0] l2_key;
+
+  always @(posedge clk) begin
+    if (dut.l1_resolve) l2_key <= dut.l1_key;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,6 +193,64 @@ module wcb_formal (
             !(dut.l2_valid && dut.l2_allocate && dut.l2_entry == e)) begin
           assert (owner_valid && owner == e);
         end
+      end
+    end
+  end
+
+  // inductive invariant over the pipeline, the victims and the entries of the segment
+  wire l1_probe = dut.l1_block_rec && dut.l1_buffer == probe_buffer && dut.l1_id == probe_id &&
+      dut.l1_block == probe_block && dut.l1_tiles[probe_tile];
+  wire l2_probe = dut.l2_valid && l2_key == probe_key && dut.l2_bit == probe_id[5:0] &&
+      dut.l2_tiles[probe_tile];
+  wire [ENTRIES-1:0] matchable = dut.entry_valid & ~dut.entry_evicting;
+  reg [ENTRIES-1:0] segment;
+
+  always @(*) begin
+    for (int e = 0; e < ENTRIES; e = e + 1) segment[e] = dut.entry_key[e] == probe_key;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (probe_l1 == l1_probe);
+      assert (probe_l2 == l2_probe);
+      if (probe_l1 || probe_l2 || owner_valid || probe_stored) assert (probe_sent);
+      if (owner_valid || probe_stored) assert (!probe_l1 && !probe_l2);
+      if (probe_stored) assert (!owner_valid || segment[owner]);
+
+      // at most one open entry of the segment, a record in l1 hits only open entries of
+      // its own segment, and a record of the probed segment knows its open entry
+      assert (((matchable & segment) & ((matchable & segment) - 1'b1)) == {ENTRIES{1'b0}});
+      if (dut.l1_block_rec) begin
+        for (int e = 0; e < ENTRIES; e = e + 1) begin
+          if (dut.l1_match[e]) assert (matchable[e] && dut.entry_key[e] == dut.l1_key);
+          if (dut.l1_key == probe_key && matchable[e] && segment[e]) begin
+            assert (dut.l1_forward ? dut.last_entry == e : dut.l1_match[e]);
+          end
+        end
+        if (dut.l1_forward) begin
+          assert (dut.l1_match == {ENTRIES{1'b0}});
+          assert (matchable[dut.last_entry] && dut.entry_key[dut.last_entry] == dut.l1_key);
+        end
+      end
+
+      // a data write lands on an open entry of its record's segment, and an allocation
+      // never on the entry holding the bit
+      if (dut.l2_valid) begin
+        assert (matchable[dut.l2_entry] && dut.entry_key[dut.l2_entry] == l2_key);
+        if (owner_valid && dut.l2_allocate) assert (dut.l2_entry != owner);
+      end
+
+      // victims are leaving entries, handed out once and read once
+      if (dut.victim_valid) begin
+        assert (dut.entry_valid[dut.victim_entry] && dut.entry_evicting[dut.victim_entry]);
+        assert (!handed[dut.victim_entry]);
+      end
+      if (dut.proposal_valid && dut.choose) assert (!handed[dut.proposal]);
+      for (int e = 0; e < ENTRIES; e = e + 1) begin
+        if (handed[e]) assert (dut.entry_valid[e] && dut.entry_evicting[e]);
+        if (handed[e] && dut.victim_valid) assert (dut.victim_entry != e);
+        if (dut.entry_filling[e] && dut.entry_valid[e]) assert (!dut.entry_evicting[e]);
+        if (!dut.entry_valid[e]) assert (!handed[e]);
       end
     end
   end
