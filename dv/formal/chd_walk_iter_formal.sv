@@ -21,8 +21,7 @@ module chd_walk_iter_formal #(
   wire                     out_last;
   wire                     out_meta;
 
-  // one bit position, chosen freely by the solver, is followed through every entry.
-  // it holds its unknown initial value for the whole trace.
+  // bit position followed through every entry, chosen by the solver and held
   reg  [      INDEX_W-1:0] probe;
 
   always @(posedge clk) begin

@@ -1,5 +1,4 @@
-# every set bit of a word visited exactly once, in ascending order, two a clock;
-# k-induction over the harness's stage invariant, so each task is a full proof
+# iterator order and rate at every width, by k-induction
 [tasks]
 prove_w2s2
 prove_w8s1

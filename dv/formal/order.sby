@@ -1,5 +1,4 @@
-# retire order of the order unit's per-position lists at eight tags and two
-# positions; k-induction over the harness's list invariant, so prove is a full proof
+# order-list retire order, tags and progress at eight tags and two positions
 [tasks]
 prove
 cover

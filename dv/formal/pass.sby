@@ -1,5 +1,4 @@
-# pass-buffer ownership in bin: states, turns, hand-over order, free reports and
-# progress; k-induction, so the prove task is a full proof
+# pass-buffer ownership in bin
 [tasks]
 prove
 cover

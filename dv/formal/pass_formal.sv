@@ -1,5 +1,4 @@
-// ownership of the two pass buffers held by bin, with setup, mask and the back
-// end as free environments; the coverage pipeline is cut out of the proof
+// pass-buffer ownership in bin, with the coverage pipeline cut out
 module pass_formal (
     input wire clk,
     input wire setup_grant_valid,
@@ -111,8 +110,7 @@ module pass_formal (
   wire pass_fire = fe_pass_valid & fe_pass_ready;
   wire abort_free = fe_abort & abort_drained & ~u_bin.abort_freed;
 
-  // environment: dones only for a buffer being binned, once per pass, and
-  // releases only of the oldest buffer the back end holds
+  // environment of setup, mask, the back end and cmd
   always @(*) begin
     if (rst_n) begin
       if (mask_flush_done_valid) begin

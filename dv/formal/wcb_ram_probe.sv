@@ -1,6 +1,6 @@
-// data array of the WCB for the formal harness: one bit column, chosen freely and
-// fixed, is stored; every other bit reads as zero. The WCB never reads its own data,
-// so this is exact for properties of that column.
+// WCB data array for the formal harness. Only one bit column, chosen by the solver
+// and fixed, is stored and every other bit reads as zero, which is exact for that
+// column because the WCB never reads its own data.
 module chd_ram_1r1w #(
     parameter WIDTH = 64,
     parameter DEPTH = 64,
