@@ -173,15 +173,120 @@ modules. Each runs at more than one build where the parameters change it.
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys tasks of ``dv/formal``. The iterator
-proof shows that every set bit is visited exactly once and in ascending
-order. It is a full proof at 8 bits with one slot and 16 bits with two, and
-a bounded check to depth 12 on the 64-bit, two-slot iterator of the design.
-The order proof shows that retire never reorders quads at one position, as a
-bounded check to depth 20 on four tags and two positions, with a cover task
-that reaches a reversed response and an issue and retire meeting in one
-clock. ``.ci/run`` runs ``make formal`` beside the test stage with a limit of
-30 minutes for each task, and an undecided or timed-out task fails the run.
+``make formal`` runs every task of the SymbiYosys files in ``dv/formal``.
+Each file pairs a small harness with the RTL of one unit. The harness drives
+the unit's inputs freely, constrains them only as the neighbouring unit is
+specified to behave, keeps a shadow of what the specification requires and
+asserts that the unit agrees with it. Every prove task is a k-induction, so
+it holds for traces of any length. The harness also asserts an invariant
+that ties the unit's own registers to the shadow, read through hierarchical
+references (so the files are read with ``read_slang``), and the invariant
+makes every property inductive within the stated length. A cover task shows
+that the harness reaches the named cases within its depth from reset. The
+times in the table are processor seconds of one ``make formal -j2`` run on
+the shared 8-core machine, where the slowest task took 396 s of wall-clock
+time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 38 22
+
+   * - Task
+     - Unit and size
+     - Properties
+     - Mode and result
+   * - ``iterator`` ``prove_w2s2``, ``prove_w8s1``, ``prove_w8s2``,
+       ``prove_w16s2``, ``prove_w32s1``, ``prove_w64s2``
+     - ``chd_walk_iter`` at 2 bits with two slots, 8 bits with one and two,
+       16 bits with two, 32 bits with one (the coarse iterator) and 64 bits
+       with two (the fine iterator)
+     - every set bit of a word comes out exactly once and in ascending
+       order, slots fill from slot 0, every beat before the last of a word
+       carries every slot and the next beat follows in the next clock, a
+       marker passes as one empty last beat, and an entry never reuses a tag
+       in flight
+     - k-induction of length 8, proved (1, 1, 1, 2, 2 and 15 s)
+   * - ``order`` ``prove``
+     - ``chd_order_list`` and ``chd_order_pick`` at 8 tags and 2 positions
+     - a quad retires only when it is listed and answered and no older quad
+       at its position is listed, a new tag is never listed or awaiting a
+       response, a real response is accepted exactly when its tag is
+       outstanding, an answered oldest quad is always queued, and while
+       retire is enabled at most one clock passes without a retire when an
+       answered oldest quad waits
+     - k-induction of length 4, proved (204 s)
+   * - ``order`` ``cover``
+     - the same
+     - an older quad retires after a younger one at its position was
+       answered, and an issue links onto a quad that retires in the same
+       clock
+     - cover to depth 20, both reached (6 s)
+   * - ``pass`` ``prove``
+     - ``chd_bin`` with its coverage pipeline cut out
+     - the buffer states are free, binning, ready and rendering in turn, a
+       grant takes only the free buffer in turn, a pass is handed over only
+       once binned, in binning order and held until taken, every freed
+       buffer is reported once, the free buffer in turn is granted at once,
+       and the oldest binned pass is offered within one clock unless a fault
+       report is pending
+     - k-induction of length 16, proved (2 s)
+   * - ``pass`` ``cover``
+     - the same
+     - a hand-over while the other buffer bins, an abort with one buffer
+       rendering and one ready, and a release and a grant in one clock
+     - cover to depth 16, all reached (1 s)
+   * - ``wcb`` ``prove``
+     - ``chd_mask_wcb`` at 512 primitives per pass and 32-pixel tiles, with
+       its data array replaced by a model of one bit column
+     - the bit of one primitive in one tile, both chosen by the solver, is
+       written into a live entry of its own segment, that entry keeps it
+       until its eviction reads it and the read carries it, and no other
+       entry of the segment holds it
+     - k-induction of length 4, proved (100 s)
+   * - ``wcb`` ``cover``
+     - the same
+     - the bit is read out by an eviction, also with a flush waiting
+     - cover to depth 12, both reached (31 s)
+
+The environments are the following:
+
+* iterator: any words, markers, output stalls and flushes.
+* order: any issue the allocator allows, any response tag in any clock, and
+  the time limit and retire enable at any time.
+* pass: setup reports the end of a pass's records, and mask its flush, once
+  each for the buffer being binned. The back end releases the oldest buffer
+  it renders. cmd ends an abort only once bin is quiet. Abort, abort drain
+  and fault reports come at any time.
+* wcb: block records mark at least one tile, their IDs never decrease within a
+  pass, and the probed bit is sent once. The evict unit reads each victim
+  once. Fills write only entries waiting for a fill and bring the probed bit
+  back only after it was written out and no entry holds it, which stands for
+  the fill waiting for every eviction of its segment. Abort is held low.
+
+The WCB's data array is replaced in the harness because its 32 Kbit do not
+fit the solver. The model stores one column, chosen by the solver and fixed,
+and reads every other bit as zero. The WCB never reads its own data, so the
+model is exact for the properties of that column.
+
+The order task proves one list. The unit has two, one per color bank, each
+with one issue, one response and one retire per clock as in the harness. The
+retire progress bound holds for a list as a whole. A bound for each position
+is not proved, because the successor of a retiring quad takes the retire slot
+ahead of the ready queues. The pass task covers bin's buffer states and
+treats walk's pass table and the release from wb as its environment.
+
+Every property is also written as concurrent SVA in the checker bound to the
+unit and runs in the Verilator tests: ``a_bit_once``, ``a_word_done``,
+``a_full_beat`` and ``a_no_bubble`` in ``chd_walk_iter_checker``,
+``a_retire_in_order``, ``a_retire_ready``, ``a_claim_free``,
+``a_accept_outstanding`` and ``a_retire_progress`` in
+``chd_order_list_checker``, ``a_state_step``, ``a_free_reported``,
+``a_grant_free``, ``a_grant_progress``, ``a_offer_ready``, ``a_offer_progress``
+and ``a_pass_order`` in ``chd_bin_checker``, and ``a_unique_key``,
+``a_resolve_key``, ``a_write_live`` and ``a_evict_data`` in
+``chd_mask_wcb_checker``. ``.ci/run`` runs ``make formal`` beside the test
+stage with a limit of 30 minutes for each task, and a failed, undecided or
+timed-out task fails the run.
 
 Coverage and mutants
 --------------------
