@@ -242,11 +242,12 @@ time.
        written into a live entry of its own segment, that entry keeps it
        until its eviction reads it and the read carries it, and no other
        entry of the segment holds it
-     - k-induction of length 4, proved (100 s)
+     - k-induction of length 4, proved (113 s)
    * - ``wcb`` ``cover``
      - the same
-     - the bit is read out by an eviction, also with a flush waiting
-     - cover to depth 12, both reached (31 s)
+     - the bit is read out by an eviction, also after an abort and with a
+       flush waiting
+     - cover to depth 10, both reached (162 s)
 
 The environments are the following:
 
@@ -261,7 +262,9 @@ The environments are the following:
   pass, and the probed bit is sent once. The evict unit reads each victim
   once. Fills write only entries waiting for a fill and bring the probed bit
   back only after it was written out and no entry holds it, which stands for
-  the fill waiting for every eviction of its segment. Abort is held low.
+  the fill waiting for every eviction of its segment. Abort comes at any
+  time, discards the bit, and the evict unit reads no victim during or after
+  it.
 
 The WCB's data array is replaced in the harness because its 32 Kbit do not
 fit the solver. The model stores one column, chosen by the solver and fixed,

@@ -7,7 +7,7 @@ cover
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 12
+cover: depth 10
 
 [engines]
 smtbmc bitwuzla

@@ -1,6 +1,7 @@
 // one primitive's bit through the WCB
 module wcb_formal (
     input wire         clk,
+    input wire         fe_abort,
     input wire         rec_valid,
     input wire         rec_kind,
     input wire         rec_buffer,
@@ -44,7 +45,7 @@ module wcb_formal (
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
-      .fe_abort         (1'b0),
+      .fe_abort         (fe_abort),
       .rec_valid        (rec_valid),
       .rec_ready        (rec_ready),
       .rec_kind         (rec_kind),
@@ -99,7 +100,7 @@ module wcb_formal (
   wire [12:0] probe_key = {probe_buffer, probe_id[8:6], probe_block};
 
   wire [ENTRIES-1:0] stored = dut.u_data.stored;
-  wire rec_fire = rec_valid & rec_ready;
+  wire rec_fire = rec_valid & rec_ready & ~fe_abort;
   wire probe_record = rec_fire && rec_kind == BLOCK_RECORD && rec_buffer == probe_buffer &&
       rec_id == probe_id && rec_block == probe_block && rec_tiles[probe_tile];
   wire fill_write = fill_wr_valid & ~dut.l2_valid;
@@ -125,7 +126,7 @@ module wcb_formal (
                                 rec_id == probe_id && rec_block == probe_block &&
                                 rec_tiles[probe_tile]));
     end
-    if (read_valid) assume (handed[read_entry]);
+    if (read_valid) assume (handed[read_entry] && !fe_abort);
     if (fill_wr_valid) assume (dut.entry_filling[fill_wr_entry] && dut.entry_valid[fill_wr_entry]);
     if (fill_clear_valid) assume (dut.entry_filling[fill_clear_entry]);
     if (fill_probe && dut.entry_key[fill_wr_entry] == probe_key) begin
@@ -143,6 +144,15 @@ module wcb_formal (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      last_id <= 9'd0;
+      probe_sent <= 1'b0;
+      probe_stored <= 1'b0;
+      handed <= {ENTRIES{1'b0}};
+      probe_l1 <= 1'b0;
+      probe_l2 <= 1'b0;
+      owner_valid <= 1'b0;
+      owner_read <= 1'b0;
+    end else if (fe_abort) begin
       last_id <= 9'd0;
       probe_sent <= 1'b0;
       probe_stored <= 1'b0;
@@ -255,9 +265,16 @@ module wcb_formal (
     end
   end
 
+  reg aborted;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) aborted <= 1'b0;
+    else if (fe_abort) aborted <= 1'b1;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
-      cover (owner_read);
+      cover (owner_read && aborted);
       cover (owner_read && probe_sent && dut.l1_flush);
     end
   end
