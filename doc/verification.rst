@@ -184,7 +184,7 @@ references (so the files are read with ``read_slang``), and the invariant
 makes every property inductive within the stated length. A cover task shows
 that the harness reaches the named cases within its depth from reset. The
 times in the table are processor seconds of one ``make formal -j2`` run on
-the shared 8-core machine, where the slowest task took 396 s of wall-clock
+the shared 8-core machine, where the slowest task took 287 s of wall-clock
 time.
 
 .. list-table::
@@ -205,7 +205,7 @@ time.
        carries every slot and the next beat follows in the next clock, a
        marker passes as one empty last beat, and an entry never reuses a tag
        in flight
-     - k-induction of length 8, proved (1, 1, 1, 2, 2 and 15 s)
+     - k-induction of length 8, proved (1, 1, 1, 2, 3 and 15 s)
    * - ``order`` ``prove``
      - ``chd_order_list`` and ``chd_order_pick`` at 8 tags and 2 positions
      - a quad retires only when it is listed and answered and no older quad
@@ -214,7 +214,7 @@ time.
        outstanding, an answered oldest quad is always queued, and while
        retire is enabled at most one clock passes without a retire when an
        answered oldest quad waits
-     - k-induction of length 4, proved (204 s)
+     - k-induction of length 4, proved (188 s)
    * - ``order`` ``cover``
      - the same
      - an older quad retires after a younger one at its position was
@@ -242,12 +242,12 @@ time.
        written into a live entry of its own segment, that entry keeps it
        until its eviction reads it and the read carries it, and no other
        entry of the segment holds it
-     - k-induction of length 4, proved (113 s)
+     - k-induction of length 4, proved (108 s)
    * - ``wcb`` ``cover``
      - the same
      - the bit is read out by an eviction, also after an abort and with a
        flush waiting
-     - cover to depth 10, both reached (162 s)
+     - cover to depth 10, both reached (117 s)
 
 The environments are the following:
 
@@ -258,18 +258,18 @@ The environments are the following:
   each for the buffer being binned. The back end releases the oldest buffer
   it renders. cmd ends an abort only once bin is quiet. Abort, abort drain
   and fault reports come at any time.
-* wcb: block records mark at least one tile, their IDs never decrease within a
-  pass, and the probed bit is sent once. The evict unit reads each victim
-  once. Fills write only entries waiting for a fill and bring the probed bit
-  back only after it was written out and no entry holds it, which stands for
-  the fill waiting for every eviction of its segment. Abort comes at any
-  time, discards the bit, and the evict unit reads no victim during or after
-  it.
+* wcb: block records mark at least one tile, their IDs never decrease
+  within a pass, and the probed bit is sent once. The evict unit reads each
+  victim once. Fills write only entries waiting for a fill and bring the
+  probed bit back only after it was written out and no entry holds it, which
+  stands for the fill waiting for every eviction of its segment. Abort comes
+  at any time and discards the bit, and the evict unit reads no victim
+  during or after it.
 
-The WCB's data array is replaced in the harness because its 32 Kbit do not
-fit the solver. The model stores one column, chosen by the solver and fixed,
-and reads every other bit as zero. The WCB never reads its own data, so the
-model is exact for the properties of that column.
+The harness replaces the WCB's 32 Kbit data array with a model that stores
+one column, chosen by the solver and fixed, and reads every other bit as
+zero. The WCB never reads its own data, so the model is exact for the
+properties of that column.
 
 The order task proves one list. The unit has two, one per color bank, each
 with one issue, one response and one retire per clock as in the harness. The
