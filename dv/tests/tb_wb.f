@@ -1,6 +1,7 @@
 +incdir+../../rtl/include
 ../../rtl/common/chd_skid.v
 ../../rtl/common/chd_fifo.v
+../../rtl/common/chd_fault_arb.v
 ../../rtl/common/chd_ram_1r1w.v
 ../../rtl/fp/chd_fp_add.v
 ../../rtl/fp/chd_hp_mul.v
