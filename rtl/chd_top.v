@@ -245,7 +245,7 @@ module chd_top (
   wire [7:0] be_fault_pass;
   wire [15:0] be_fault_prim;
   wire [31:0] be_fault_addr;
-  wire [1:0] be_fault_dropped;
+  wire be_fault_ready;
   wire fe_abort;
   wire be_quiet;
   wire be_progress;
@@ -334,7 +334,7 @@ module chd_top (
       .be_fault_pass(be_fault_pass),
       .be_fault_prim(be_fault_prim),
       .be_fault_addr(be_fault_addr),
-      .be_fault_dropped(be_fault_dropped),
+      .be_fault_ready(be_fault_ready),
       .fe_abort(fe_abort),
       .be_quiet(be_quiet),
       .be_progress(be_progress)
@@ -416,7 +416,7 @@ module chd_top (
       .be_fault_pass(be_fault_pass),
       .be_fault_prim(be_fault_prim),
       .be_fault_addr(be_fault_addr),
-      .be_fault_dropped(be_fault_dropped),
+      .be_fault_ready(be_fault_ready),
       .fe_abort(fe_abort),
       .be_quiet(be_quiet),
       .be_progress(be_progress)

@@ -36,8 +36,8 @@ module chd_be_checker #(
     input logic [QUADS_PER_CLOCK-1:0] shreq_valid,
     input logic [QUADS_PER_CLOCK-1:0] shrsp_ready,
     // internal
-    input logic [1:0] fault_push,
-    input logic [1:0] fault_push_ready
+    input logic [2:0] fault_push,
+    input logic [2:0] fault_push_ready
 );
   /* verilator lint_on UNUSEDPARAM */
 

@@ -3,20 +3,35 @@ module chd_fe_faults_checker #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [SOURCES-1:0] source_valid,
-    input logic [SOURCES-1:0] queue_room,
+    input logic fe_abort,
+    input logic setup_quiet,
+    input logic [SOURCES-1:0] push,
+    input logic [SOURCES-1:0] source_ready,
+    input logic framing_pending,
+    input logic fault_report,
     input logic fault_valid,
-    input logic [1:0] source_dropped,
-    input logic [2:0] fault_dropped
+    input logic faults_quiet
 );
 
-  // a report refused by a full queue, or lost before it, is counted the next cycle
-  a_drop_counted :
+  // a framing report waits for setup to be quiet three clocks, and never
+  // enters behind the abort, so records of the command stream keep ring order
+  a_framing_after_setup :
   assert property (@(posedge clk) disable iff (!rst_n)
-      1 |=> fault_dropped == 3'($countones($past(source_valid & ~queue_room))) + 3'($past(source_dropped)));
+      push[0] |-> framing_pending && !fe_abort && $past(setup_quiet) && $past(setup_quiet, 2) &&
+      $past(setup_quiet, 3));
+
+  // the framing source is never held off from outside
+  a_framing_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) source_ready[0]);
+
+  a_report :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_report == |push);
+
+  a_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) faults_quiet |-> !fault_valid && push == 0);
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !fault_valid);
+  assert property (@(posedge clk) !rst_n |-> !fault_valid && !framing_pending);
 
 endmodule
 

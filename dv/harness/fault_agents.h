@@ -47,7 +47,7 @@ class FaultBackEnd : public Component {
         pass_rt;
     Sig release_valid, release_buffer;
     Sig req_valid, req_ready, req_buffer, req_row, rsp_valid, rsp_data;
-    Sig fault_valid, fault_code, fault_pass, fault_prim, fault_addr;
+    Sig fault_valid, fault_ready, fault_code, fault_pass, fault_prim, fault_addr;
     Sig abort, quiet, progress;
   };
 
@@ -66,7 +66,8 @@ class FaultBackEnd : public Component {
   int dropped = 0;
   uint64_t responses_unexpected = 0;
 
-  // a back-end fault report, sent as a one-cycle pulse
+  // a back-end fault report, sent as a one-cycle pulse while the front end
+  // has room for it
   struct Report {
     uint32_t code, pass, prim, addr;
   };
@@ -139,7 +140,7 @@ class FaultBackEnd : public Component {
     }
     b_.release_valid.set(release_now_);
 
-    fault_now_ = !reports_.empty();
+    fault_now_ = !reports_.empty() && b_.fault_ready.high();
     b_.fault_valid.set(fault_now_);
     if (fault_now_) {
       b_.fault_code.set(reports_.front().code);

@@ -318,6 +318,7 @@ module chd_be_front_bench (
       .pfetch_tok_buffer    (pfetch_tok_buffer),
       .pfetch_tok_final_tile(pfetch_tok_final_tile),
       .pfetch_tok_rt        (pfetch_tok_rt),
+      .pfetch_fault_ready   (1'b1),
       .pfetch_fault_valid   (pfetch_fault_valid),
       .pfetch_fault_code    (pfetch_fault_code),
       .pfetch_fault_pass    (pfetch_fault_pass),

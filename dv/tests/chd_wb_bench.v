@@ -374,6 +374,7 @@ module chd_wb_bench (
       .wb_rlast(wb_rlast),
       .be_release_valid(be_release_valid),
       .be_release_buffer(be_release_buffer),
+      .wb_fault_ready(1'b1),
       .wb_fault_valid(wb_fault_valid),
       .wb_fault_code(wb_fault_code),
       .wb_fault_pass(wb_fault_pass),

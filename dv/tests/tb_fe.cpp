@@ -287,7 +287,6 @@ class FeBench {
     bb.fault_pass = Sig(top->be_fault_pass);
     bb.fault_prim = Sig(top->be_fault_prim);
     bb.fault_addr = Sig(top->be_fault_addr);
-    top->be_fault_dropped = 0;
     bb.abort = Sig(top->fe_abort);
     bb.quiet = Sig(top->be_quiet);
     bb.progress = Sig(top->be_progress);

@@ -236,6 +236,7 @@ class OrderBench {
     dut_.shrsp_valid = 0;
     dut_.zs_ret_ready = 0;
     dut_.fe_abort = 0;
+    dut_.ord_fault_ready = 1;
   }
 
   void check_reset_outputs() {

@@ -26,7 +26,7 @@ module chd_be (
     be_fault_pass,
     be_fault_prim,
     be_fault_addr,
-    be_fault_dropped,
+    be_fault_ready,
     be_quiet,
     be_progress,
     m_be_awvalid,
@@ -95,9 +95,8 @@ module chd_be (
   localparam COLOR_QUAD_W = QUAD_SAMPLES * 64;
   localparam SHADER_COORD_W = 11;
   localparam SHADER_PRIM_W = 11;
-  localparam FAULT_SOURCES = 2;
-  localparam FAULT_DEPTH = 4;
-  localparam FAULT_LEVEL_W = $clog2(FAULT_DEPTH) + 1;
+  localparam FAULT_SOURCES = 3;
+  localparam [7:0] FAULT_DEPTH = 8'd4;
 
   input wire clk;
   input wire rst_n;
@@ -126,12 +125,12 @@ module chd_be (
   // registers, faults and abort
   input wire [AXI_ADDR_W-1:0] fe_rt_win_base;
   input wire [AXI_ADDR_W-1:0] fe_rt_win_limit;
-  output reg be_fault_valid;
-  output reg [FAULT_CODE_W-1:0] be_fault_code;
-  output reg [7:0] be_fault_pass;
-  output reg [15:0] be_fault_prim;
-  output reg [AXI_ADDR_W-1:0] be_fault_addr;
-  output reg [1:0] be_fault_dropped;
+  output wire be_fault_valid;
+  output wire [FAULT_CODE_W-1:0] be_fault_code;
+  output wire [7:0] be_fault_pass;
+  output wire [15:0] be_fault_prim;
+  output wire [AXI_ADDR_W-1:0] be_fault_addr;
+  input wire be_fault_ready;
   input wire fe_abort;
   output wire be_quiet;
   output reg be_progress;
@@ -244,6 +243,7 @@ module chd_be (
   wire pfetch_tok_buffer;
   wire pfetch_tok_final_tile;
   wire [RT_W-1:0] pfetch_tok_rt;
+  wire pfetch_fault_ready;
   wire pfetch_fault_valid;
   wire [FAULT_CODE_W-1:0] pfetch_fault_code;
   wire [7:0] pfetch_fault_pass;
@@ -368,6 +368,7 @@ module chd_be (
   wire zs_progress;
 
   // order
+  wire ord_fault_ready;
   wire ord_fault_valid;
   wire [FAULT_CODE_W-1:0] ord_fault_code;
   wire [7:0] ord_fault_pass;
@@ -437,6 +438,7 @@ module chd_be (
   wire [255:0] wb_rdata;
   wire [1:0] wb_rresp;
   wire wb_rlast;
+  wire wb_fault_ready;
   wire wb_fault_valid;
   wire [7:0] wb_fault_code;
   wire [7:0] wb_fault_pass;
@@ -555,6 +557,7 @@ module chd_be (
       .pfetch_tok_buffer(pfetch_tok_buffer),
       .pfetch_tok_final_tile(pfetch_tok_final_tile),
       .pfetch_tok_rt(pfetch_tok_rt),
+      .pfetch_fault_ready(pfetch_fault_ready),
       .pfetch_fault_valid(pfetch_fault_valid),
       .pfetch_fault_code(pfetch_fault_code),
       .pfetch_fault_pass(pfetch_fault_pass),
@@ -802,6 +805,7 @@ module chd_be (
       .ord_drop_quad_x(ord_drop_quad_x),
       .ord_drop_quad_y(ord_drop_quad_y),
       .ord_drop_late(ord_drop_late),
+      .ord_fault_ready(ord_fault_ready),
       .ord_fault_valid(ord_fault_valid),
       .ord_fault_code(ord_fault_code),
       .ord_fault_pass(ord_fault_pass),
@@ -960,6 +964,7 @@ module chd_be (
       .wb_rlast(wb_rlast),
       .be_release_valid(be_release_valid),
       .be_release_buffer(be_release_buffer),
+      .wb_fault_ready(wb_fault_ready),
       .wb_fault_valid(wb_fault_valid),
       .wb_fault_code(wb_fault_code),
       .wb_fault_pass(wb_fault_pass),
@@ -1059,11 +1064,11 @@ module chd_be (
   assign m_be_awid = {BE_REQ_WB, write_awid};
   assign write_bid = m_be_bid[AXI_SUB_ID_W-1:0];
 
-  // fault reports, one a clock: wb's, which has no ready and queues its own,
-  // then those of pfetch and order from a short queue each
+  // fault reports of wb, pfetch and order, one a clock to the front end; every
+  // source waits while its queue is nearly full, so no report is refused
   localparam FAULT_W = FAULT_CODE_W + 8 + 16 + AXI_ADDR_W;
 
-  wire [FAULT_SOURCES-1:0] fault_push = {ord_fault_valid, pfetch_fault_valid};
+  wire [FAULT_SOURCES-1:0] fault_push = {ord_fault_valid, pfetch_fault_valid, wb_fault_valid};
   wire [FAULT_SOURCES*FAULT_W-1:0] fault_push_data = {
     ord_fault_code,
     ord_fault_pass,
@@ -1072,72 +1077,44 @@ module chd_be (
     pfetch_fault_code,
     pfetch_fault_pass,
     pfetch_fault_prim,
-    pfetch_fault_addr
+    pfetch_fault_addr,
+    wb_fault_code,
+    wb_fault_pass,
+    wb_fault_prim,
+    wb_fault_addr
   };
-  wire [FAULT_SOURCES-1:0] fault_valid;
-  wire [FAULT_SOURCES-1:0] fault_pop;
-  wire [FAULT_SOURCES*FAULT_W-1:0] fault_data;
-  // a report refused by a full queue is counted as lost
+  wire [FAULT_SOURCES-1:0] fault_ready;
+  // read only by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [FAULT_SOURCES-1:0] fault_push_ready;
-  wire [FAULT_SOURCES-1:0] fault_refused = fault_push & ~fault_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire fault_quiet;
 
-  genvar s;
-  generate
-    for (s = 0; s < FAULT_SOURCES; s = s + 1) begin : g_fault
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [FAULT_LEVEL_W-1:0] level;
-      /* verilator lint_on UNUSEDSIGNAL */
+  assign wb_fault_ready = fault_ready[0];
+  assign pfetch_fault_ready = fault_ready[1];
+  assign ord_fault_ready = fault_ready[2];
 
-      chd_fifo #(
-          .WIDTH(FAULT_W),
-          .DEPTH(FAULT_DEPTH)
-      ) u_fault_queue (
-          .clk(clk),
-          .rst_n(rst_n),
-          .flush(1'b0),
-          .push_valid(fault_push[s]),
-          .push_ready(fault_push_ready[s]),
-          .push_data(fault_push_data[s*FAULT_W+:FAULT_W]),
-          .pop_valid(fault_valid[s]),
-          .pop_ready(fault_pop[s]),
-          .pop_data(fault_data[s*FAULT_W+:FAULT_W]),
-          .level(level)
-      );
-    end
-  endgenerate
-
-  // wb first, then pfetch and order in turn
-  reg last_fault;
-  wire fault_pick = (fault_valid == 2'b11) ? ~last_fault : fault_valid[1];
-
-  assign fault_pop = (|fault_valid && !wb_fault_valid) ? (2'b01 << fault_pick) : 2'b00;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_fault <= 1'b0;
-      be_fault_valid <= 1'b0;
-      be_fault_dropped <= 2'd0;
-    end else begin
-      if (|fault_valid && !wb_fault_valid) last_fault <= fault_pick;
-      be_fault_valid <= wb_fault_valid | (|fault_valid);
-      be_fault_dropped <= {1'b0, fault_refused[0]} + {1'b0, fault_refused[1]};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wb_fault_valid) begin
-      {be_fault_code, be_fault_pass, be_fault_prim, be_fault_addr} <= {
-        wb_fault_code, wb_fault_pass, wb_fault_prim, wb_fault_addr
-      };
-    end else if (|fault_valid) begin
-      {be_fault_code, be_fault_pass, be_fault_prim, be_fault_addr} <=
-          fault_data[fault_pick*FAULT_W+:FAULT_W];
-    end
-  end
+  chd_fault_arb #(
+      .SOURCES(FAULT_SOURCES),
+      .WIDTH  (FAULT_W),
+      .DEPTH  ({FAULT_SOURCES{FAULT_DEPTH}}),
+      .SLACK  ({FAULT_SOURCES{8'd1}})
+  ) u_fault_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .source_valid (fault_push),
+      .source_record(fault_push_data),
+      .source_ready (fault_ready),
+      .source_free  (fault_push_ready),
+      .out_ready    (be_fault_ready),
+      .out_valid    (be_fault_valid),
+      .out_record   ({be_fault_code, be_fault_pass, be_fault_prim, be_fault_addr}),
+      .arb_quiet    (fault_quiet)
+  );
 
   // quiet and progress
   assign be_quiet = walk_quiet & pfetch_quiet & rast_quiet & zs_quiet & ord_quiet & blend_quiet &
-      wb_quiet & ~|fault_push & ~|fault_valid & ~be_fault_valid & (be_fault_dropped == 2'd0);
+      wb_quiet & fault_quiet;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -52,6 +52,7 @@ module chd_order (
     ord_drop_quad_x,
     ord_drop_quad_y,
     ord_drop_late,
+    ord_fault_ready,
     ord_fault_valid,
     ord_fault_code,
     ord_fault_pass,
@@ -162,6 +163,7 @@ module chd_order (
   output reg [LANES-1:0] ord_drop_late;
 
   // faults, quiet and progress
+  input wire ord_fault_ready;
   output reg ord_fault_valid;
   output reg [FAULT_CODE_W-1:0] ord_fault_code;
   output reg [7:0] ord_fault_pass;
@@ -620,7 +622,7 @@ module chd_order (
       end
       if (fe_abort && |given_up && !timeout_reported) begin
         timeout_valid <= 1'b1;
-      end else begin
+      end else if (ord_fault_ready) begin
         timeout_valid <= 1'b0;
       end
     end
@@ -633,12 +635,15 @@ module chd_order (
     end
   end
 
-  // fault reports, one per clock; the time limit record goes first
+  // fault reports, one per clock while the back end has room; the time
+  // limit record goes first, and the bank queues hold the responses meanwhile
   reg last_fault_bank;
   wire fault_bank = fault_valid[1] & (~fault_valid[0] | ~last_fault_bank);
   wire [FAULT_W-1:0] fault_head = fault_data[fault_bank*FAULT_W+:FAULT_W];
+  wire fault_send = ord_fault_ready & (timeout_valid | (|fault_valid));
 
-  assign fault_pop = {fault_bank, ~fault_bank} & fault_valid & {BANKS{~timeout_valid}};
+  assign fault_pop = {fault_bank, ~fault_bank} & fault_valid &
+      {BANKS{~timeout_valid & ord_fault_ready}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -646,12 +651,12 @@ module chd_order (
       ord_fault_valid <= 1'b0;
     end else begin
       if (|fault_pop) last_fault_bank <= fault_bank;
-      ord_fault_valid <= timeout_valid | (|fault_valid);
+      ord_fault_valid <= fault_send;
     end
   end
 
   always @(posedge clk) begin
-    if (timeout_valid || |fault_valid) begin
+    if (fault_send) begin
       ord_fault_code <= timeout_valid ? FAULT_SHADER_TIMEOUT : FAULT_SHADER_TAG;
       ord_fault_pass <= current_pass;
       ord_fault_prim <= NO_PRIM;

@@ -52,6 +52,7 @@ module chd_pfetch (
     pfetch_tok_buffer,
     pfetch_tok_final_tile,
     pfetch_tok_rt,
+    pfetch_fault_ready,
     pfetch_fault_valid,
     pfetch_fault_code,
     pfetch_fault_pass,
@@ -162,6 +163,7 @@ module chd_pfetch (
   output wire [RT_W-1:0] pfetch_tok_rt;
 
   // faults
+  input wire pfetch_fault_ready;
   output reg pfetch_fault_valid;
   output reg [FAULT_CODE_W-1:0] pfetch_fault_code;
   output reg [7:0] pfetch_fault_pass;
@@ -172,6 +174,7 @@ module chd_pfetch (
   output reg pfetch_progress;
 
   // read data
+  wire r_held;
   wire r_valid;
   wire [AXI_DATA_W-1:0] r_data;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -580,10 +583,13 @@ module chd_pfetch (
       .in_valid (pfetch_rvalid),
       .in_ready (pfetch_rready),
       .in_data  ({pfetch_rid, pfetch_rdata, pfetch_rresp, pfetch_rlast}),
-      .out_valid(r_valid),
-      .out_ready(1'b1),
+      .out_valid(r_held),
+      .out_ready(pfetch_fault_ready),
       .out_data ({r_id, r_data, r_resp, r_last})
   );
+
+  // a response waits while the back end has no room for its fault report
+  assign r_valid = r_held & pfetch_fault_ready;
 
   wire r_error = r_resp[1];
   wire r_deliver = r_valid & source_valid & ~fe_abort;
@@ -645,6 +651,6 @@ module chd_pfetch (
   end
 
   assign pfetch_quiet = ~in_valid & ~fine_req_valid & ~tile_head_valid & record_idle & state_idle &
-      ~out_valid & ~pfetch_fine_valid & ~ar_valid & ~r_valid & (source_level == 0);
+      ~out_valid & ~pfetch_fine_valid & ~ar_valid & ~r_held & (source_level == 0);
 
 endmodule

@@ -96,6 +96,7 @@ module chd_wb (
     wb_rlast,
     be_release_valid,
     be_release_buffer,
+    wb_fault_ready,
     wb_fault_valid,
     wb_fault_code,
     wb_fault_pass,
@@ -231,20 +232,19 @@ module chd_wb (
   // release, faults, status
   output wire be_release_valid;
   output wire be_release_buffer;
-  output reg wb_fault_valid;
-  output reg [7:0] wb_fault_code;
-  output reg [7:0] wb_fault_pass;
+  input wire wb_fault_ready;
+  output wire wb_fault_valid;
+  output wire [7:0] wb_fault_code;
+  output wire [7:0] wb_fault_pass;
   output wire [15:0] wb_fault_prim;
-  output reg [31:0] wb_fault_addr;
+  output wire [31:0] wb_fault_addr;
   output wire wb_quiet;
   output reg wb_progress;
 
   // every fault source waits while its report queue is nearly full: the
   // window check takes no tile, the response channels no response
   localparam FAULT_SOURCES = 3;
-  localparam FAULT_DEPTH = 4;
-  localparam FAULT_LEVEL_W = $clog2(FAULT_DEPTH) + 1;
-  localparam [FAULT_LEVEL_W-1:0] FAULT_ROOM = FAULT_DEPTH - 2;
+  localparam [7:0] FAULT_DEPTH = 8'd4;
 
   wire [FAULT_SOURCES-1:0] fault_room;
   wire check_take;
@@ -724,16 +724,18 @@ module chd_wb (
 
   assign check_ready = check_take & fault_room[0];
 
-  // fault reports: a short queue per source, served in turn, one record a
-  // clock
-  localparam FAULT_W = 8 + 32;
+  // fault reports: a short queue per source, one record a clock
+  localparam FAULT_W = 8 + 8 + 32;
 
   wire [FAULT_SOURCES-1:0] fault_push = {load_fault_valid, beat_fault_valid, check_fault_valid};
   wire [FAULT_SOURCES*FAULT_W-1:0] fault_push_data = {
+    FAULT_BE_BUS,
     load_fault_pass,
     load_fault_addr,
+    FAULT_BE_BUS,
     beat_fault_pass,
     beat_fault_addr,
+    FAULT_RT_WINDOW,
     check_fault_pass,
     check_fault_addr
   };
@@ -741,71 +743,30 @@ module chd_wb (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [FAULT_SOURCES-1:0] fault_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [FAULT_SOURCES-1:0] fault_held;
-  wire [FAULT_SOURCES-1:0] fault_pop;
-  wire [FAULT_SOURCES*FAULT_W-1:0] fault_data;
+  wire fault_quiet;
 
-  genvar s;
-  generate
-    for (s = 0; s < FAULT_SOURCES; s = s + 1) begin : g_fault
-      wire [FAULT_LEVEL_W-1:0] level;
-
-      chd_fifo #(
-          .WIDTH(FAULT_W),
-          .DEPTH(FAULT_DEPTH)
-      ) u_fault_queue (
-          .clk(clk),
-          .rst_n(rst_n),
-          .flush(1'b0),
-          .push_valid(fault_push[s]),
-          .push_ready(fault_push_ready[s]),
-          .push_data(fault_push_data[s*FAULT_W+:FAULT_W]),
-          .pop_valid(fault_held[s]),
-          .pop_ready(fault_pop[s]),
-          .pop_data(fault_data[s*FAULT_W+:FAULT_W]),
-          .level(level)
-      );
-
-      // a report can be on its way from a response taken last cycle
-      assign fault_room[s] = (level <= FAULT_ROOM);
-    end
-  endgenerate
-
-  // round robin after the last source served
-  reg [1:0] last_fault;
-  reg [1:0] fault_pick;
-
-  always @(*) begin
-    case (last_fault)
-      2'd0: fault_pick = fault_held[1] ? 2'd1 : fault_held[2] ? 2'd2 : 2'd0;
-      2'd1: fault_pick = fault_held[2] ? 2'd2 : fault_held[0] ? 2'd0 : 2'd1;
-      default: fault_pick = fault_held[0] ? 2'd0 : fault_held[1] ? 2'd1 : 2'd2;
-    endcase
-  end
-
-  assign fault_pop = (|fault_held) ? (3'b001 << fault_pick) : 3'b000;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_fault <= 2'd0;
-      wb_fault_valid <= 1'b0;
-    end else begin
-      if (|fault_held) last_fault <= fault_pick;
-      wb_fault_valid <= |fault_held;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (|fault_held) begin
-      wb_fault_code <= (fault_pick == 2'd0) ? FAULT_RT_WINDOW : FAULT_BE_BUS;
-      {wb_fault_pass, wb_fault_addr} <= fault_data[fault_pick*FAULT_W+:FAULT_W];
-    end
-  end
+  // a report can be on its way from a response taken last cycle
+  chd_fault_arb #(
+      .SOURCES(FAULT_SOURCES),
+      .WIDTH  (FAULT_W),
+      .DEPTH  ({FAULT_SOURCES{FAULT_DEPTH}}),
+      .SLACK  ({FAULT_SOURCES{8'd1}})
+  ) u_fault_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .source_valid (fault_push),
+      .source_record(fault_push_data),
+      .source_ready (fault_room),
+      .source_free  (fault_push_ready),
+      .out_ready    (wb_fault_ready),
+      .out_valid    (wb_fault_valid),
+      .out_record   ({wb_fault_code, wb_fault_pass, wb_fault_addr}),
+      .arb_quiet    (fault_quiet)
+  );
 
   assign wb_fault_prim = 16'hFFFF;
 
-  assign wb_quiet = tiles_quiet & check_quiet & store_quiet & beat_quiet & load_quiet &
-      ~|fault_push & ~|fault_held & ~wb_fault_valid;
+  assign wb_quiet = tiles_quiet & check_quiet & store_quiet & beat_quiet & load_quiet & fault_quiet;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -48,7 +48,6 @@ module chd_cmd (
     fault_pass,
     fault_prim,
     fault_addr,
-    fault_dropped,
     current_pass,
     units_quiet,
     units_progress,
@@ -132,7 +131,6 @@ module chd_cmd (
   input wire [7:0] fault_pass;
   input wire [15:0] fault_prim;
   input wire [31:0] fault_addr;
-  input wire [2:0] fault_dropped;
   input wire [7:0] current_pass;
   input wire units_quiet;
   input wire units_progress;
@@ -213,7 +211,6 @@ module chd_cmd (
       .fault_pass            (fault_pass),
       .fault_prim            (fault_prim),
       .fault_addr            (fault_addr),
-      .fault_dropped         (fault_dropped),
       .current_pass          (current_pass),
       .units_quiet           (units_quiet),
       .units_progress        (units_progress),

@@ -32,7 +32,6 @@ module chd_cmd_regs (
     fault_pass,
     fault_prim,
     fault_addr,
-    fault_dropped,
     current_pass,
     units_quiet,
     units_progress,
@@ -116,7 +115,6 @@ module chd_cmd_regs (
   input wire [7:0] fault_pass;
   input wire [15:0] fault_prim;
   input wire [31:0] fault_addr;
-  input wire [2:0] fault_dropped;
   input wire [7:0] current_pass;
   input wire units_quiet;
   input wire units_progress;
@@ -327,7 +325,7 @@ module chd_cmd_regs (
   wire [2:0] lost_now = {2'b00, internal_valid & ~internal_logged} +
       {2'b00, external_valid & ~external_logged};
   wire [7:0] lost_kept = fault_clear ? 8'd0 : fault_lost;
-  wire [8:0] lost_sum = {1'b0, lost_kept} + {6'd0, lost_now} + {6'd0, fault_dropped};
+  wire [8:0] lost_sum = {1'b0, lost_kept} + {6'd0, lost_now};
   wire any_fault = internal_valid | external_valid;
   wire decode_raised = decode_fault_valid & (abort_state == RUN) & ~any_fault;
   wire [FAULT_PTR_W-1:0] external_slot = fault_write_ptr +

@@ -77,7 +77,7 @@ module chd_fe (
     be_fault_pass,
     be_fault_prim,
     be_fault_addr,
-    be_fault_dropped,
+    be_fault_ready,
     fe_abort,
     be_quiet,
     be_progress
@@ -96,8 +96,10 @@ module chd_fe (
   localparam PIXEL_W = 13;
   localparam BOX_W = 4 * PIXEL_W;
   localparam RT_W = 320;
+  localparam FAULT_SETUP = 1;
+  localparam FAULT_MASK = 2;
+  localparam FAULT_BE = 3;
   localparam REQUESTERS = 3;
-  localparam SOURCES = 4;
 
   input wire clk;
   input wire rst_n;
@@ -191,7 +193,7 @@ module chd_fe (
   input wire [7:0] be_fault_pass;
   input wire [15:0] be_fault_prim;
   input wire [AXI_ADDR_W-1:0] be_fault_addr;
-  input wire [1:0] be_fault_dropped;
+  output wire be_fault_ready;
   output wire fe_abort;
   input wire be_quiet;
   input wire be_progress;
@@ -227,7 +229,6 @@ module chd_fe (
   wire [7:0] fault_pass;
   wire [15:0] fault_prim;
   wire [AXI_ADDR_W-1:0] fault_addr;
-  wire [2:0] fault_dropped;
   wire [7:0] current_pass;
   wire units_quiet;
   wire units_progress;
@@ -300,7 +301,6 @@ module chd_fe (
       .fault_pass            (fault_pass),
       .fault_prim            (fault_prim),
       .fault_addr            (fault_addr),
-      .fault_dropped         (fault_dropped),
       .current_pass          (current_pass),
       .units_quiet           (units_quiet),
       .units_progress        (units_progress),
@@ -423,6 +423,13 @@ module chd_fe (
   wire setup_quiet;
   wire setup_progress;
 
+  // fault report queues and the response channels they hold
+  wire [3:0] fault_ready;
+  wire framing_pending;
+  wire record_bready;
+  wire mask_bready;
+  wire mask_rready;
+
   // requester ports of the master arbiters, FE_REQ_CMD, FE_REQ_RECORD, FE_REQ_MASK
   wire [REQUESTERS-1:0] req_awvalid;
   wire [REQUESTERS-1:0] req_awready;
@@ -498,8 +505,8 @@ module chd_fe (
       .rec_wdata                (req_wdata[FE_REQ_RECORD*AXI_DATA_W+:AXI_DATA_W]),
       .rec_wstrb                (req_wstrb[FE_REQ_RECORD*AXI_STRB_W+:AXI_STRB_W]),
       .rec_wlast                (req_wlast[FE_REQ_RECORD]),
-      .rec_bvalid               (req_bvalid[FE_REQ_RECORD]),
-      .rec_bready               (req_bready[FE_REQ_RECORD]),
+      .rec_bvalid               (req_bvalid[FE_REQ_RECORD] & fault_ready[FAULT_SETUP]),
+      .rec_bready               (record_bready),
       .rec_bid                  (req_bid[FE_REQ_RECORD*AXI_SUB_ID_W+:AXI_SUB_ID_W]),
       .rec_bresp                (req_bresp[FE_REQ_RECORD*2+:2]),
       .setup_records_done_valid (setup_records_done_valid),
@@ -535,7 +542,6 @@ module chd_fe (
   wire bin_quiet;
   wire bin_progress;
 
-  wire [3:0] fault_sources;
   wire fault_report;
   wire abort_drained;
 
@@ -646,8 +652,8 @@ module chd_fe (
       .mask_wdata            (req_wdata[FE_REQ_MASK*AXI_DATA_W+:AXI_DATA_W]),
       .mask_wstrb            (req_wstrb[FE_REQ_MASK*AXI_STRB_W+:AXI_STRB_W]),
       .mask_wlast            (req_wlast[FE_REQ_MASK]),
-      .mask_bvalid           (req_bvalid[FE_REQ_MASK]),
-      .mask_bready           (req_bready[FE_REQ_MASK]),
+      .mask_bvalid           (req_bvalid[FE_REQ_MASK] & fault_ready[FAULT_MASK]),
+      .mask_bready           (mask_bready),
       .mask_bid              (req_bid[FE_REQ_MASK*AXI_SUB_ID_W+:AXI_SUB_ID_W]),
       .mask_bresp            (req_bresp[FE_REQ_MASK*2+:2]),
       .mask_arvalid          (req_arvalid[FE_REQ_MASK]),
@@ -657,8 +663,8 @@ module chd_fe (
       .mask_arlen            (req_arlen[FE_REQ_MASK*AXI_LEN_W+:AXI_LEN_W]),
       .mask_arsize           (req_arsize[FE_REQ_MASK*3+:3]),
       .mask_arburst          (req_arburst[FE_REQ_MASK*2+:2]),
-      .mask_rvalid           (req_rvalid[FE_REQ_MASK]),
-      .mask_rready           (req_rready[FE_REQ_MASK]),
+      .mask_rvalid           (req_rvalid[FE_REQ_MASK] & fault_ready[FAULT_MASK]),
+      .mask_rready           (mask_rready),
       .mask_rid              (req_rid[FE_REQ_MASK*AXI_SUB_ID_W+:AXI_SUB_ID_W]),
       .mask_rdata            (req_rdata[FE_REQ_MASK*AXI_DATA_W+:AXI_DATA_W]),
       .mask_rresp            (req_rresp[FE_REQ_MASK*2+:2]),
@@ -673,33 +679,8 @@ module chd_fe (
       .mask_progress         (mask_progress)
   );
 
-  // framing report, held until setup has decided every primitive ahead of it
-  reg framing_pending;
-  reg [1:0] setup_quiet_count;
-  wire framing_release = framing_pending & ~cmd_abort & (setup_quiet_count == 2'd3);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      framing_pending   <= 1'b0;
-      setup_quiet_count <= 2'd0;
-    end else begin
-      if (cmd_abort || framing_release) begin
-        framing_pending <= 1'b0;
-      end else if (clip_fault_valid) begin
-        framing_pending <= 1'b1;
-      end
-      if (!framing_pending || !setup_quiet) begin
-        setup_quiet_count <= 2'd0;
-      end else if (setup_quiet_count != 2'd3) begin
-        setup_quiet_count <= setup_quiet_count + 2'd1;
-      end
-    end
-  end
-
   assign ahead_quiet = clip_quiet & setup_quiet & ~framing_pending & faults_quiet;
   assign abort_drained = clip_quiet & setup_quiet & mask_quiet & be_quiet & be_settled;
-  assign fault_sources = {be_fault_valid, mask_fault_valid, setup_fault_valid, framing_release};
-  assign fault_report = |fault_sources;
 
   // ring reads on the read arbiter; cmd never writes and setup never reads
   assign req_arvalid[FE_REQ_CMD] = cmd_arvalid;
@@ -821,33 +802,38 @@ module chd_fe (
       .m_rlast    (m_fe_rlast)
   );
 
-  // fault reports from clip, setup, mask and the back end
-  wire [7:0] clip_pass = current_pass;
-
+  // fault reports from clip, setup, mask and the back end; clip has no pass
+  // number of its own, so cmd gives its framing report the current pass
   /* verilator lint_off UNUSEDSIGNAL */
-  // clip has no pass number of its own
   wire [7:0] clip_pass_unused = clip_fault_pass;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  chd_fe_faults #(
-      .SOURCES(SOURCES)
-  ) u_faults (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .source_valid(fault_sources),
-      .source_code ({be_fault_code, mask_fault_code, setup_fault_code, clip_fault_code}),
-      .source_pass ({be_fault_pass, mask_fault_pass, setup_fault_pass, clip_pass}),
-      .source_prim ({be_fault_prim, mask_fault_prim, setup_fault_prim, clip_fault_prim}),
-      .source_addr ({be_fault_addr, mask_fault_addr, setup_fault_addr, clip_fault_addr}),
-      .fault_valid (fault_valid),
-      .fault_code  (fault_code),
-      .fault_pass  (fault_pass),
-      .fault_prim  (fault_prim),
-      .fault_addr  (fault_addr),
-      .source_dropped(be_fault_dropped),
-      .fault_dropped(fault_dropped),
-      .faults_quiet(faults_quiet)
+  chd_fe_faults u_faults (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fe_abort       (cmd_abort),
+      .setup_quiet    (setup_quiet),
+      .source_valid   ({be_fault_valid, mask_fault_valid, setup_fault_valid, clip_fault_valid}),
+      .source_code    ({be_fault_code, mask_fault_code, setup_fault_code, clip_fault_code}),
+      .source_pass    ({be_fault_pass, mask_fault_pass, setup_fault_pass, current_pass}),
+      .source_prim    ({be_fault_prim, mask_fault_prim, setup_fault_prim, clip_fault_prim}),
+      .source_addr    ({be_fault_addr, mask_fault_addr, setup_fault_addr, clip_fault_addr}),
+      .source_ready   (fault_ready),
+      .framing_pending(framing_pending),
+      .fault_report   (fault_report),
+      .fault_valid    (fault_valid),
+      .fault_code     (fault_code),
+      .fault_pass     (fault_pass),
+      .fault_prim     (fault_prim),
+      .fault_addr     (fault_addr),
+      .faults_quiet   (faults_quiet)
   );
+
+  // setup and mask take a response only while their report queue has room
+  assign req_bready[FE_REQ_RECORD] = record_bready & fault_ready[FAULT_SETUP];
+  assign req_bready[FE_REQ_MASK] = mask_bready & fault_ready[FAULT_MASK];
+  assign req_rready[FE_REQ_MASK] = mask_rready & fault_ready[FAULT_MASK];
+  assign be_fault_ready = fault_ready[FAULT_BE];
 
   // status for cmd: busy, idle, watchdog progress
   assign units_quiet = clip_quiet & setup_quiet & bin_quiet & mask_quiet & be_quiet & faults_quiet &

@@ -1,139 +1,122 @@
-module chd_fe_faults #(
-    parameter SOURCES = 4
-) (
-    input wire clk,
-    input wire rst_n,
-
-    // one-cycle reports, source 0 lowest
-    input wire [   SOURCES-1:0] source_valid,
-    input wire [ SOURCES*8-1:0] source_code,
-    input wire [ SOURCES*8-1:0] source_pass,
-    input wire [SOURCES*16-1:0] source_prim,
-    input wire [SOURCES*32-1:0] source_addr,
-    // reports a source lost before they reached it
-    input wire [         1:0] source_dropped,
-
-    // one record per clock to the fault log
-    output reg         fault_valid,
-    output reg  [ 7:0] fault_code,
-    output reg  [ 7:0] fault_pass,
-    output reg  [15:0] fault_prim,
-    output reg  [31:0] fault_addr,
-    output reg  [ 2:0] fault_dropped,
-    output wire        faults_quiet
+module chd_fe_faults (
+    clk,
+    rst_n,
+    fe_abort,
+    setup_quiet,
+    source_valid,
+    source_code,
+    source_pass,
+    source_prim,
+    source_addr,
+    source_ready,
+    framing_pending,
+    fault_report,
+    fault_valid,
+    fault_code,
+    fault_pass,
+    fault_prim,
+    fault_addr,
+    faults_quiet
 );
 
+  localparam SOURCES = 4;
   localparam RECORD_W = 8 + 8 + 16 + 32;
-  localparam DEPTH = 8;
-  localparam INDEX_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
+  localparam SOURCE_FRAMING = 0;
 
-  // every source queues its own reports, so reports of one cycle are never
-  // merged; the queues are served in turn
-  wire [SOURCES-1:0] held_valid;
-  wire [SOURCES-1:0] held_pop;
-  wire [SOURCES*RECORD_W-1:0] held_record;
-  wire [SOURCES-1:0] held_empty;
-  wire [SOURCES-1:0] queue_room;
-  reg [INDEX_W-1:0] last_served;
+  input wire clk;
+  input wire rst_n;
+  input wire fe_abort;
+  input wire setup_quiet;
+
+  // one-cycle reports of clip, setup, mask and the back end, source 0 lowest
+  input wire [SOURCES-1:0] source_valid;
+  input wire [SOURCES*8-1:0] source_code;
+  input wire [SOURCES*8-1:0] source_pass;
+  input wire [SOURCES*16-1:0] source_prim;
+  input wire [SOURCES*32-1:0] source_addr;
+  output wire [SOURCES-1:0] source_ready;
+  output reg framing_pending;
+  output wire fault_report;
+
+  // one record a clock to the fault log
+  output wire fault_valid;
+  output wire [7:0] fault_code;
+  output wire [7:0] fault_pass;
+  output wire [15:0] fault_prim;
+  output wire [31:0] fault_addr;
+  output wire faults_quiet;
+
+  // framing report, held until setup has decided every primitive ahead of it
+  reg [1:0] setup_quiet_count;
+  wire [SOURCES-1:0] queue_ready;
+  wire framing_release = framing_pending & ~fe_abort & (setup_quiet_count == 2'd3) &
+      queue_ready[SOURCE_FRAMING];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      framing_pending   <= 1'b0;
+      setup_quiet_count <= 2'd0;
+    end else begin
+      if (fe_abort || framing_release) begin
+        framing_pending <= 1'b0;
+      end else if (source_valid[SOURCE_FRAMING]) begin
+        framing_pending <= 1'b1;
+      end
+      if (!framing_pending || !setup_quiet) begin
+        setup_quiet_count <= 2'd0;
+      end else if (setup_quiet_count != 2'd3) begin
+        setup_quiet_count <= setup_quiet_count + 2'd1;
+      end
+    end
+  end
+
+  // records
+  wire [SOURCES-1:0] push;
+  wire [SOURCES*RECORD_W-1:0] push_record;
 
   genvar s;
   generate
-    for (s = 0; s < SOURCES; s = s + 1) begin : g_source
-      wire [$clog2(DEPTH):0] level;
-
-      // a full queue drops the report and counts it as lost
-      wire push_ready;
-
-      assign queue_room[s] = push_ready;
-
-      chd_fifo #(
-          .WIDTH(RECORD_W),
-          .DEPTH(DEPTH)
-      ) u_queue (
-          .clk(clk),
-          .rst_n(rst_n),
-          .flush(1'b0),
-          .push_valid(source_valid[s]),
-          .push_ready(push_ready),
-          .push_data({
-            source_code[s*8+:8], source_pass[s*8+:8], source_prim[s*16+:16], source_addr[s*32+:32]
-          }),
-          .pop_valid(held_valid[s]),
-          .pop_ready(held_pop[s]),
-          .pop_data(held_record[s*RECORD_W+:RECORD_W]),
-          .level(level)
-      );
-
-      assign held_empty[s] = level == 0;
+    for (s = 0; s < SOURCES; s = s + 1) begin : g_record
+      if (s == SOURCE_FRAMING) begin : g_framing
+        assign push[s] = framing_release;
+      end else begin : g_direct
+        assign push[s] = source_valid[s];
+      end
+      assign push_record[s*RECORD_W+:RECORD_W] = {
+        source_code[s*8+:8], source_pass[s*8+:8], source_prim[s*16+:16], source_addr[s*32+:32]
+      };
     end
   endgenerate
 
-  reg found;
-  reg [INDEX_W-1:0] chosen;
-  integer offset;
-  integer candidate;
+  assign source_ready = {queue_ready[SOURCES-1:1], 1'b1};
+  assign fault_report = |push;
 
-  always @(*) begin
-    found  = 1'b0;
-    chosen = {INDEX_W{1'b0}};
-    for (offset = SOURCES; offset > 0; offset = offset - 1) begin
-      candidate = {{(32 - INDEX_W) {1'b0}}, last_served} + offset;
-      if (candidate >= SOURCES) begin
-        candidate = candidate - SOURCES;
-      end
-      if (held_valid[candidate]) begin
-        found  = 1'b1;
-        chosen = candidate[INDEX_W-1:0];
-      end
-    end
-  end
+  // setup and mask are held on their response channels three clocks ahead of
+  // the report, and their window faults, which are not held, stop within six
+  // reports of the first one of an abort entering a queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SOURCES-1:0] queue_free;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire arb_quiet;
 
-  generate
-    for (s = 0; s < SOURCES; s = s + 1) begin : g_pop
-      localparam [INDEX_W-1:0] SOURCE = s;
-      assign held_pop[s] = found & (chosen == SOURCE);
-    end
-  endgenerate
+  chd_fault_arb #(
+      .SOURCES(SOURCES),
+      .WIDTH  (RECORD_W),
+      .DEPTH  ({8'd4, 8'd16, 8'd16, 8'd2}),
+      .SLACK  ({8'd1, 8'd9, 8'd9, 8'd1})
+  ) u_fault_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .source_valid (push),
+      .source_record(push_record),
+      .source_ready (queue_ready),
+      .source_free  (queue_free),
+      .out_ready    (1'b1),
+      .out_valid    (fault_valid),
+      .out_record   ({fault_code, fault_pass, fault_prim, fault_addr}),
+      .arb_quiet    (arb_quiet)
+  );
 
-  // reports refused by a full queue
-  wire [SOURCES-1:0] refused = source_valid & ~queue_room;
-  reg [2:0] refused_count;
-  integer r;
-
-  always @(*) begin
-    refused_count = {1'b0, source_dropped};
-    for (r = 0; r < SOURCES; r = r + 1) begin
-      refused_count = refused_count + {2'b00, refused[r]};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fault_dropped <= 3'd0;
-    end else begin
-      fault_dropped <= refused_count;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_served <= {INDEX_W{1'b0}};
-      fault_valid <= 1'b0;
-      fault_code  <= 8'd0;
-      fault_pass  <= 8'd0;
-      fault_prim  <= 16'd0;
-      fault_addr  <= 32'd0;
-    end else begin
-      fault_valid <= found;
-      if (found) begin
-        last_served <= chosen;
-        {fault_code, fault_pass, fault_prim, fault_addr} <= held_record[chosen*RECORD_W+:RECORD_W];
-      end
-    end
-  end
-
-  // a report arriving this cycle counts, since its unit may already read quiet
-  assign faults_quiet = ~(|source_valid) & (source_dropped == 2'd0) & (&held_empty) & ~fault_valid &
-      (fault_dropped == 3'd0);
+  assign faults_quiet = arb_quiet & ~(|source_valid);
 
 endmodule
