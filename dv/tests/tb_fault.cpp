@@ -3576,6 +3576,119 @@ int test_fuzz(FaultBench& b) {
 
 }  // namespace
 
+#if CHD_FAULT_TOP
+// every back-end read and write answered SLVERR for span cycles from the
+// first scratch colour store of tile number tile, so pfetch, wb's stores and
+// wb's loads report in bursts within a few clocks of each other and their
+// queues fill. Every fault must be logged up to eight or counted lost, and
+// the records of each source must be its oldest faults in the order raised.
+int test_be_burst(FaultBench& b) {
+  const int arm_tile = (int)b.env.args.num("tile", 1);
+  const int span = (int)b.env.args.num("span", 48);
+  AbortRun run;
+  run.target = packed_target(b, (int)b.env.args.num("width", 128), (int)b.env.args.num("height", 64), 2);
+  const TargetSetup& t = run.target;
+  const Scene s = two_pass_frame(b, t, false);
+  const int ts = b.build.tile_size, samples = b.build.samples;
+  const int tiles_x = (t.width + ts - 1) / ts;
+  const uint32_t color_pitch = (uint32_t)((t.width + 15) / 16 * 16 * samples * t.bytes());
+
+  BurstWatch* watch = new BurstWatch(b.env, b.top);
+  watch->requester = 1;
+  watch->on_seen = [&b] {
+    for (int requester : {0, 1}) {
+      AxiErrorRule rule;
+      rule.requester = requester;
+      rule.count = -1;
+      rule.resp = 2;
+      b.be_axi->error_rules.push_back(rule);
+    }
+  };
+  watch->close_after = (uint64_t)span;
+  watch->on_close = [&b] { b.be_axi->error_rules.clear(); };
+  watch->arm(tile_rows(b, t, t.scratch_color_base, color_pitch, samples * t.bytes(), arm_tile % tiles_x,
+                       arm_tile / tiles_x, 0),
+             true);
+
+  start_abort_frame(b, run, s);
+  const md::Pass& first = b.model->passes()[(size_t)b.seg_pass];
+  const md::Pass& last = b.model->passes()[(size_t)b.seg_pass + 1];
+  if (!b.env.run_until([&] { return b.probe->irq_rise != 0; }, 8000000, "the fault interrupt")) return b.env.finish();
+
+  // the errors taken, by source: pfetch reads, wb stores, wb loads
+  const char* names[3] = {"pfetch read", "wb store", "wb load"};
+  std::vector<AxiErrorEvent> events[3];
+  size_t total = 0;
+  for (const AxiErrorEvent& ev : b.be_axi->error_events) {
+    const uint32_t requester = (ev.id >> 2) & 3u;
+    if (requester > 1) continue;
+    events[requester == 0 ? 0 : ev.write ? 1 : 2].push_back(ev);
+    ++total;
+  }
+  std::vector<Expect> expects;
+  for (int k = 0; k < 3; ++k) {
+    for (const AxiErrorEvent& ev : events[k]) {
+      Expect e;
+      e.code = 8;
+      e.addrs = {(uint32_t)ev.addr};
+      e.passes = {first.number, last.number};
+      if (k) e.prims = {kNoPrim};
+      e.earliest = ev.cycle;
+      e.exact = true;
+      e.what = "back-end error burst";
+      expects.push_back(e);
+    }
+  }
+  run.fault_cycle = b.probe->clear_before;
+  Record r;
+  b.await_fault(expects, 4000, &r);
+  if (b.env.stopped()) return b.env.finish();
+
+  // each record is the oldest fault of its source not yet logged
+  size_t next[3] = {0, 0, 0};
+  std::string sources;
+  for (int i = 0; i < r.held() && i < 8 && !b.env.stopped(); ++i) {
+    const Record x = b.read_record();
+    int found = -1;
+    for (int k = 0; k < 3 && found < 0; ++k) {
+      if (next[k] < events[k].size() && x.code == 8 && x.addr == (uint32_t)events[k][next[k]].addr) found = k;
+    }
+    if (found < 0) {
+      b.env.error(strf("record %d: %s is not the oldest unlogged fault of any source", i, x.text().c_str()));
+    } else {
+      ++next[found];
+      sources += strf("%s%s", sources.empty() ? "" : ", ", names[found]);
+    }
+    b.wr(reg::kFaultPop, 0);
+  }
+  b.env.info(strf("%zu pfetch, %zu store and %zu load errors taken; records from %s; %d held, %d lost",
+                  events[0].size(), events[1].size(), events[2].size(), sources.c_str(), r.held(), r.lost()));
+  if (r.held() + r.lost() != (int)total)
+    b.env.error(strf("%zu back-end faults raised, but FAULT_STATUS holds %d records and counts %d lost", total,
+                     r.held(), r.lost()));
+  if (r.held() != (int)std::min<size_t>(total, 8))
+    b.env.error(strf("FAULT_STATUS holds %d records of %zu faults raised, the log has eight", r.held(), total));
+
+  // how close pfetch and wb came
+  long long gap = -1;
+  for (const AxiErrorEvent& x : events[0])
+    for (int k = 1; k < 3; ++k)
+      for (const AxiErrorEvent& y : events[k]) {
+        const long long d = std::llabs((long long)x.cycle - (long long)y.cycle);
+        if (gap < 0 || d < gap) gap = d;
+      }
+  b.env.figure("fault_sources", strf("%zu pfetch, %zu store, %zu load", events[0].size(), events[1].size(),
+                                     events[2].size()));
+  b.env.figure("closest_pair_cycles", gap < 0 ? std::string("none") : strf("%lld", gap));
+  b.env.figure("records_held_lost", strf("%d, %d", r.held(), r.lost()));
+  if (gap < 0) b.env.error("test scene: pfetch and wb did not both fault");
+
+  b.be_axi->on_write = nullptr;
+  restart_after_abort(b, run, "back-end error burst");
+  return b.env.finish();
+}
+#endif
+
 int main(int argc, char** argv) {
   FaultBench bench(argc, argv);
   Env& env = bench.env;
@@ -3607,6 +3720,7 @@ int main(int argc, char** argv) {
   if (env.test == "store_abort") return test_store_abort(bench);
   if (env.test == "empty_load_abort") return test_empty_load_abort(bench);
   if (env.test == "wb_pair") return test_wb_pair(bench);
+  if (env.test == "be_burst") return test_be_burst(bench);
 #endif
 #if !CHD_FAULT_TOP
   if (env.test == "be_report") return test_be_report(bench);
