@@ -538,16 +538,85 @@ end-of-abort clean-up of the tile slots runs before the block reads idle.
 Both pass buffers are then freed, once no burst is outstanding on either
 master, and only after that does cmd end the abort.
 
-Reports travel to cmd one per clock through short queues, one per source, so
-that reports raised in the same cycle are all kept. wb has three sources
-(the window check, write responses and tile loads), each with a queue of
-four records served in turn. A wb source waits while its queue holds more
-than two records: the window check takes no new tile, and the B or R channel
-holds its ready low. wb therefore never refuses a report, and it has no
-ready of its own, so the back end passes its records ahead of those of
-pfetch and order. These two queue four records each. A report that finds a
-queue of the back end or of the front end full is counted in FAULT_STATUS
-lost.
+Reports travel to cmd one per clock through three fault-report arbiters
+(``chd_fault_arb``): one in wb over its window check, write responses and
+tile loads, one in the back end over wb, pfetch and order, and one in the
+front end over clip's framing fault, setup, mask and the back end. Each
+source has its own queue, so reports raised in the same cycle are all kept,
+and the arbiter serves the queues in turn. A record leaves an arbiter only
+after a cycle in which the next arbiter had room for it.
+
+No queue refuses a report. The ready of a queue falls while its free entries
+are no more than the reports that its source can still push after seeing the
+ready low (the slack), and the source then waits. Between wb, the back end and
+the front end the slack is one record, the one that a registered output may
+already be sending.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Waits by
+     - Entries
+     - Slack
+   * - wb window check
+     - taking no new tile
+     - 4
+     - 1
+   * - wb write responses
+     - holding ``bready`` low
+     - 4
+     - 1
+   * - wb tile loads
+     - holding ``rready`` low
+     - 4
+     - 1
+   * - wb, in the back end
+     - sending no record
+     - 4
+     - 1
+   * - pfetch
+     - holding its read-data skid
+     - 4
+     - 1
+   * - order
+     - stopping its bank queues, which hold the shader responses
+     - 4
+     - 1
+   * - clip framing
+     - staying pending
+     - 2
+     - 1
+   * - setup
+     - holding ``bready`` of the record writes low
+     - 16
+     - 9
+   * - mask
+     - holding ``bready`` and ``rready`` of the fine segments low
+     - 16
+     - 9
+   * - back end, in the front end
+     - sending no record
+     - 4
+     - 1
+
+The slack of setup and mask is larger for two reasons. A response reaches
+their report three clocks after it is taken, so three more reports can follow
+the ready. Their window faults (a record burst or fine segment outside the bin
+window, and the bin-window check of a pass) are not held, and they stop only
+when the abort reaches the unit. The first report of an abort enters a
+front-end queue no more than three clocks after the event that raised it, it
+is logged two clocks later and the abort is asserted on the next clock. A unit
+that raises a report every clock from three clocks before that first entry
+until the abort arrives pushes at most six reports, one a clock, so 3 + 6 = 9.
+Every report therefore reaches the log, which counts it in FAULT_STATUS lost
+only when it finds eight records held.
+
+The arbiters keep the order of each source. Between sources the order of the
+log is free, so reports of two sources raised within a few clocks of each
+other may be logged in either order, because each waits in its own queue and
+the queues are served in turn. The faults that software must see in ring order
+never meet in the queues, as the next paragraph shows.
 
 cmd decodes ahead of the vertex stream, so a packet fault found by decode is
 held until clip and setup have finished every packet and beat ahead of it,

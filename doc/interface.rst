@@ -1233,10 +1233,11 @@ Faults and abort
      - the tag
 
 A fault logs a record (code, context, pass, primitive ID, address) in a FIFO
-of eight records, in the order the faults are raised. Faults raised in the
-same cycle are logged in any order. A fault raised while the log holds eight
-records is counted in FAULT_STATUS lost, which saturates at 255, so every
-raised fault is either logged or counted. A read burst with ``SLVERR`` or
+of eight records. Records travel to the log one a clock, and none is dropped
+on the way. FAULT_STATUS lost counts the
+faults whose record found eight records held when it reached the log, and
+nothing else. It saturates at 255, so every raised fault is either logged or
+counted. A read burst with ``SLVERR`` or
 ``DECERR`` on any of its beats is one fault. FAULT_POP drops the oldest record
 and leaves the lost count unchanged. A FAULT_POP with no record held is
 ignored. The fault clear sets the lost count to zero and keeps the records
@@ -1244,6 +1245,41 @@ held.
 
 Order of faults
 ~~~~~~~~~~~~~~~
+
+The faults of one source are logged in the order they are raised. The
+sources are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Codes
+   * - cmd decode
+     - 1, 2, 3
+   * - cmd ring reads
+     - 7 on a ring read
+   * - watchdog
+     - 10
+   * - clip
+     - 4
+   * - setup
+     - 5, and 7 on a record write
+   * - mask
+     - 7 on a fine-segment write or read
+   * - pfetch
+     - 8 on a fine-word, record or state read
+   * - order
+     - 9, 11
+   * - wb window check
+     - 6
+   * - wb store
+     - 8 on a write
+   * - wb load
+     - 8 on a read
+
+Between sources the order of the log is free, so faults of two sources raised
+within a few clocks of each other can be logged in either order, except as
+follows.
 
 The faults of the command stream (codes 1 to 3), the framing fault and the
 bin-window fault are raised in ring order. cmd decodes ahead of the stream,

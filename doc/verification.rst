@@ -139,6 +139,10 @@ Test plan
        stores answered SLVERR together, or a render-target window fault
        among write-response errors), every fault held or counted lost
      - ``fault_top_wb_pair_*``
+   * - pfetch reads and wb stores and loads answered SLVERR together, so the
+       back end's report queues fill and hold their sources, every fault held
+       or counted lost and each source's records its oldest faults in order
+     - ``fault_top_be_burst``
    * - the primitive a front-end bus error names, alignment bits, RING_HEAD
        refused while fetching is enabled
      - ``fe_fault_mask_write``, ``fe_fault_record_write``,
