@@ -18,18 +18,20 @@ module chd_fault_arb_checker #(
 
   logic [WIDTH-1:0] expected[SOURCES][$];
   logic held_any;
+  logic sent_extra;
+  logic sent_wrong;
 
-  // reference queues: every record out is the oldest of the source served,
-  // so nothing is duplicated and each source keeps its order
+  // reference queues: a record out must be the oldest of the source served,
+  // checked a clock later
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < SOURCES; s++) expected[s].delete();
+      sent_extra <= 1'b0;
+      sent_wrong <= 1'b0;
     end else begin
-      if (out_valid) begin
-        a_source_order :
-        assert (expected[last_served].size() != 0 && expected[last_served][0] == out_record);
-        if (expected[last_served].size() != 0) void'(expected[last_served].pop_front());
-      end
+      sent_extra <= out_valid && expected[last_served].size() == 0;
+      sent_wrong <= out_valid && expected[last_served].size() != 0 && expected[last_served][0] != out_record;
+      if (out_valid && expected[last_served].size() != 0) void'(expected[last_served].pop_front());
       for (int s = 0; s < SOURCES; s++) begin
         if (source_valid[s]) expected[s].push_back(source_record[s*WIDTH+:WIDTH]);
       end
@@ -47,7 +49,13 @@ module chd_fault_arb_checker #(
   a_kept :
   assert property (@(posedge clk) disable iff (!rst_n) (source_valid & ~source_free) == 0);
 
-  // a quiet arbiter holds nothing, and every report leaves
+  // nothing duplicated, and each source in the order raised
+  a_no_duplicate :
+  assert property (@(posedge clk) disable iff (!rst_n) !sent_extra);
+  a_source_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !sent_wrong);
+
+  // a quiet arbiter holds nothing
   a_quiet_empty :
   assert property (@(posedge clk) disable iff (!rst_n) arb_quiet |=> !held_any);
 
