@@ -35,6 +35,7 @@ module chd_pfetch_read (
     pfetch_rdata,
     pfetch_rresp,
     pfetch_rlast,
+    pfetch_fault_ready,
     pfetch_fault_valid,
     pfetch_fault_code,
     pfetch_fault_pass,
@@ -112,6 +113,7 @@ module chd_pfetch_read (
   input wire pfetch_rlast;
 
   // bus faults
+  input wire pfetch_fault_ready;
   output reg pfetch_fault_valid;
   output reg [FAULT_CODE_W-1:0] pfetch_fault_code;
   output reg [7:0] pfetch_fault_pass;
@@ -255,6 +257,8 @@ module chd_pfetch_read (
   wire r_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  wire r_held;
+
   chd_skid #(
       .WIDTH(R_W)
   ) u_r_skid (
@@ -263,12 +267,16 @@ module chd_pfetch_read (
       .in_valid (pfetch_rvalid),
       .in_ready (pfetch_rready),
       .in_data  ({pfetch_rid, pfetch_rdata, pfetch_rresp, pfetch_rlast}),
-      .out_valid(r_valid),
-      .out_ready(1'b1),
+      .out_valid(r_held),
+      .out_ready(pfetch_fault_ready),
       .out_data ({r_id, r_data, r_resp, r_last})
   );
 
+  // a response waits while the back end has no room for its fault report
+  assign r_valid = r_held & pfetch_fault_ready;
+
   wire r_error = r_resp[1];
+
   wire r_deliver = r_valid & source_valid & ~fe_abort;
 
   assign source_pop = r_valid;
@@ -319,6 +327,7 @@ module chd_pfetch_read (
     end
   end
 
-  assign idle = ~fine_req_valid & ~pfetch_fine_valid & ~ar_valid & ~r_valid & (source_level == 0);
+  assign idle = ~fine_req_valid & ~pfetch_fine_valid & ~ar_valid & ~r_held &
+      (source_level == 0);
 
 endmodule
