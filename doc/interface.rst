@@ -1168,6 +1168,44 @@ row-major with pitch ``round_up(width, 16) * SAMPLES * bytes`` and sample
 bytes``, with 4 bytes per depth/stencil sample and the format's bytes per
 color sample. Only pixels inside the render target are loaded or stored.
 
+Tile stores
+~~~~~~~~~~~
+
+Every store burst of the back end is issued on one AXI ID (ID 4), and store
+bursts leave in copy order. Tiles are copied in the order they are rendered,
+and the 8x8 blocks of a tile in raster order, block rows from the top and the
+blocks of a row from the left. Within a block the pixel rows are taken from
+the top, and each row gives its color burst before its depth/stencil burst.
+Blocks that lie wholly outside the render target give no burst.
+
+A resolve store writes one burst per pixel row of the tile. The burst starts
+at the row's first pixel, ``RT_COLOR_BASE + y * RT_COLOR_PITCH + x0 *
+bytes`` for the tile's left edge ``x0``, which always falls on a beat,
+and covers the tile's pixels of that row inside the render target, with
+strobes on whole pixels. A full row is 2, 4 or 8 beats at ``TILE_SIZE`` 32
+(RGB565, RGBA8, RGBA16F) and 1, 2 or 4 beats at 16. The burst of a tile row
+is issued with the copy of the last block of its block row that lies inside
+the render target, at that block's row, so every block of the block row is
+already in the store buffer.
+
+A sample store (a scratch surface, or RT_DEPTH_BASE in the last pass with
+depth store enabled) writes one burst per pixel row of each block and
+surface, covering the block's pixels of that row inside the render target,
+with strobes on whole samples. A full color row is ``8 * SAMPLES * bytes``
+bytes and a depth/stencil row ``8 * SAMPLES * 4``. At one sample an RGB565
+row is 16 bytes, in the lower or upper half of one beat.
+
+A burst that would cross a 4 KB boundary is issued as two bursts, the first
+ending at the boundary and the second starting there, one after the other.
+Every burst address is the first byte of the row, or of its second part,
+rounded down to 32 bytes.
+
+A tile load of a pass is not issued before every store burst of the
+previous pass of the frame has received its write response, so a load never
+reads a tile whose store is still in the store buffer or in flight. A pass
+ends, and ``frame done`` is set for the last pass of a frame, only after
+every store burst of the pass has received its write response.
+
 Window checks
 ~~~~~~~~~~~~~
 
@@ -1298,8 +1336,13 @@ response. During the abort every unit stops starting work and
 discards its queued work, issued bursts complete and every outstanding AXI
 response is received, and both pass buffers are freed. A render-target tile
 whose resolve store has started is completed, so no render-target tile is
-half-written. Other tiles are dropped unwritten. Stores to scratch surfaces
-stop at a burst boundary. A quad whose shader response has not arrived 256
+half-written. A resolve store has started once the address of its tile's
+first burst has been accepted (AW). A started tile is copied to the end as
+its blocks retire, and every one of its bursts, color and depth, is issued.
+Other tiles are dropped unwritten, including blocks of them already held in
+the store buffer. Stores to scratch surfaces stop at a burst boundary: no
+store burst of a tile that has not started is issued once the abort has
+begun, and every burst whose address was accepted receives all its beats. A quad whose shader response has not arrived 256
 cycles into the abort is retired with no coverage, and its tag stays out of
 use until its response arrives or the block is reset. Such a late response is
 accepted without a fault and only frees the tag. When the abort has finished,
