@@ -16,9 +16,15 @@ module chd_wb_store_checker #(
     input logic [1:0] full,
     input logic drop,
     input logic emit,
-    input logic beat_valid,
-    input logic beat_ready,
-    input logic beat_first,
+    input logic stall,
+    input logic unit_start,
+    input logic need_chunk,
+    input logic use_table,
+    input logic push,
+    input logic tile_row,
+    input logic [15:0] chunk_free,
+    input logic [3:0] chunk_now,
+    input logic [15:0] chunk_release,
     input logic [1:0] done_now,
     input logic done_wait
 );
@@ -34,11 +40,24 @@ module chd_wb_store_checker #(
   a_full_allocated :
   assert property (@(posedge clk) disable iff (!rst_n) (full & ~allocated) == 0);
 
-  // bursts are dropped only in an abort and only at their start
+  // rows are dropped only in an abort and only at their start
   a_drop_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) drop |-> fe_abort && beat_first);
-  a_emit :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> beat_valid && beat_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) drop |-> fe_abort && unit_start);
+  a_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> !stall);
+
+  // a chunk is taken only while free and returned only while taken
+  a_chunk_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) emit && need_chunk |-> chunk_free[chunk_now]);
+  a_chunk_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) (chunk_release & chunk_free) == 0);
+  a_table_chunk :
+  assert property (@(posedge clk) disable iff (!rst_n) emit && unit_start && use_table |->
+    !chunk_free[chunk_now]);
+  c_chunk_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) stall);
+  c_table_push :
+  cover property (@(posedge clk) disable iff (!rst_n) push && use_table);
 
   // a finished block held back a cycle meets no other
   a_done_wait :

@@ -13,6 +13,10 @@ module chd_wb_tiles_checker #(
     input logic [3:0] live,
     input logic check_push_ready,
     input logic tile_complete_go,
+    input logic copy_passed,
+    input logic [2:0] order_in,
+    input logic [2:0] order_copy,
+    input logic [2:0] order_out,
     input logic rast_tile_done_valid,
     input logic rast_tile_done_set
 );
@@ -23,6 +27,17 @@ module chd_wb_tiles_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) begin_token |-> !live[begin_index]);
   a_check_room :
   assert property (@(posedge clk) disable iff (!rst_n) begin_token |-> check_push_ready);
+
+  // tiles are copied and completed in the order they began, and the copy
+  // never falls behind the completion
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (order_in - order_out) <= 3'd4);
+  a_copy_between :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (order_copy - order_out) <= (order_in - order_out));
+  a_complete_copied :
+  assert property (@(posedge clk) disable iff (!rst_n) tile_complete_go |->
+    order_copy != order_out || copy_passed);
 
   // rast may pass tiles of a set before wb begins them; the 4-bit tile
   // sequence numbers stay unambiguous while it is fewer than 12 ahead

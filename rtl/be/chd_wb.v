@@ -113,11 +113,14 @@ module chd_wb (
   /* verilator lint_off UNUSEDPARAM */
   `include "chd_params.vh"
   `include "chd_defs.vh"
+  `include "chd_wb_fields.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam BANKS = 2;
   localparam SET_BLOCKS = 2 * PIXEL_BLOCKS;
-  localparam RT_STATE_W = 10 * 32;
+  localparam CHUNKS = 16;
+  localparam CHUNK_W = 4;
+  localparam RAM_ADDR_W = CHUNK_W + 3;
   localparam COLOR_QUAD_W = QUAD_SAMPLES * 64;
   localparam DEPTH_QUAD_W = QUAD_SAMPLES * 32;
   localparam STAGING = 2;
@@ -320,17 +323,21 @@ module chd_wb (
   wire [31:0] store_depth_addr;
   wire [16:0] store_depth_pitch;
   wire [2:0] store_depth_log2;
+  wire [SEQ_W-1:0] store_seq;
+  wire store_row_last;
   wire store_done_valid;
   wire store_done_set;
   wire [PIXEL_BLOCK_W-1:0] store_done_block;
-  wire store_started_valid;
-  wire store_started_set;
-  wire store_started_slot;
+  wire started_valid;
+  wire started_set;
+  wire [SEQ_W-1:0] started_seq;
   wire store_finished_valid;
   wire store_finished_set;
   wire store_finished_slot;
   wire [3:0] tile_started;
   wire [1:0] store_busy;
+  wire [1:0] copy_busy;
+  wire [1:0] drain_busy;
   wire tiles_quiet;
   wire tiles_progress;
 
@@ -442,12 +449,14 @@ module chd_wb (
       .store_depth_addr(store_depth_addr),
       .store_depth_pitch(store_depth_pitch),
       .store_depth_log2(store_depth_log2),
+      .store_seq(store_seq),
+      .store_row_last(store_row_last),
       .store_done_valid(store_done_valid),
       .store_done_set(store_done_set),
       .store_done_block(store_done_block),
-      .store_started_valid(store_started_valid),
-      .store_started_set(store_started_set),
-      .store_started_slot(store_started_slot),
+      .started_valid(started_valid),
+      .started_set(started_set),
+      .started_seq(started_seq),
       .store_finished_valid(store_finished_valid),
       .store_finished_set(store_finished_set),
       .store_finished_slot(store_finished_slot),
@@ -500,9 +509,8 @@ module chd_wb (
       .check_quiet(check_quiet)
   );
 
-  // store engine and its write pipeline
+  // copy engine, format and resolve pipeline, store buffer and its drain
   wire beat_valid;
-  wire beat_ready;
   wire beat_buffer_index;
   wire beat_row;
   wire beat_depth;
@@ -511,22 +519,36 @@ module chd_wb (
   wire [8:0] beat_bytes;
   wire [1:0] beat_mode;
   wire [1:0] beat_format;
-  wire beat_first;
-  wire beat_last;
-  wire [31:0] beat_addr;
-  wire [3:0] beat_len;
-  wire [7:0] beat_pass;
-  wire beat_pass_buffer;
+  wire [RAM_ADDR_W-1:0] beat_ram_addr;
+  wire beat_commit;
   wire [STAGING*4*COLOR_QUAD_W-1:0] staging_color;
   wire [STAGING*4*DEPTH_QUAD_W-1:0] staging_depth;
-  wire b_done_valid;
-  wire b_done_buffer;
+  wire burst_valid;
+  wire [CHUNK_W-1:0] burst_chunk;
+  wire [31:0] burst_addr;
+  wire [8:0] burst_bytes;
+  wire [7:0] burst_pass;
+  wire burst_buffer;
+  wire burst_rt;
+  wire burst_first;
+  wire burst_set;
+  wire [SEQ_W-1:0] burst_seq;
+  wire [CHUNKS-1:0] chunk_release;
+  wire ram_wr_valid;
+  wire [RAM_ADDR_W-1:0] ram_wr_addr;
+  wire [255:0] ram_wr_data;
+  wire [31:0] ram_wr_mask;
+  wire commit_valid;
   wire beat_fault_valid;
   wire [7:0] beat_fault_pass;
   wire [31:0] beat_fault_addr;
-  wire beat_quiet;
+  wire format_quiet;
+  wire drain_quiet;
+  wire beat_quiet = format_quiet & drain_quiet;
   wire store_quiet;
   wire store_progress;
+
+  assign store_busy = copy_busy | drain_busy;
 
   chd_wb_store #(
       .TILE_SIZE(TILE_SIZE),
@@ -556,17 +578,19 @@ module chd_wb (
       .store_depth_addr(store_depth_addr),
       .store_depth_pitch(store_depth_pitch),
       .store_depth_log2(store_depth_log2),
+      .store_seq(store_seq),
+      .store_row_last(store_row_last),
       .store_done_valid(store_done_valid),
       .store_done_set(store_done_set),
       .store_done_block(store_done_block),
-      .store_started_valid(store_started_valid),
-      .store_started_set(store_started_set),
-      .store_started_slot(store_started_slot),
       .store_finished_valid(store_finished_valid),
       .store_finished_set(store_finished_set),
       .store_finished_slot(store_finished_slot),
       .tile_started(tile_started),
-      .store_busy(store_busy),
+      .started_valid(started_valid),
+      .started_set(started_set),
+      .started_seq(started_seq),
+      .store_busy(copy_busy),
       .wb_blend_rd_valid(wb_blend_rd_valid),
       .blend_wb_rd_ready(blend_wb_rd_ready),
       .wb_blend_rd_set(wb_blend_rd_set),
@@ -582,7 +606,6 @@ module chd_wb (
       .zs_wb_rd_valid(zs_wb_rd_valid),
       .zs_wb_rd_data(zs_wb_rd_data),
       .beat_valid(beat_valid),
-      .beat_ready(beat_ready),
       .beat_buffer_index(beat_buffer_index),
       .beat_row(beat_row),
       .beat_depth(beat_depth),
@@ -591,16 +614,21 @@ module chd_wb (
       .beat_bytes(beat_bytes),
       .beat_mode(beat_mode),
       .beat_format(beat_format),
-      .beat_first(beat_first),
-      .beat_last(beat_last),
-      .beat_addr(beat_addr),
-      .beat_len(beat_len),
-      .beat_pass(beat_pass),
-      .beat_pass_buffer(beat_pass_buffer),
+      .beat_ram_addr(beat_ram_addr),
+      .beat_commit(beat_commit),
       .staging_color(staging_color),
       .staging_depth(staging_depth),
-      .b_done_valid(b_done_valid),
-      .b_done_buffer(b_done_buffer),
+      .burst_valid(burst_valid),
+      .burst_chunk(burst_chunk),
+      .burst_addr(burst_addr),
+      .burst_bytes(burst_bytes),
+      .burst_pass(burst_pass),
+      .burst_buffer(burst_buffer),
+      .burst_rt(burst_rt),
+      .burst_first(burst_first),
+      .burst_set(burst_set),
+      .burst_seq(burst_seq),
+      .chunk_release(chunk_release),
       .store_quiet(store_quiet),
       .store_progress(store_progress)
   );
@@ -614,7 +642,6 @@ module chd_wb (
       .clk(clk),
       .rst_n(rst_n),
       .beat_valid(beat_valid),
-      .beat_ready(beat_ready),
       .beat_buffer_index(beat_buffer_index),
       .beat_row(beat_row),
       .beat_depth(beat_depth),
@@ -623,14 +650,46 @@ module chd_wb (
       .beat_bytes(beat_bytes),
       .beat_mode(beat_mode),
       .beat_format(beat_format),
-      .beat_first(beat_first),
-      .beat_last(beat_last),
-      .beat_addr(beat_addr),
-      .beat_len(beat_len),
-      .beat_pass(beat_pass),
-      .beat_pass_buffer(beat_pass_buffer),
+      .beat_ram_addr(beat_ram_addr),
+      .beat_commit(beat_commit),
       .staging_color(staging_color),
       .staging_depth(staging_depth),
+      .ram_wr_valid(ram_wr_valid),
+      .ram_wr_addr(ram_wr_addr),
+      .ram_wr_data(ram_wr_data),
+      .ram_wr_mask(ram_wr_mask),
+      .commit_valid(commit_valid),
+      .beat_quiet(format_quiet)
+  );
+
+  chd_wb_drain #(
+      .TILE_SIZE(TILE_SIZE),
+      .PASS_PRIMS(PASS_PRIMS),
+      .SAMPLES(SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) u_drain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fe_abort(fe_abort),
+      .burst_valid(burst_valid),
+      .burst_chunk(burst_chunk),
+      .burst_addr(burst_addr),
+      .burst_bytes(burst_bytes),
+      .burst_pass(burst_pass),
+      .burst_buffer(burst_buffer),
+      .burst_rt(burst_rt),
+      .burst_first(burst_first),
+      .burst_set(burst_set),
+      .burst_seq(burst_seq),
+      .commit_valid(commit_valid),
+      .ram_wr_valid(ram_wr_valid),
+      .ram_wr_addr(ram_wr_addr),
+      .ram_wr_data(ram_wr_data),
+      .ram_wr_mask(ram_wr_mask),
+      .chunk_release(chunk_release),
+      .started_valid(started_valid),
+      .started_set(started_set),
+      .started_seq(started_seq),
       .wb_awvalid(wb_awvalid),
       .wb_awready(wb_awready),
       .wb_awid(wb_awid),
@@ -647,12 +706,11 @@ module chd_wb (
       .wb_bready(beat_bready),
       .wb_bid(wb_bid),
       .wb_bresp(wb_bresp),
-      .b_done_valid(b_done_valid),
-      .b_done_buffer(b_done_buffer),
-      .beat_fault_valid(beat_fault_valid),
-      .beat_fault_pass(beat_fault_pass),
-      .beat_fault_addr(beat_fault_addr),
-      .beat_quiet(beat_quiet)
+      .drain_fault_valid(beat_fault_valid),
+      .drain_fault_pass(beat_fault_pass),
+      .drain_fault_addr(beat_fault_addr),
+      .drain_busy(drain_busy),
+      .drain_quiet(drain_quiet)
   );
 
   // load engine

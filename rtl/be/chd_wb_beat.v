@@ -2,7 +2,6 @@ module chd_wb_beat (
     clk,
     rst_n,
     beat_valid,
-    beat_ready,
     beat_buffer_index,
     beat_row,
     beat_depth,
@@ -11,35 +10,15 @@ module chd_wb_beat (
     beat_bytes,
     beat_mode,
     beat_format,
-    beat_first,
-    beat_last,
-    beat_addr,
-    beat_len,
-    beat_pass,
-    beat_pass_buffer,
+    beat_ram_addr,
+    beat_commit,
     staging_color,
     staging_depth,
-    wb_awvalid,
-    wb_awready,
-    wb_awid,
-    wb_awaddr,
-    wb_awlen,
-    wb_awsize,
-    wb_awburst,
-    wb_wvalid,
-    wb_wready,
-    wb_wdata,
-    wb_wstrb,
-    wb_wlast,
-    wb_bvalid,
-    wb_bready,
-    wb_bid,
-    wb_bresp,
-    b_done_valid,
-    b_done_buffer,
-    beat_fault_valid,
-    beat_fault_pass,
-    beat_fault_addr,
+    ram_wr_valid,
+    ram_wr_addr,
+    ram_wr_data,
+    ram_wr_mask,
+    commit_valid,
     beat_quiet
 );
 
@@ -67,16 +46,13 @@ module chd_wb_beat (
   localparam STAGES = RESOLVE_LATENCY + 1;
   localparam [1:0] MODE_RESOLVE = 2'd1;
   localparam [1:0] MODE_HALF_RESOLVE = 2'd2;
-  localparam AW_W = 32 + 4 + 8 + 1;
-  localparam B_W = 32 + 8 + 1;
-  localparam B_DEPTH = 64;
+  localparam RAM_ADDR_W = 7;
 
   input wire clk;
   input wire rst_n;
 
   // beats from the sequencer
   input wire beat_valid;
-  output wire beat_ready;
   input wire beat_buffer_index;
   input wire beat_row;
   input wire beat_depth;
@@ -85,42 +61,17 @@ module chd_wb_beat (
   input wire [8:0] beat_bytes;
   input wire [1:0] beat_mode;
   input wire [1:0] beat_format;
-  input wire beat_first;
-  input wire beat_last;
-  input wire [31:0] beat_addr;
-  input wire [3:0] beat_len;
-  input wire [7:0] beat_pass;
-  input wire beat_pass_buffer;
+  input wire [RAM_ADDR_W-1:0] beat_ram_addr;
+  input wire beat_commit;
   input wire [STAGING*4*COLOR_QUAD_W-1:0] staging_color;
   input wire [STAGING*4*DEPTH_QUAD_W-1:0] staging_depth;
 
-  // write requester
-  output wire wb_awvalid;
-  input wire wb_awready;
-  output wire [1:0] wb_awid;
-  output wire [31:0] wb_awaddr;
-  output wire [7:0] wb_awlen;
-  output wire [2:0] wb_awsize;
-  output wire [1:0] wb_awburst;
-  output reg wb_wvalid;
-  input wire wb_wready;
-  output reg [255:0] wb_wdata;
-  output reg [31:0] wb_wstrb;
-  output reg wb_wlast;
-  input wire wb_bvalid;
-  output wire wb_bready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // one id, so the response id carries nothing, and bit 1 of the response
-  // marks both SLVERR and DECERR
-  input wire [1:0] wb_bid;
-  input wire [1:0] wb_bresp;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  output wire b_done_valid;
-  output wire b_done_buffer;
-  output reg beat_fault_valid;
-  output reg [7:0] beat_fault_pass;
-  output reg [31:0] beat_fault_addr;
+  // store buffer writes
+  output reg ram_wr_valid;
+  output reg [RAM_ADDR_W-1:0] ram_wr_addr;
+  output reg [255:0] ram_wr_data;
+  output reg [31:0] ram_wr_mask;
+  output reg commit_valid;
   output wire beat_quiet;
 
   genvar g;
@@ -209,26 +160,17 @@ module chd_wb_beat (
     end
   endgenerate
 
-  // write pipeline, stalled as a whole when the output waits
-  wire out_free = ~wb_wvalid | wb_wready;
+  // format and resolve pipeline; the store buffer takes a beat every clock,
+  // so it never stalls
   reg [STAGES-1:0] stage_valid;
-  reg [STAGES-1:0] stage_first;
-  reg [STAGES-1:0] stage_last;
-  reg [31:0] stage_addr[0:STAGES-1];
-  reg [3:0] stage_len[0:STAGES-1];
-  reg [7:0] stage_pass[0:STAGES-1];
-  reg [STAGES-1:0] stage_buffer;
+  reg [STAGES-1:0] stage_commit;
+  reg [RAM_ADDR_W-1:0] stage_ram_addr[0:STAGES-1];
   reg [1:0] stage_mode[0:STAGES-1];
   reg [31:0] stage_strobe[0:STAGES-1];
   reg [255:0] stage_data[0:STAGES-1];
   reg [1:0] a_format;
   reg a_half;
   reg [RESOLVE_W-1:0] a_resolve;
-  wire aw_push_ready;
-  wire entering_first = stage_valid[STAGES-1] & stage_first[STAGES-1];
-  wire en = out_free & ~(entering_first & ~aw_push_ready);
-
-  assign beat_ready = en;
 
   // integer resolve of eight pixels: (c0 + c1 + c2 + c3 + 2) >> 2 per channel
   reg [255:0] integer_beat;
@@ -275,38 +217,31 @@ module chd_wb_beat (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_valid <= {STAGES{1'b0}};
-    end else if (en) begin
-      stage_valid <= {stage_valid[STAGES-2:0], beat_valid};
+      stage_valid  <= {STAGES{1'b0}};
+      stage_commit <= {STAGES{1'b0}};
+    end else begin
+      stage_valid  <= {stage_valid[STAGES-2:0], beat_valid};
+      stage_commit <= {stage_commit[STAGES-2:0], beat_valid & beat_commit};
     end
   end
 
   always @(posedge clk) begin : stage_shift
     integer i;
-    if (en) begin
-      stage_first <= {stage_first[STAGES-2:0], beat_first};
-      stage_last <= {stage_last[STAGES-2:0], beat_last};
-      stage_buffer <= {stage_buffer[STAGES-2:0], beat_pass_buffer};
-      stage_addr[0] <= beat_addr;
-      stage_len[0] <= beat_len;
-      stage_pass[0] <= beat_pass;
-      stage_mode[0] <= beat_mode;
-      stage_strobe[0] <= strobe;
-      stage_data[0] <= direct;
-      a_format <= beat_format;
-      a_half <= beat_half;
-      a_resolve <= resolve_in;
-      for (i = 1; i < STAGES; i = i + 1) begin
-        stage_addr[i]   <= stage_addr[i-1];
-        stage_len[i]    <= stage_len[i-1];
-        stage_pass[i]   <= stage_pass[i-1];
-        stage_mode[i]   <= stage_mode[i-1];
-        stage_strobe[i] <= stage_strobe[i-1];
-        stage_data[i]   <= stage_data[i-1];
-      end
-      if (stage_mode[0] == MODE_RESOLVE) begin
-        stage_data[1] <= integer_beat;
-      end
+    stage_ram_addr[0] <= beat_ram_addr;
+    stage_mode[0] <= beat_mode;
+    stage_strobe[0] <= strobe;
+    stage_data[0] <= direct;
+    a_format <= beat_format;
+    a_half <= beat_half;
+    a_resolve <= resolve_in;
+    for (i = 1; i < STAGES; i = i + 1) begin
+      stage_ram_addr[i] <= stage_ram_addr[i-1];
+      stage_mode[i] <= stage_mode[i-1];
+      stage_strobe[i] <= stage_strobe[i-1];
+      stage_data[i] <= stage_data[i-1];
+    end
+    if (stage_mode[0] == MODE_RESOLVE) begin
+      stage_data[1] <= integer_beat;
     end
   end
 
@@ -326,7 +261,7 @@ module chd_wb_beat (
 
         chd_wb_resolve u_resolve (
             .clk(clk),
-            .en(en),
+            .en(1'b1),
             .samples(channel_samples),
             .y(half_beat[64*PIXEL+16*CHANNEL+:16])
         );
@@ -336,108 +271,23 @@ module chd_wb_beat (
     end
   endgenerate
 
-  // output register and the burst's address
-  wire aw_pop_valid;
-  wire [AW_W-1:0] aw_pop;
-  wire b_push_ready;
-
+  // store buffer write
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_wvalid <= 1'b0;
-    end else if (en) begin
-      wb_wvalid <= stage_valid[STAGES-1];
-    end else if (wb_wready) begin
-      wb_wvalid <= 1'b0;
+      ram_wr_valid <= 1'b0;
+      commit_valid <= 1'b0;
+    end else begin
+      ram_wr_valid <= stage_valid[STAGES-1];
+      commit_valid <= stage_commit[STAGES-1];
     end
   end
 
   always @(posedge clk) begin
-    if (en) begin
-      wb_wdata <= (stage_mode[STAGES-1] == MODE_HALF_RESOLVE) ? half_beat : stage_data[STAGES-1];
-      wb_wstrb <= stage_strobe[STAGES-1];
-      wb_wlast <= stage_last[STAGES-1];
-    end
+    ram_wr_addr <= stage_ram_addr[STAGES-1];
+    ram_wr_data <= (stage_mode[STAGES-1] == MODE_HALF_RESOLVE) ? half_beat : stage_data[STAGES-1];
+    ram_wr_mask <= stage_strobe[STAGES-1];
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  chd_fifo #(
-      .WIDTH(AW_W),
-      .DEPTH(4)
-  ) u_aw_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .push_valid(en & entering_first),
-      .push_ready(aw_push_ready),
-      .push_data({
-        stage_addr[STAGES-1], stage_len[STAGES-1], stage_pass[STAGES-1], stage_buffer[STAGES-1]
-      }),
-      .pop_valid(aw_pop_valid),
-      .pop_ready(wb_awready & b_push_ready),
-      .pop_data(aw_pop),
-      .level()
-  );
-
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign wb_awvalid = aw_pop_valid & b_push_ready;
-  assign wb_awid = 2'd0;
-  assign wb_awaddr = aw_pop[AW_W-1-:32];
-  assign wb_awlen = {4'd0, aw_pop[9+:4]};
-  assign wb_awsize = AXI_SIZE_32B;
-  assign wb_awburst = AXI_BURST_INCR;
-
-  // bursts awaiting their response, in order
-  wire b_pop_valid;
-  wire [B_W-1:0] b_pop;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  chd_fifo #(
-      .WIDTH(B_W),
-      .DEPTH(B_DEPTH)
-  ) u_b_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .push_valid(wb_awvalid & wb_awready),
-      .push_ready(b_push_ready),
-      .push_data({aw_pop[AW_W-1-:32], aw_pop[8:1], aw_pop[0]}),
-      .pop_valid(b_pop_valid),
-      .pop_ready(wb_bvalid & wb_bready),
-      .pop_data(b_pop),
-      .level()
-  );
-
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // no ready while in reset
-  reg out_of_reset;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_of_reset <= 1'b0;
-    end else begin
-      out_of_reset <= 1'b1;
-    end
-  end
-
-  assign wb_bready = out_of_reset;
-  assign b_done_valid = wb_bvalid & wb_bready;
-  assign b_done_buffer = b_pop[0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_fault_valid <= 1'b0;
-    end else begin
-      beat_fault_valid <= wb_bvalid & wb_bready & wb_bresp[1];
-    end
-  end
-
-  always @(posedge clk) begin
-    beat_fault_pass <= b_pop[8:1];
-    beat_fault_addr <= b_pop[B_W-1-:32];
-  end
-
-  assign beat_quiet = ~|stage_valid & ~wb_wvalid & ~aw_pop_valid & ~b_pop_valid;
+  assign beat_quiet = ~|stage_valid & ~ram_wr_valid;
 
 endmodule

@@ -23,6 +23,10 @@ module chd_wb_blocks (
     dep_seqs,
     done_counts,
     gen,
+    copy_valid,
+    copy_sb,
+    copy_seq,
+    copy_advance,
     wb_zs_clear_valid,
     wb_zs_clear_set,
     wb_zs_clear_block,
@@ -74,6 +78,8 @@ module chd_wb_blocks (
     store_depth_addr,
     store_depth_pitch,
     store_depth_log2,
+    store_seq,
+    store_row_last,
     store_done_valid,
     store_done_set,
     store_done_block,
@@ -104,6 +110,8 @@ module chd_wb_blocks (
   localparam SET_BLOCKS = 2 * PIXEL_BLOCKS;
   localparam SET_BLOCK_W = PIXEL_BLOCK_W + 1;
   localparam SLOTS = 4;
+  localparam LAST_BX_INDEX = PIXEL_BLOCKS_PER_AXIS - 1;
+  localparam [PIXEL_BLOCK_W/2:0] LAST_BX = LAST_BX_INDEX[PIXEL_BLOCK_W/2:0];
   localparam [1:0] PHASE_WAIT = 2'd0;
   localparam [1:0] PHASE_LOAD = 2'd1;
   localparam [1:0] PHASE_READY = 2'd2;
@@ -137,6 +145,12 @@ module chd_wb_blocks (
   input wire [SLOTS*SEQ_W-1:0] dep_seqs;
   input wire [2*SEQ_W-1:0] done_counts;
   input wire [1:0] gen;
+
+  // the next block to copy, in tile and block order
+  input wire copy_valid;
+  input wire [SET_BLOCK_W-1:0] copy_sb;
+  input wire [SEQ_W-1:0] copy_seq;
+  output wire copy_advance;
 
   // block preparation
   output reg wb_zs_clear_valid;
@@ -192,6 +206,8 @@ module chd_wb_blocks (
   output wire [31:0] store_depth_addr;
   output wire [16:0] store_depth_pitch;
   output wire [2:0] store_depth_log2;
+  output wire [SEQ_W-1:0] store_seq;
+  output wire store_row_last;
   input wire store_done_valid;
   input wire store_done_set;
   input wire [PIXEL_BLOCK_W-1:0] store_done_block;
@@ -334,37 +350,28 @@ module chd_wb_blocks (
     end
   endgenerate
 
-  // lowest wanting block first
+  // lowest wanting block first for preparation; copies and skips take the
+  // next block in order alone
   reg prep_go;
   reg [SET_BLOCK_W-1:0] prep_sb;
-  reg store_go;
-  reg [SET_BLOCK_W-1:0] store_sb;
-  reg skip_go;
-  reg [SET_BLOCK_W-1:0] skip_sb;
 
   always @(*) begin : block_pick
     integer i;
-    prep_go  = 1'b0;
-    prep_sb  = {SET_BLOCK_W{1'b0}};
-    store_go = 1'b0;
-    store_sb = {SET_BLOCK_W{1'b0}};
-    skip_go  = 1'b0;
-    skip_sb  = {SET_BLOCK_W{1'b0}};
+    prep_go = 1'b0;
+    prep_sb = {SET_BLOCK_W{1'b0}};
     for (i = SET_BLOCKS - 1; i >= 0; i = i - 1) begin
       if (prep_want[i]) begin
         prep_go = 1'b1;
         prep_sb = i[SET_BLOCK_W-1:0];
       end
-      if (store_want[i]) begin
-        store_go = 1'b1;
-        store_sb = i[SET_BLOCK_W-1:0];
-      end
-      if (skip_want[i]) begin
-        skip_go = 1'b1;
-        skip_sb = i[SET_BLOCK_W-1:0];
-      end
     end
   end
+
+  wire copy_owned = copy_valid & (owner[copy_sb] == copy_seq);
+  wire store_go = copy_owned & store_want[copy_sb];
+  wire [SET_BLOCK_W-1:0] store_sb = copy_sb;
+  wire skip_go = copy_owned & skip_want[copy_sb];
+  wire [SET_BLOCK_W-1:0] skip_sb = copy_sb;
 
   assign prep_slot = slot_index(prep_sb, owner[prep_sb]);
   wire [TILE_W-1:0] prep_info = tile[prep_slot];
@@ -379,6 +386,7 @@ module chd_wb_blocks (
     input [TILE_W-1:0] info;
     input [4*32-1:0] addr;
     input is_load;
+    input [SEQ_W-1:0] seq;
     reg [JOB_W-1:0] job;
     reg [PIXEL_BLOCK_W/2:0] bx;
     reg [PIXEL_BLOCK_W/2:0] by;
@@ -413,6 +421,9 @@ module chd_wb_blocks (
       job[J_DEPTH_ADDR+:32] = is_load ? addr[32+:32] : addr[96+:32];
       job[J_DEPTH_PITCH+:17] = {5'd0, padded} << (sample_log2 + 3'd2);
       job[J_DEPTH_LOG2+:3] = sample_log2 + 3'd2;
+      job[J_SEQ+:SEQ_W] = seq;
+      job[J_ROW_LAST] = (bx == LAST_BX) ||
+          (extent(info[T_X+:TILE_COORD_W], bx + 1'b1, info[T_WIDTH+:11]) == 4'd0);
       job_of = job;
     end
   endfunction
@@ -427,6 +438,7 @@ module chd_wb_blocks (
   wire done_valid = store_done_valid | skip_fire;
   wire [1:0] skip_slot = slot_index(skip_sb, owner[skip_sb]);
   assign finish_valid = store_finished_valid | skip_fire;
+  assign copy_advance = store_fire | skip_fire;
   assign done_slot = store_finished_valid ? {store_finished_set, store_finished_slot} : skip_slot;
 
   always @(posedge clk or negedge rst_n) begin
@@ -463,10 +475,12 @@ module chd_wb_blocks (
       wb_blend_clear_load  <= prep_is_load;
     end
     if (prep_fire && prep_is_load) begin
-      load_job <= job_of(prep_sb, prep_slot[0], prep_info, tile_addr[prep_slot], 1'b1);
+      load_job <= job_of(prep_sb, prep_slot[0], prep_info, tile_addr[prep_slot], 1'b1,
+                         owner[prep_sb]);
     end
     if (store_fire) begin
-      store_job <= job_of(store_sb, store_index[0], store_info, tile_addr[store_index], 1'b0);
+      store_job <= job_of(store_sb, store_index[0], store_info, tile_addr[store_index], 1'b0,
+                          owner[store_sb]);
     end
   end
 
@@ -505,6 +519,8 @@ module chd_wb_blocks (
   assign store_depth_addr = store_job[J_DEPTH_ADDR+:32];
   assign store_depth_pitch = store_job[J_DEPTH_PITCH+:17];
   assign store_depth_log2 = store_job[J_DEPTH_LOG2+:3];
+  assign store_seq = store_job[J_SEQ+:SEQ_W];
+  assign store_row_last = store_job[J_ROW_LAST];
 
   // block phases and ready bits
   generate

@@ -21,16 +21,18 @@ module chd_wb_store (
     store_depth_addr,
     store_depth_pitch,
     store_depth_log2,
+    store_seq,
+    store_row_last,
     store_done_valid,
     store_done_set,
     store_done_block,
-    store_started_valid,
-    store_started_set,
-    store_started_slot,
     store_finished_valid,
     store_finished_set,
     store_finished_slot,
     tile_started,
+    started_valid,
+    started_set,
+    started_seq,
     store_busy,
     wb_blend_rd_valid,
     blend_wb_rd_ready,
@@ -47,7 +49,6 @@ module chd_wb_store (
     zs_wb_rd_valid,
     zs_wb_rd_data,
     beat_valid,
-    beat_ready,
     beat_buffer_index,
     beat_row,
     beat_depth,
@@ -56,16 +57,21 @@ module chd_wb_store (
     beat_bytes,
     beat_mode,
     beat_format,
-    beat_first,
-    beat_last,
-    beat_addr,
-    beat_len,
-    beat_pass,
-    beat_pass_buffer,
+    beat_ram_addr,
+    beat_commit,
     staging_color,
     staging_depth,
-    b_done_valid,
-    b_done_buffer,
+    burst_valid,
+    burst_chunk,
+    burst_addr,
+    burst_bytes,
+    burst_pass,
+    burst_buffer,
+    burst_rt,
+    burst_first,
+    burst_set,
+    burst_seq,
+    chunk_release,
     store_quiet,
     store_progress
 );
@@ -78,6 +84,7 @@ module chd_wb_store (
   /* verilator lint_off UNUSEDPARAM */
   `include "chd_params.vh"
   `include "chd_defs.vh"
+  `include "chd_wb_fields.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam COLOR_QUAD_W = QUAD_SAMPLES * 64;
@@ -90,26 +97,10 @@ module chd_wb_store (
   localparam [1:0] MODE_SAMPLES = 2'd0;
   localparam [1:0] MODE_RESOLVE = 2'd1;
   localparam [1:0] MODE_HALF_RESOLVE = 2'd2;
+  localparam CHUNKS = 16;
+  localparam CHUNK_W = 4;
+  localparam RAM_ADDR_W = CHUNK_W + 3;
 
-  // job record
-  localparam J_SET = 0;
-  localparam J_SLOT = 1;
-  localparam J_BLOCK = 2;
-  localparam J_NX = J_BLOCK + PIXEL_BLOCK_W;
-  localparam J_NY = J_NX + 4;
-  localparam J_PASS = J_NY + 4;
-  localparam J_BUFFER = J_PASS + 8;
-  localparam J_RT = J_BUFFER + 1;
-  localparam J_FORMAT = J_RT + 1;
-  localparam J_RESOLVE = J_FORMAT + 2;
-  localparam J_COLOR_ADDR = J_RESOLVE + 1;
-  localparam J_COLOR_PITCH = J_COLOR_ADDR + 32;
-  localparam J_COLOR_LOG2 = J_COLOR_PITCH + 17;
-  localparam J_DEPTH = J_COLOR_LOG2 + 3;
-  localparam J_DEPTH_ADDR = J_DEPTH + 1;
-  localparam J_DEPTH_PITCH = J_DEPTH_ADDR + 32;
-  localparam J_DEPTH_LOG2 = J_DEPTH_PITCH + 17;
-  localparam JOB_W = J_DEPTH_LOG2 + 3;
 
   input wire clk;
   input wire rst_n;
@@ -135,16 +126,18 @@ module chd_wb_store (
   input wire [31:0] store_depth_addr;
   input wire [16:0] store_depth_pitch;
   input wire [2:0] store_depth_log2;
+  input wire [SEQ_W-1:0] store_seq;
+  input wire store_row_last;
   output reg store_done_valid;
   output reg store_done_set;
   output reg [PIXEL_BLOCK_W-1:0] store_done_block;
-  output reg store_started_valid;
-  output reg store_started_set;
-  output reg store_started_slot;
   output reg store_finished_valid;
   output reg store_finished_set;
   output reg store_finished_slot;
   input wire [3:0] tile_started;
+  input wire started_valid;
+  input wire started_set;
+  input wire [SEQ_W-1:0] started_seq;
   output wire [1:0] store_busy;
 
   // tile buffer reads
@@ -163,9 +156,8 @@ module chd_wb_store (
   input wire [BANKS-1:0] zs_wb_rd_valid;
   input wire [BANKS*DEPTH_QUAD_W-1:0] zs_wb_rd_data;
 
-  // beats to the write pipeline
+  // beats to the format pipeline
   output wire beat_valid;
-  input wire beat_ready;
   output wire beat_buffer_index;
   output wire beat_row;
   output wire beat_depth;
@@ -174,16 +166,23 @@ module chd_wb_store (
   output wire [8:0] beat_bytes;
   output wire [1:0] beat_mode;
   output wire [1:0] beat_format;
-  output wire beat_first;
-  output wire beat_last;
-  output wire [31:0] beat_addr;
-  output wire [3:0] beat_len;
-  output wire [7:0] beat_pass;
-  output wire beat_pass_buffer;
+  output wire [RAM_ADDR_W-1:0] beat_ram_addr;
+  output wire beat_commit;
   output wire [STAGING*4*COLOR_QUAD_W-1:0] staging_color;
   output wire [STAGING*4*DEPTH_QUAD_W-1:0] staging_depth;
-  input wire b_done_valid;
-  input wire b_done_buffer;
+
+  // bursts for the drain, and store buffer chunks it has read out
+  output wire burst_valid;
+  output wire [CHUNK_W-1:0] burst_chunk;
+  output wire [31:0] burst_addr;
+  output wire [8:0] burst_bytes;
+  output wire [7:0] burst_pass;
+  output wire burst_buffer;
+  output wire burst_rt;
+  output wire burst_first;
+  output wire burst_set;
+  output wire [SEQ_W-1:0] burst_seq;
+  input wire [CHUNKS-1:0] chunk_release;
 
   output wire store_quiet;
   output wire store_progress;
@@ -210,6 +209,8 @@ module chd_wb_store (
   assign job_in[J_DEPTH_ADDR+:32] = store_depth_addr;
   assign job_in[J_DEPTH_PITCH+:17] = store_depth_pitch;
   assign job_in[J_DEPTH_LOG2+:3] = store_depth_log2;
+  assign job_in[J_SEQ+:SEQ_W] = store_seq;
+  assign job_in[J_ROW_LAST] = store_row_last;
 
   reg s1_valid;
   reg s2_valid;
@@ -487,16 +488,28 @@ module chd_wb_store (
     end
   end
 
-  // sequencer: rows of the quad row, colour then depth, bursts split at 4 KB
+  // abort end
+  reg abort_q;
+  wire restart = abort_q & ~fe_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= fe_abort;
+    end
+  end
+
+  // sequencer: the pixel rows of the quad row, colour then depth, each
+  // written to a chunk of the store buffer
   reg seq_next;
   reg seq_row;
   reg seq_depth;
-  reg seq_second;
   reg [2:0] seq_beat;
   wire seq_have = allocated[seq_next] & full[seq_next];
   wire [JOB_W-1:0] seq_job = desc_job[seq_next];
   // rows start on 16 bytes, so the low four address bits are zero, and a
-  // row spans nine beats at most
+  // row spans eight beats at most
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] row_addr = seq_depth ? (seq_row ? desc_depth_a1[seq_next] : desc_depth_a0[seq_next]) :
       (seq_row ? desc_color_a1[seq_next] : desc_color_a0[seq_next]);
@@ -505,67 +518,114 @@ module chd_wb_store (
   wire [9:0] row_span = {5'd0, row_addr[4], 4'd0} + {1'b0, row_bytes} + 10'd31;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [3:0] row_beats = row_span[8:5];
-  wire [7:0] to_boundary = 8'd128 - {1'b0, row_addr[11:5]};
-  wire split = {4'd0, row_beats} > to_boundary;
-  wire [3:0] first_beats = split ? to_boundary[3:0] : row_beats;
-  wire [3:0] burst_beats = seq_second ? row_beats - first_beats : first_beats;
-  wire [31:0] burst_addr = seq_second ? {row_addr[31:12] + 20'd1, 12'd0} : {row_addr[31:5], 5'd0};
-  wire [2:0] beat_in_row = (seq_second ? first_beats[2:0] : 3'd0) + seq_beat;
-  wire burst_end = ({1'b0, seq_beat} == burst_beats - 4'd1);
-  wire row_end = burst_end & (seq_second | ~split);
-  wire [3:0] pixel_row = {1'b0, desc_row[seq_next], seq_row};
-  wire second_row = ~seq_row & (pixel_row + 4'd1 < seq_job[J_NY+:4]);
+  wire row_end = ({1'b0, seq_beat} == row_beats - 4'd1);
+  wire [2:0] pixel_row = {desc_row[seq_next], seq_row};
+  wire second_row = ~seq_row & ({1'b0, pixel_row} + 4'd1 < seq_job[J_NY+:4]);
   wire surface_end = row_end & (seq_depth | ~seq_job[J_DEPTH]);
   wire buffer_end = surface_end & ~second_row;
   wire [1:0] seq_tile = {seq_job[J_SET], seq_job[J_SLOT]};
-  // the started flag reaches the tile slots two cycles after the first
-  // burst, so a burst of the same tile in between counts as started too
-  wire started_here = store_started_valid & ({store_started_set, store_started_slot} == seq_tile);
-  wire keep = ~fe_abort | (seq_job[J_RT] & (tile_started[seq_tile] | started_here));
-  wire burst_start = (seq_beat == 3'd0);
-  wire drop = seq_have & burst_start & ~keep;
-  wire emit = seq_have & ~drop & beat_ready;
-  wire seq_buffer_done = drop | (emit & buffer_end);
+  wire unit_start = (seq_beat == 3'd0);
 
-  assign beat_valid = seq_have & ~drop;
+  // a render-target colour row is part of its tile's row: the block row's
+  // first block takes a chunk for each pixel row and the later blocks of the
+  // row write into the same chunk
+  wire [BX_W-1:0] seq_bx = seq_job[J_BLOCK+:BX_W];
+  wire tile_row = seq_job[J_RT] & ~seq_depth;
+  wire use_table = tile_row & (seq_bx != 0);
+  reg [2:0] block_offset;
+
+  always @(*) begin
+    case (seq_job[J_COLOR_LOG2+:3])
+      3'd1: block_offset = {{(3 - BX_W) {1'b0}}, seq_bx} >> 1;
+      3'd2: block_offset = {{(3 - BX_W) {1'b0}}, seq_bx};
+      default: block_offset = {{(3 - BX_W) {1'b0}}, seq_bx} << 1;
+    endcase
+  end
+
+  reg [CHUNK_W-1:0] table_chunk[0:7];
+  reg [31:0] table_addr[0:7];
+  reg [CHUNK_W-1:0] unit_chunk;
+  reg [CHUNKS-1:0] chunk_free;
+  reg [CHUNK_W-1:0] alloc_chunk;
+
+  always @(*) begin : chunk_pick
+    integer i;
+    alloc_chunk = {CHUNK_W{1'b0}};
+    for (i = CHUNKS - 1; i >= 0; i = i - 1) begin
+      if (chunk_free[i]) begin
+        alloc_chunk = i[CHUNK_W-1:0];
+      end
+    end
+  end
+
+  wire need_chunk = unit_start & ~use_table;
+  wire stall = need_chunk & ~|chunk_free;
+  wire [CHUNK_W-1:0] chunk_now = ~unit_start ? unit_chunk :
+      use_table ? table_chunk[pixel_row] : alloc_chunk;
+  wire [2:0] ram_beat = (tile_row ? block_offset : 3'd0) + seq_beat;
+
+  // the started flag reaches the tile slots two cycles after the drain
+  // takes the tile's first burst, so a row of the same tile in between
+  // counts as started too
+  wire started_here = started_valid & (started_set == seq_job[J_SET]) &
+      (started_seq == seq_job[J_SEQ+:SEQ_W]);
+  wire keep = ~fe_abort | (seq_job[J_RT] & (tile_started[seq_tile] | started_here));
+  wire drop = seq_have & unit_start & ~keep;
+  wire emit = seq_have & ~drop & ~stall;
+  wire seq_buffer_done = drop | (emit & buffer_end);
+  wire push = emit & row_end & (~tile_row | seq_job[J_ROW_LAST]);
+
+  assign beat_valid = emit;
   assign beat_buffer_index = seq_next;
   assign beat_row = seq_row;
   assign beat_depth = seq_depth;
-  assign beat_index = beat_in_row;
+  assign beat_index = seq_beat;
   assign beat_half = row_addr[4];
   assign beat_bytes = row_bytes;
   assign beat_mode = (seq_depth || !seq_job[J_RESOLVE]) ? MODE_SAMPLES :
       (seq_job[J_FORMAT+:2] == FMT_RGBA16F) ? MODE_HALF_RESOLVE : MODE_RESOLVE;
   assign beat_format = seq_job[J_FORMAT+:2];
-  assign beat_first = burst_start;
-  assign beat_last = burst_end;
-  assign beat_addr = burst_addr;
-  assign beat_len = burst_beats - 4'd1;
-  assign beat_pass = seq_job[J_PASS+:8];
-  assign beat_pass_buffer = seq_job[J_BUFFER];
+  assign beat_ram_addr = {chunk_now, ram_beat};
+  assign beat_commit = push;
+
+  // burst descriptors: a tile row spans the blocks from the left edge of the
+  // tile to this one
+  reg pushed_valid;
+  reg [SEQ_W:0] pushed_tile;
+  wire [SEQ_W:0] seq_tile_id = {seq_job[J_SET], seq_job[J_SEQ+:SEQ_W]};
+  wire [5:0] tile_pixels = {{(3 - BX_W) {1'b0}}, seq_bx, 3'b000} + {2'd0, seq_job[J_NX+:4]};
+
+  assign burst_valid = push;
+  assign burst_chunk = chunk_now;
+  assign burst_addr = use_table ? table_addr[pixel_row] : row_addr;
+  assign burst_bytes = tile_row ? ({3'd0, tile_pixels} << row_log2) : row_bytes;
+  assign burst_pass = seq_job[J_PASS+:8];
+  assign burst_buffer = seq_job[J_BUFFER];
+  assign burst_rt = seq_job[J_RT];
+  assign burst_first = ~pushed_valid | (pushed_tile != seq_tile_id);
+  assign burst_set = seq_job[J_SET];
+  assign burst_seq = seq_job[J_SEQ+:SEQ_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_next   <= 1'b0;
       seq_row    <= 1'b0;
       seq_depth  <= 1'b0;
-      seq_second <= 1'b0;
       seq_beat   <= 3'd0;
-    end else if (seq_buffer_done) begin
-      seq_next   <= ~seq_next;
-      seq_row    <= 1'b0;
-      seq_depth  <= 1'b0;
-      seq_second <= 1'b0;
-      seq_beat   <= 3'd0;
-    end else if (emit) begin
-      if (!burst_end) begin
-        seq_beat <= seq_beat + 3'd1;
-      end else begin
-        seq_beat <= 3'd0;
+      pushed_valid <= 1'b0;
+      pushed_tile <= {(SEQ_W + 1) {1'b0}};
+      chunk_free <= {CHUNKS{1'b1}};
+    end else begin
+      if (seq_buffer_done) begin
+        seq_next  <= ~seq_next;
+        seq_row   <= 1'b0;
+        seq_depth <= 1'b0;
+        seq_beat  <= 3'd0;
+      end else if (emit) begin
         if (!row_end) begin
-          seq_second <= 1'b1;
+          seq_beat <= seq_beat + 3'd1;
         end else begin
-          seq_second <= 1'b0;
+          seq_beat <= 3'd0;
           if (!surface_end) begin
             seq_depth <= 1'b1;
           end else begin
@@ -574,6 +634,29 @@ module chd_wb_store (
           end
         end
       end
+
+      // chunks leaked by tiles that an abort cut short return at its end
+      if (restart) begin
+        pushed_valid <= 1'b0;
+        chunk_free <= {CHUNKS{1'b1}};
+      end else begin
+        if (push) begin
+          pushed_valid <= 1'b1;
+          pushed_tile  <= seq_tile_id;
+        end
+        chunk_free <= (chunk_free & ~((emit & need_chunk) ? ({{(CHUNKS - 1) {1'b0}}, 1'b1} << alloc_chunk) :
+            {CHUNKS{1'b0}})) | chunk_release;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (emit && unit_start) begin
+      unit_chunk <= chunk_now;
+    end
+    if (emit && unit_start && tile_row && seq_bx == 0) begin
+      table_chunk[pixel_row] <= alloc_chunk;
+      table_addr[pixel_row]  <= row_addr;
     end
   end
 
@@ -619,29 +702,25 @@ module chd_wb_store (
     if (!rst_n) begin
       store_done_valid <= 1'b0;
       done_wait <= 1'b0;
-      store_started_valid <= 1'b0;
     end else begin
       store_done_valid <= |done_now | done_wait;
       done_wait <= &done_now;
-      store_started_valid <= emit & burst_start & seq_job[J_RT] & ~tile_started[seq_tile];
     end
   end
 
   always @(posedge clk) begin
-    store_done_set <= desc_job[done_pick][J_SET];
+    store_done_set   <= desc_job[done_pick][J_SET];
     store_done_block <= desc_job[done_pick][J_BLOCK+:PIXEL_BLOCK_W];
-    store_started_set <= seq_job[J_SET];
-    store_started_slot <= seq_job[J_SLOT];
   end
 
-  // jobs and bursts outstanding per pass buffer
+  // jobs in the copy per pass buffer, until their last row has been
+  // sequenced; the drain counts them from there
   reg [COUNT_W-1:0] jobs[0:1];
-  reg [COUNT_W-1:0] bursts[0:1];
   wire job_in_fire = store_valid & store_ready;
   wire job_out_fire = seq_buffer_done & desc_last[seq_next];
 
   // a tile's slot stays taken until its last job has left the sequencer,
-  // so its started flag holds while any burst of it may still be issued
+  // so its started flag holds while any row of it may still be written
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       store_finished_valid <= 1'b0;
@@ -654,26 +733,21 @@ module chd_wb_store (
     store_finished_set  <= seq_job[J_SET];
     store_finished_slot <= seq_job[J_SLOT];
   end
-  wire burst_out = emit & burst_start;
 
-  always @(posedge clk or negedge rst_n) begin : buffer_count
+  always @(posedge clk or negedge rst_n) begin : job_count
     integer i;
     if (!rst_n) begin
-      jobs[0]   <= {COUNT_W{1'b0}};
-      jobs[1]   <= {COUNT_W{1'b0}};
-      bursts[0] <= {COUNT_W{1'b0}};
-      bursts[1] <= {COUNT_W{1'b0}};
+      jobs[0] <= {COUNT_W{1'b0}};
+      jobs[1] <= {COUNT_W{1'b0}};
     end else begin
       for (i = 0; i < 2; i = i + 1) begin
         jobs[i] <= jobs[i] + {{(COUNT_W - 1) {1'b0}}, job_in_fire && store_buffer == i[0]} -
             {{(COUNT_W - 1) {1'b0}}, job_out_fire && seq_job[J_BUFFER] == i[0]};
-        bursts[i] <= bursts[i] + {{(COUNT_W - 1) {1'b0}}, burst_out && seq_job[J_BUFFER] == i[0]} -
-            {{(COUNT_W - 1) {1'b0}}, b_done_valid && b_done_buffer == i[0]};
       end
     end
   end
 
-  assign store_busy = {jobs[1] != 0 || bursts[1] != 0, jobs[0] != 0 || bursts[0] != 0};
+  assign store_busy = {jobs[1] != 0, jobs[0] != 0};
   assign store_quiet = ~s1_valid & ~s2_valid & ~s3_valid & ~cur_valid & ~|allocated & ~|tag_valid;
   assign store_progress = row_start | emit;
 

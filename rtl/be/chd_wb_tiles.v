@@ -99,12 +99,14 @@ module chd_wb_tiles (
     store_depth_addr,
     store_depth_pitch,
     store_depth_log2,
+    store_seq,
+    store_row_last,
     store_done_valid,
     store_done_set,
     store_done_block,
-    store_started_valid,
-    store_started_set,
-    store_started_slot,
+    started_valid,
+    started_set,
+    started_seq,
     store_finished_valid,
     store_finished_set,
     store_finished_slot,
@@ -243,12 +245,14 @@ module chd_wb_tiles (
   output wire [31:0] store_depth_addr;
   output wire [16:0] store_depth_pitch;
   output wire [2:0] store_depth_log2;
+  output wire [SEQ_W-1:0] store_seq;
+  output wire store_row_last;
   input wire store_done_valid;
   input wire store_done_set;
   input wire [PIXEL_BLOCK_W-1:0] store_done_block;
-  input wire store_started_valid;
-  input wire store_started_set;
-  input wire store_started_slot;
+  input wire started_valid;
+  input wire started_set;
+  input wire [SEQ_W-1:0] started_seq;
   input wire store_finished_valid;
   input wire store_finished_set;
   input wire store_finished_slot;
@@ -381,6 +385,55 @@ module chd_wb_tiles (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // tiles in the order they began: the copy takes them in turn and they
+  // complete in the same order
+  wire [1:0] check_index = {check_done_set, check_done_slot};
+  reg [1:0] order_slot[0:SLOTS-1];
+  reg [2:0] order_in;
+  reg [2:0] order_copy;
+  reg [2:0] order_out;
+  reg [COUNT_W-1:0] next_block[0:SLOTS-1];
+  wire [1:0] copy_slot = order_slot[order_copy[1:0]];
+  wire copy_pending = (order_copy != order_in);
+  wire copy_passed = copy_pending & (next_block[copy_slot] == ALL_BLOCKS);
+  wire copy_valid = copy_pending & live[copy_slot] & (next_block[copy_slot] != ALL_BLOCKS);
+  wire [PIXEL_BLOCK_W:0] copy_sb = {copy_slot[1], next_block[copy_slot][PIXEL_BLOCK_W-1:0]};
+  wire [SEQ_W-1:0] copy_seq = slot_seq[copy_slot];
+  wire copy_advance;
+  wire [1:0] complete_slot = order_slot[order_out[1:0]];
+  wire tile_complete_go = (order_out != order_in) & live[complete_slot] &
+      (blocks_left[complete_slot] == 0);
+  wire complete_buffer = tile[complete_slot][T_BUFFER];
+  wire [1:0] started_index = {started_set, started_seq[0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_in   <= 3'd0;
+      order_copy <= 3'd0;
+      order_out  <= 3'd0;
+    end else if (restart) begin
+      order_in   <= 3'd0;
+      order_copy <= 3'd0;
+      order_out  <= 3'd0;
+    end else begin
+      if (begin_token) begin
+        order_in <= order_in + 3'd1;
+      end
+      if (copy_passed) begin
+        order_copy <= order_copy + 3'd1;
+      end
+      if (tile_complete_go) begin
+        order_out <= order_out + 3'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (begin_token) begin
+      order_slot[order_in[1:0]] <= begin_index;
+    end
+  end
+
   // block phases, ready bits and jobs
   wire prep_fire;
   wire prep_is_load;
@@ -436,6 +489,10 @@ module chd_wb_tiles (
       .dep_seqs(dep_seqs),
       .done_counts({done_count[1], done_count[0]}),
       .gen(gen),
+      .copy_valid(copy_valid),
+      .copy_sb(copy_sb),
+      .copy_seq(copy_seq),
+      .copy_advance(copy_advance),
       .wb_zs_clear_valid(wb_zs_clear_valid),
       .wb_zs_clear_set(wb_zs_clear_set),
       .wb_zs_clear_block(wb_zs_clear_block),
@@ -487,6 +544,8 @@ module chd_wb_tiles (
       .store_depth_addr(store_depth_addr),
       .store_depth_pitch(store_depth_pitch),
       .store_depth_log2(store_depth_log2),
+      .store_seq(store_seq),
+      .store_row_last(store_row_last),
       .store_done_valid(store_done_valid),
       .store_done_set(store_done_set),
       .store_done_block(store_done_block),
@@ -503,19 +562,7 @@ module chd_wb_tiles (
       .done_slot(done_slot)
   );
 
-  // tiles
-  wire [1:0] check_index = {check_done_set, check_done_slot};
   wire prepared_now = prep_fire & ~prep_is_load;
-  // tiles of a set complete in order: a tile whose blocks are all done waits
-  // for the older tile of its set, whose last stores may still be queued
-  reg [SEQ_W-1:0] head[0:1];
-  wire [1:0] head_slot0 = {1'b0, head[0][0]};
-  wire [1:0] head_slot1 = {1'b1, head[1][0]};
-  wire head_done0 = live[head_slot0] & (slot_seq[head_slot0] == head[0]) & (blocks_left[head_slot0] == 0);
-  wire head_done1 = live[head_slot1] & (slot_seq[head_slot1] == head[1]) & (blocks_left[head_slot1] == 0);
-  wire tile_complete_go = head_done0 | head_done1;
-  wire [1:0] complete_slot = head_done0 ? head_slot0 : head_slot1;
-  wire complete_buffer = tile[complete_slot][T_BUFFER];
 
   always @(posedge clk or negedge rst_n) begin : slot_track
     integer i;
@@ -533,16 +580,13 @@ module chd_wb_tiles (
         dep_seq[i] <= {SEQ_W{1'b0}};
         blocks_left[i] <= {COUNT_W{1'b0}};
         unprepared[i] <= {COUNT_W{1'b0}};
+        next_block[i] <= {COUNT_W{1'b0}};
       end
       alloc_seq[0]  <= {SEQ_W{1'b0}};
       alloc_seq[1]  <= {SEQ_W{1'b0}};
       done_count[0] <= {SEQ_W{1'b0}};
       done_count[1] <= {SEQ_W{1'b0}};
-      head[0]       <= {SEQ_W{1'b0}};
-      head[1]       <= {SEQ_W{1'b0}};
     end else if (restart) begin
-      head[0]       <= {SEQ_W{1'b0}};
-      head[1]       <= {SEQ_W{1'b0}};
       live          <= {SLOTS{1'b0}};
       checked       <= {SLOTS{1'b0}};
       failed        <= {SLOTS{1'b0}};
@@ -560,9 +604,6 @@ module chd_wb_tiles (
       if (begin_token) begin
         alloc_seq[zs_tile_set] <= alloc_seq[zs_tile_set] + SEQ_ONE;
       end
-      if (tile_complete_go) begin
-        head[complete_slot[1]] <= head[complete_slot[1]] + SEQ_ONE;
-      end
       for (i = 0; i < SLOTS; i = i + 1) begin
         if (begin_token && begin_index == i[1:0]) begin
           live[i] <= 1'b1;
@@ -573,6 +614,7 @@ module chd_wb_tiles (
           slot_seq[i] <= alloc_seq[zs_tile_set];
           blocks_left[i] <= ALL_BLOCKS;
           unprepared[i] <= ALL_BLOCKS;
+          next_block[i] <= {COUNT_W{1'b0}};
           fence[i] <= gen[~zs_tile_buffer] ^ open[~zs_tile_buffer];
           dep_valid[i] <= begin_dep_valid;
           dep_slot[i] <= pick1;
@@ -585,8 +627,11 @@ module chd_wb_tiles (
             checked[i] <= 1'b1;
             failed[i]  <= ~check_done_ok;
           end
-          if (store_started_valid && {store_started_set, store_started_slot} == i[1:0]) begin
+          if (started_valid && started_index == i[1:0] && slot_seq[i] == started_seq) begin
             started[i] <= 1'b1;
+          end
+          if (copy_advance && copy_slot == i[1:0]) begin
+            next_block[i] <= next_block[i] + 1'b1;
           end
           unprepared[i] <= unprepared[i] -
               {{(COUNT_W - 1) {1'b0}}, prepared_now && prep_slot == i[1:0]} -

@@ -13,6 +13,11 @@ localparam RT_SCRATCH_DEPTH_LSB = 192;
 localparam RT_CLEAR_COLOR_LSB = 224;
 localparam RT_CLEAR_DEPTH_LSB = 288;
 
+// tile sequence numbers per set; rast's block walk can pass up to four tiles
+// of a set that wb has not yet begun, so they are wide enough not to alias
+localparam SEQ_W = 4;
+localparam [SEQ_W-1:0] SEQ_ONE = 1;
+
 // tile record
 localparam T_X = 0;
 localparam T_Y = T_X + TILE_COORD_W;
@@ -50,9 +55,6 @@ localparam J_DEPTH = J_COLOR_LOG2 + 3;
 localparam J_DEPTH_ADDR = J_DEPTH + 1;
 localparam J_DEPTH_PITCH = J_DEPTH_ADDR + 32;
 localparam J_DEPTH_LOG2 = J_DEPTH_PITCH + 17;
-localparam JOB_W = J_DEPTH_LOG2 + 3;
-
-// tile sequence numbers per set; rast's block walk can pass up to four tiles
-// of a set that wb has not yet begun, so they are wide enough not to alias
-localparam SEQ_W = 4;
-localparam [SEQ_W-1:0] SEQ_ONE = 1;
+localparam J_SEQ = J_DEPTH_LOG2 + 3;
+localparam J_ROW_LAST = J_SEQ + SEQ_W;
+localparam JOB_W = J_ROW_LAST + 1;
