@@ -425,23 +425,57 @@ of the shader to the target format, applies the blend equation per sample
 and writes the covered samples under the write mask. One FP16 datapath serves
 every format, with rounding as the interface specification defines it.
 
-Tile buffer sets are released block by block. Once rast has passed the end
-token of a tile, wb stores each 8x8 block of that tile as soon as every quad
-of the block has retired. The next tile may enter that block of the buffer
-set once the block is stored and its clear flags are set or, in a later pass
-of the frame, once it is loaded. A tile does not wait for the whole previous
-tile of its set to drain, which lets two sets hide the shader latency and the
-store. In a pass that loads, the store of a tile starts only after the whole
-tile has been loaded.
+Tile buffer sets are released block by block, on copy. Once rast has passed
+the end token of a tile and every quad of an 8x8 block has retired, wb copies
+the block out of the color tile buffer, and out of the depth/stencil buffer
+where that surface is stored, into its store buffer. The copy reads two quads
+a clock from each buffer, one per parity bank, and its reads take the color
+buffer's read port ahead of blend's reads. The block is released (its ready
+bit for the next tile of the set rises) as soon as the last read of the copy
+has returned, so a release never waits for a burst or a write response. The
+next tile may enter the block once it is released and its clear flags are
+set or, in a later pass of the frame, once it is loaded. In a pass that
+loads, the copy of a tile starts only after the whole tile has been loaded.
 
-The two sets hold different tiles, and with few tiles on the target they can
-hold the same tile position from two passes. A tile that begins while the
-other set holds an older tile at its position records that tile, and each of
-its blocks is stored only after the older tile has stored or skipped the same
-block. The stores then enter the single write queue in pass order. Tiles are
-numbered per set with four bits, because rast can pass up to four empty tiles
-of a set before wb sees them begin, and a narrower number would let a block's
-ready bit match a tile that rast has already left.
+Tiles are copied in the order they began, and the blocks of a tile in raster
+order. The copy and the store buffer keep that order, so the stores of one
+tile position from two passes reach memory in pass order. Tiles are numbered
+per set with four bits, because rast can pass up to four empty tiles of a set
+before wb sees them begin, and a narrower number would let a block's ready
+bit match a tile that rast has already left.
+
+The copy path has four stages:
+
+* a job pipeline computes the block's row addresses from the tile's surfaces;
+* the reader fetches one quad row of the block at a time into one of two
+  staging registers, color and depth/stencil together;
+* the sequencer takes each pixel row of a staged quad row, color before
+  depth, through the format and resolve pipeline, which writes one 256-bit
+  beat a clock into the store buffer;
+* the drain forms the bursts, reads their beats back and issues them on the
+  back-end master with one AXI ID.
+
+The store buffer is a 4 KB one-read one-write RAM of 128 beats in every
+build, kept as 32 chunks of four beats. A pixel row that needs more than
+four beats takes an aligned pair of chunks. In the last pass of a frame the
+color of a block is box-resolved on its way in, and each pixel row of the
+tile has its own chunk, taken by the first block of the block row and filled
+by the blocks to its right. The row's burst is queued when the last block of
+the block row inside the render target has written it, so the buffer holds a
+whole RGBA8 tile, or two block rows of RGBA16F. Sample rows (scratch color
+and depth/stencil, and the depth store of the last pass) take a chunk each
+and are queued as soon as they are written. A queued burst leaves once its
+last beat is in the RAM. The drain splits a row that crosses a 4 KB
+boundary into two bursts and frees the chunk when its last beat has been
+read out. The sequencer waits while no chunk is free.
+
+A block that has left the tile buffer is not yet in memory. The loads of a
+pass start only once the previous pass of the frame has been released, and a
+pass is released only when its last tile has been copied, the store buffer
+holds none of its rows and every write response of it has arrived. A load
+therefore never overtakes a store of its tile, whether that store is still
+in the store buffer or in flight, and frame done follows the last write
+response.
 
 In the last pass of a frame wb box-resolves the samples and writes pixels to
 the color surface. In every other pass it stores the color and depth and
@@ -475,6 +509,9 @@ Memories
    * - color tile
      - 2 × 32x32 pixels × 4 samples × 64 bits
      - one read, one write, per-sample mask
+   * - wb store buffer
+     - 4 KB, 128 beats of 256 bits in 32 chunks of four beats
+     - one read, one write, byte mask
    * - order context
      - 512 quad contexts in two banks
      - one read, one write per bank
@@ -560,13 +597,19 @@ after the abort, and setup's pass counter restarts at 0.
 
 In the last pass of a frame, a tile whose resolve store has started retires
 its quads and completes the store, so no render-target tile is left
-half-written. The store counts from the first burst issued for the tile, and
-the blocks of such a tile that lie outside the render target are still retired
-during the abort. Every other tile is dropped unwritten, and its quads are
-waited for and discarded. No block is prepared, loaded or stored in the cycle
-in which the back end's abort ends, as that cycle clears the tile slots. A store to a scratch multisample surface stops at a burst
-boundary, because the aborted frame is abandoned. Loads keep few enough
-bursts outstanding to drain quickly.
+half-written. A store starts when the drain takes the tile's first burst
+before the abort. Such a tile goes on copying its blocks as they retire,
+including the blocks that lie outside the render target, and the drain
+issues every one of its bursts, color and depth. Every other tile is dropped
+unwritten: its quads are waited for and discarded, the sequencer drops its
+staged rows, and the drain drops its bursts and frees their chunks. Chunks
+that a dropped tile held for a block row it had not finished are freed in the
+cycle the back end's abort ends, which also clears the tile slots, so no
+block is prepared, loaded or copied in that cycle. Because tiles are copied
+and drained in order, at most one started tile still has bursts to issue.
+A store to a scratch multisample surface stops at a burst boundary, because
+the aborted frame is abandoned. Loads keep few enough bursts outstanding to
+drain quickly.
 
 order waits for the responses of the quads it has issued for at most the
 shader time limit of 256 cycles after abort. After that, each quad without a
@@ -593,11 +636,12 @@ dead shader in the last pass of a frame:
      - 256
    * - retire with no coverage, up to 512 quads at two per clock
      - 256
-   * - resolve stores already started, two RGBA16F tiles of 256 beats at
-       75% write acceptance
-     - 683
-   * - total, before pipeline latency
-     - 1,195
+   * - resolve store of the one started tile with bursts left, 256 RGBA16F
+       beats, behind at most 44 beats of bursts already taken, at 75%
+       write acceptance
+     - 400
+   * - total, before pipeline and memory latency
+     - 912
 
 The interrupt is a level output of the enabled status bits: frame done,
 fault and ring empty.

@@ -59,8 +59,8 @@ module chd_be_rate_monitor #(
   longint unsigned run_starved;
 
   // per block: cycle of the last quad in, of the retire (both units idle),
-  // of the store job and of the staged store; the next tile's ready bit
-  // rises with the block's clear
+  // of the copy job and of the release, when the copy's last read has
+  // returned; the next tile's ready bit rises with the block's clear
   longint unsigned last_in[SET_BLOCKS];
   longint unsigned retired[SET_BLOCKS];
   longint unsigned store_at[SET_BLOCKS];
@@ -166,7 +166,7 @@ module chd_be_rate_monitor #(
           if (sample_left > 0 && cycle > 20000) begin
             sample_left <= sample_left - 1;
             $display(
-                "RATE block %0d: last quad %0d, retired +%0d, store +%0d, staged +%0d, ready +%0d",
+                "RATE block %0d: last quad %0d, retired +%0d, copy +%0d, released +%0d, ready +%0d",
                 b, last_in[b], retired[b] - last_in[b], store_at[b] - last_in[b],
                 staged_at[b] - last_in[b], cycle - last_in[b]);
           end
@@ -187,7 +187,7 @@ module chd_be_rate_monitor #(
                count_w_refused, count_w_empty_storing);
       if (blocks_done != 0) begin
         $display(
-            "RATE per block, mean cycles over %0d blocks: last quad to retire %0d, retire to store %0d, store to staged %0d, staged to ready %0d, last quad to ready %0d",
+            "RATE per block, mean cycles over %0d blocks: last quad to retire %0d, retire to copy %0d, copy to release %0d, release to ready %0d, last quad to ready %0d",
             blocks_done, sum_retire / blocks_done, sum_wait / blocks_done, sum_store / blocks_done,
             sum_ready / blocks_done, sum_cycle / blocks_done);
       end

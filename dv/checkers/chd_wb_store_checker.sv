@@ -22,9 +22,10 @@ module chd_wb_store_checker #(
     input logic use_table,
     input logic push,
     input logic tile_row,
-    input logic [15:0] chunk_free,
-    input logic [3:0] chunk_now,
-    input logic [15:0] chunk_release,
+    input logic need_pair,
+    input logic [31:0] chunk_free,
+    input logic [4:0] chunk_now,
+    input logic [31:0] chunk_release,
     input logic [1:0] done_now,
     input logic done_wait
 );
@@ -48,7 +49,8 @@ module chd_wb_store_checker #(
 
   // a chunk is taken only while free and returned only while taken
   a_chunk_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) emit && need_chunk |-> chunk_free[chunk_now]);
+  assert property (@(posedge clk) disable iff (!rst_n) emit && need_chunk |-> chunk_free[chunk_now] &&
+    (!need_pair || (!chunk_now[0] && chunk_free[chunk_now+1])));
   a_chunk_returned :
   assert property (@(posedge clk) disable iff (!rst_n) (chunk_release & chunk_free) == 0);
   a_table_chunk :

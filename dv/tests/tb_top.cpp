@@ -785,17 +785,19 @@ int test_reset_mid(TopBench& b) {
   return b.env.finish();
 }
 
-// back-end rate on two overlapping full-screen opaque layers
+// back-end rate on overlapping full-screen opaque layers, two unless given
 int test_rate(TopBench& b) {
   const int width = (int)b.env.args.num("width", 512);
   const int height = (int)b.env.args.num("height", 512);
   const int format = (int)b.env.args.num("format", 0);
+  const int layers = (int)b.env.args.num("layers", 2);
   Scene s;
   TargetSetup t = b.target_for(0, width, height, format);
   begin_frame(s, t);
   s.set_word(1, 1u | 8u | 16u);
   auto v = [&](double x, double y, double z) { return pixel_vertex(x, y, z, t); };
-  for (double z : {0.7, 0.3}) {
+  for (int layer = 0; layer < layers; ++layer) {
+    const double z = layers > 1 ? 0.7 - 0.4 * layer / (layers - 1) : 0.5;
     s.draw(kTriList, {v(0, 0, z), v(width, 0, z), v(0, height, z), v(width, 0, z), v(width, height, z),
                       v(0, height, z)});
   }
@@ -813,8 +815,8 @@ int test_rate(TopBench& b) {
   b.env.figure("backend_pixels", strf("%llu", (unsigned long long)b.shader->covered_pixels));
   b.env.figure("backend_cycles", strf("%llu (first to last shader request)", (unsigned long long)span));
   b.env.figure("backend_rate",
-               strf("%.2f pixels per clock, format %d, %dx%d, two layers (target %.0f of %.0f)%s", rate, format, width,
-                    height, peak * 7.0 / 8.0, peak, rate >= peak * 7.0 / 8.0 ? "" : " TARGET MISSED"));
+               strf("%.2f pixels per clock, format %d, %dx%d, %d layers (target %.0f of %.0f)%s", rate, format, width,
+                    height, layers, peak * 7.0 / 8.0, peak, rate >= peak * 7.0 / 8.0 ? "" : " TARGET MISSED"));
   const AxiConfig& m = b.be_axi->cfg;
   b.env.figure("backend_memory",
                strf("write latency %d, awready %.2f, wready %.2f, bvalid %.2f, %d bursts outstanding at most",

@@ -136,6 +136,11 @@ class WbBench : public chd::Component {
   int credits[2] = {2, 2};
   int zs_breaches = 0;
   uint64_t trace_from = 0, trace_to = 0;
+  struct Aw {
+    uint32_t addr;
+    int len, id;
+  };
+  std::vector<Aw> aw_log;
 
   bool rast_idle() const { return next_tile >= int(tiles.size()) && phase_ == 0; }
   bool lanes_empty() const {
@@ -253,6 +258,7 @@ class WbBench : public chd::Component {
     fault_code_ = top_.wb_fault_code;
     fault_pass_ = top_.wb_fault_pass;
     fault_addr_ = top_.wb_fault_addr;
+    if (top_.wb_awvalid && top_.wb_awready) aw_log.push_back({top_.wb_awaddr, int(top_.wb_awlen), int(top_.wb_awid)});
     if (env_.cycle >= trace_from && env_.cycle < trace_to) {
       if (top_.wb_awvalid && top_.wb_awready)
         env_.info(chd::strf("aw 0x%x len %d", top_.wb_awaddr, top_.wb_awlen));
@@ -830,6 +836,66 @@ int main(int argc, char** argv) {
   if (!bench.abort) {
     for (auto& s : surfaces)
       for (uint64_t a = s.first; a < s.first + s.second && mismatches < 12; ++a) compare(a, "surface", -1);
+  }
+
+  // store bursts: tiles in order, blocks in raster order, a block's pixel rows
+  // from the top with colour before depth; a render-target colour row leaves
+  // with the last block of its block row inside the target as one burst
+  // from the tile's left edge, and every row is split at 4 KB
+  if (!bench.abort && bench.faults.empty()) {
+    std::vector<WbBench::Aw> want;
+    int split_rows = 0;
+    auto add_row = [&](uint64_t addr, uint64_t bytes) {
+      uint64_t start = addr & ~uint64_t(31);
+      const uint64_t end = addr + bytes;
+      if ((start >> 12) != ((end - 1) >> 12)) ++split_rows;
+      while (start < end) {
+        const uint64_t page_end = (start | 4095) + 1;
+        const uint64_t stop = std::min(end, page_end);
+        want.push_back({uint32_t(start), int((stop - start + 31) / 32) - 1, 0});
+        start = stop;
+      }
+    };
+    for (const Tile& t : bench.tiles) {
+      if (!t.ended) continue;
+      const Target& rt = bench.frames[size_t(t.frame)].rt;
+      const int bpp = 1 << cr::bytes_log2(rt.format);
+      const uint64_t cpitch = sample_pitch(rt, samples, bpp), dpitch = sample_pitch(rt, samples, 4);
+      const int baxis = tile / 8;
+      const int tile_w = std::min(tile, rt.width - t.tx * tile);
+      for (int by = 0; by < baxis; ++by)
+        for (int bx = 0; bx < baxis; ++bx) {
+          const int x0 = t.tx * tile + bx * 8, y0 = t.ty * tile + by * 8;
+          const int nx = std::min(8, rt.width - x0), ny = std::min(8, rt.height - y0);
+          if (nx <= 0 || ny <= 0) continue;
+          const bool row_last = bx == baxis - 1 || x0 + 8 >= rt.width;
+          for (int r = 0; r < ny; ++r) {
+            const uint64_t y = uint64_t(y0 + r);
+            if (t.last) {
+              if (row_last) add_row(rt.color_base + y * rt.color_pitch + uint64_t(t.tx * tile) * bpp, uint64_t(tile_w) * bpp);
+            } else {
+              add_row(rt.scratch_color + y * cpitch + uint64_t(x0) * samples * bpp, uint64_t(nx) * samples * bpp);
+            }
+            if (!t.last || rt.depth_store)
+              add_row((t.last ? rt.depth_base : rt.scratch_depth) + y * dpitch + uint64_t(x0) * samples * 4,
+                      uint64_t(nx) * samples * 4);
+          }
+        }
+    }
+    size_t first_bad = want.size();
+    for (size_t i = 0; i < std::min(want.size(), bench.aw_log.size()); ++i)
+      if (want[i].addr != bench.aw_log[i].addr || want[i].len != bench.aw_log[i].len || bench.aw_log[i].id != 0) {
+        first_bad = i;
+        break;
+      }
+    if (first_bad < want.size() && first_bad < bench.aw_log.size())
+      env.error(chd::strf("store burst %zu: got 0x%x len %d id %d, want 0x%x len %d", first_bad,
+                          bench.aw_log[first_bad].addr, bench.aw_log[first_bad].len, bench.aw_log[first_bad].id,
+                          want[first_bad].addr, want[first_bad].len));
+    env.check(want.size() == bench.aw_log.size(),
+              chd::strf("%zu store bursts, %zu expected", bench.aw_log.size(), want.size()));
+    env.figure("store_bursts", chd::strf("%zu", want.size()));
+    env.figure("split_bursts", chd::strf("%d", split_rows));
   }
 
   // releases: one per pass in order, none after an abort

@@ -206,7 +206,6 @@ module chd_blend_bank (
   reg hazard;
   reg [GUARD_W-1:0] guard_count;
   wire guard_stall = (guard_count >= GUARD_LIMIT);
-  reg favor_wb;
 
   always @(*) begin : hazard_search
     integer i;
@@ -218,13 +217,12 @@ module chd_blend_bank (
     end
   end
 
-  // read port: blend reads for the first slice of a blended quad, store reads.
-  // The grant leaves the hazard out, so a store read can lose a cycle to a
-  // blend read that the hazard then holds, because the hazard search is too
-  // slow for the read address select.
+  // read port: copy reads first, then blend reads for the first slice of a
+  // blended quad. A copy reads a retired block, whose release a later tile
+  // of the set waits for, so it never waits behind that tile's blending.
   wire [ADDR_W-1:0] wb_rd_word = word_of(wb_rd_set, wb_rd_quad_x, wb_rd_quad_y);
   wire blend_read_want = in_valid & ~in_empty & need_read & ~guard_stall;
-  wire wb_read_grant = wb_rd_valid & (~blend_read_want | favor_wb);
+  wire wb_read_grant = wb_rd_valid;
   wire blend_read_grant = blend_read_want & ~wb_read_grant & ~hazard;
   wire issue = in_valid & ~in_empty & ~guard_stall & (~need_read | blend_read_grant);
 
@@ -233,14 +231,10 @@ module chd_blend_bank (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slice    <= {SLICE_W{1'b0}};
-      favor_wb <= 1'b0;
+      slice <= {SLICE_W{1'b0}};
     end else begin
       if (issue) begin
         slice <= slice_last ? {SLICE_W{1'b0}} : slice + 1'b1;
-      end
-      if (blend_read_want && wb_rd_valid) begin
-        favor_wb <= ~favor_wb;
       end
     end
   end

@@ -118,9 +118,9 @@ module chd_wb (
 
   localparam BANKS = 2;
   localparam SET_BLOCKS = 2 * PIXEL_BLOCKS;
-  localparam CHUNKS = 16;
-  localparam CHUNK_W = 4;
-  localparam RAM_ADDR_W = CHUNK_W + 3;
+  localparam CHUNKS = 32;
+  localparam CHUNK_W = 5;
+  localparam RAM_ADDR_W = CHUNK_W + 2;
   localparam COLOR_QUAD_W = QUAD_SAMPLES * 64;
   localparam DEPTH_QUAD_W = QUAD_SAMPLES * 32;
   localparam STAGING = 2;
@@ -525,6 +525,7 @@ module chd_wb (
   wire [STAGING*4*DEPTH_QUAD_W-1:0] staging_depth;
   wire burst_valid;
   wire [CHUNK_W-1:0] burst_chunk;
+  wire burst_pair;
   wire [31:0] burst_addr;
   wire [8:0] burst_bytes;
   wire [7:0] burst_pass;
@@ -620,6 +621,7 @@ module chd_wb (
       .staging_depth(staging_depth),
       .burst_valid(burst_valid),
       .burst_chunk(burst_chunk),
+      .burst_pair(burst_pair),
       .burst_addr(burst_addr),
       .burst_bytes(burst_bytes),
       .burst_pass(burst_pass),
@@ -673,6 +675,7 @@ module chd_wb (
       .fe_abort(fe_abort),
       .burst_valid(burst_valid),
       .burst_chunk(burst_chunk),
+      .burst_pair(burst_pair),
       .burst_addr(burst_addr),
       .burst_bytes(burst_bytes),
       .burst_pass(burst_pass),

@@ -4,6 +4,7 @@ module chd_wb_drain (
     fe_abort,
     burst_valid,
     burst_chunk,
+    burst_pair,
     burst_addr,
     burst_bytes,
     burst_pass,
@@ -55,12 +56,14 @@ module chd_wb_drain (
   `include "chd_wb_fields.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CHUNKS = 16;
-  localparam CHUNK_W = 4;
-  localparam RAM_ADDR_W = CHUNK_W + 3;
-  localparam DESC_W = CHUNK_W + 32 + 9 + 8 + 4 + SEQ_W;
+  localparam CHUNKS = 32;
+  localparam CHUNK_W = 5;
+  localparam RAM_ADDR_W = CHUNK_W + 2;
+  localparam [CHUNKS-1:0] ONE_CHUNK = 1;
+  localparam [CHUNKS-1:0] TWO_CHUNKS = 3;
+  localparam DESC_W = CHUNK_W + 1 + 32 + 9 + 8 + 4 + SEQ_W;
   localparam AW_W = 32 + 4 + 8 + 2;
-  localparam WJOB_W = CHUNK_W + 4 + 4 + 1 + 9;
+  localparam WJOB_W = CHUNK_W + 1 + 4 + 4 + 1 + 9;
   localparam B_W = 32 + 8 + 2;
   localparam B_DEPTH = 64;
   localparam W_W = 256 + 32 + 1;
@@ -74,6 +77,7 @@ module chd_wb_drain (
   // bursts from the sequencer, in copy order
   input wire burst_valid;
   input wire [CHUNK_W-1:0] burst_chunk;
+  input wire burst_pair;
   input wire [31:0] burst_addr;
   input wire [8:0] burst_bytes;
   input wire [7:0] burst_pass;
@@ -141,7 +145,7 @@ module chd_wb_drain (
 
   chd_ram_1r1w #(
       .WIDTH(256),
-      .DEPTH(CHUNKS * 8),
+      .DEPTH(CHUNKS * 4),
       .LANE_WIDTH(8)
   ) u_ram (
       .clk(clk),
@@ -159,7 +163,7 @@ module chd_wb_drain (
   wire desc_held;
   wire desc_pop;
   wire [DESC_W-1:0] desc;
-  reg [4:0] committed;
+  reg [CHUNK_W:0] committed;
 
   /* verilator lint_off PINCONNECTEMPTY */
   chd_fifo #(
@@ -173,6 +177,7 @@ module chd_wb_drain (
       .push_ready(),
       .push_data({
         burst_chunk,
+        burst_pair,
         burst_addr,
         burst_bytes,
         burst_pass,
@@ -190,7 +195,8 @@ module chd_wb_drain (
   /* verilator lint_on PINCONNECTEMPTY */
 
   wire [CHUNK_W-1:0] d_chunk = desc[DESC_W-1-:CHUNK_W];
-  wire [31:0] d_addr = desc[DESC_W-CHUNK_W-1-:32];
+  wire d_pair = desc[DESC_W-CHUNK_W-1];
+  wire [31:0] d_addr = desc[DESC_W-CHUNK_W-2-:32];
   wire [8:0] d_bytes = desc[SEQ_W+12+:9];
   wire [7:0] d_pass = desc[SEQ_W+4+:8];
   wire d_buffer = desc[SEQ_W+3];
@@ -201,9 +207,9 @@ module chd_wb_drain (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      committed <= 5'd0;
+      committed <= {(CHUNK_W + 1) {1'b0}};
     end else begin
-      committed <= committed + {4'd0, commit_valid} - {4'd0, desc_pop};
+      committed <= committed + {{CHUNK_W{1'b0}}, commit_valid} - {{CHUNK_W{1'b0}}, desc_pop};
     end
   end
 
@@ -241,6 +247,7 @@ module chd_wb_drain (
 
   // burst former: beats of the row, split where the row crosses 4 KB
   reg [CHUNK_W-1:0] f_chunk;
+  reg f_pair;
   // rows start on 16 bytes
   /* verilator lint_off UNUSEDSIGNAL */
   reg [31:0] f_addr;
@@ -283,6 +290,7 @@ module chd_wb_drain (
   always @(posedge clk) begin
     if (desc_take) begin
       f_chunk  <= d_chunk;
+      f_pair   <= d_pair;
       f_addr   <= d_addr;
       f_bytes  <= d_bytes;
       f_pass   <= d_pass;
@@ -394,7 +402,7 @@ module chd_wb_drain (
       .flush(1'b0),
       .push_valid(f_aw_go & ~f_second),
       .push_ready(wjob_push_ready),
-      .push_data({f_chunk, f_beats, f_first_beats, f_addr[4], f_bytes}),
+      .push_data({f_chunk, f_pair, f_beats, f_first_beats, f_addr[4], f_bytes}),
       .pop_valid(wjob_held),
       .pop_ready(wjob_pop),
       .pop_data(wjob),
@@ -403,6 +411,7 @@ module chd_wb_drain (
   /* verilator lint_on PINCONNECTEMPTY */
 
   wire [CHUNK_W-1:0] w_chunk = wjob[WJOB_W-1-:CHUNK_W];
+  wire w_pair = wjob[WJOB_W-CHUNK_W-1];
   wire [3:0] w_beats = wjob[14+:4];
   wire [3:0] w_first_beats = wjob[10+:4];
   wire w_half = wjob[9];
@@ -422,7 +431,7 @@ module chd_wb_drain (
 
   assign wjob_pop = w_read & w_end;
   assign ram_rd_en = w_read;
-  assign ram_rd_addr = {w_chunk, w_beat};
+  assign ram_rd_addr = {w_chunk[CHUNK_W-1:1], w_chunk[0] | w_beat[2], w_beat[1:0]};
 
   always @(*) begin : beat_strobe
     integer i;
@@ -444,8 +453,8 @@ module chd_wb_drain (
       if (w_read) begin
         w_beat <= w_end ? 3'd0 : w_beat + 3'd1;
       end
-      chunk_release <= ((wjob_pop ? {{(CHUNKS - 1) {1'b0}}, 1'b1} << w_chunk : {CHUNKS{1'b0}}) |
-          (desc_drop ? {{(CHUNKS - 1) {1'b0}}, 1'b1} << d_chunk : {CHUNKS{1'b0}}));
+      chunk_release <= (wjob_pop ? ((w_pair ? TWO_CHUNKS : ONE_CHUNK) << w_chunk) : {CHUNKS{1'b0}}) |
+          (desc_drop ? ((d_pair ? TWO_CHUNKS : ONE_CHUNK) << d_chunk) : {CHUNKS{1'b0}});
     end
   end
 

@@ -63,6 +63,7 @@ module chd_wb_store (
     staging_depth,
     burst_valid,
     burst_chunk,
+    burst_pair,
     burst_addr,
     burst_bytes,
     burst_pass,
@@ -97,9 +98,12 @@ module chd_wb_store (
   localparam [1:0] MODE_SAMPLES = 2'd0;
   localparam [1:0] MODE_RESOLVE = 2'd1;
   localparam [1:0] MODE_HALF_RESOLVE = 2'd2;
-  localparam CHUNKS = 16;
-  localparam CHUNK_W = 4;
-  localparam RAM_ADDR_W = CHUNK_W + 3;
+  localparam CHUNKS = 32;
+  localparam CHUNK_W = 5;
+  localparam RAM_ADDR_W = CHUNK_W + 2;
+  localparam [CHUNKS-1:0] ONE_CHUNK = 1;
+  localparam [CHUNKS-1:0] TWO_CHUNKS = 3;
+  localparam [8:0] TILE_EDGE = TILE_SIZE[8:0];
 
 
   input wire clk;
@@ -174,6 +178,7 @@ module chd_wb_store (
   // bursts for the drain, and store buffer chunks it has read out
   output wire burst_valid;
   output wire [CHUNK_W-1:0] burst_chunk;
+  output wire burst_pair;
   output wire [31:0] burst_addr;
   output wire [8:0] burst_bytes;
   output wire [7:0] burst_pass;
@@ -527,8 +532,9 @@ module chd_wb_store (
   wire unit_start = (seq_beat == 3'd0);
 
   // a render-target colour row is part of its tile's row: the block row's
-  // first block takes a chunk for each pixel row and the later blocks of the
-  // row write into the same chunk
+  // first block takes the chunks of each pixel row and the later blocks of
+  // the row write into the same chunks. A chunk holds four beats, and a row
+  // of more takes an aligned pair.
   wire [BX_W-1:0] seq_bx = seq_job[J_BLOCK+:BX_W];
   wire tile_row = seq_job[J_RT] & ~seq_depth;
   wire use_table = tile_row & (seq_bx != 0);
@@ -546,23 +552,41 @@ module chd_wb_store (
   reg [31:0] table_addr[0:7];
   reg [CHUNK_W-1:0] unit_chunk;
   reg [CHUNKS-1:0] chunk_free;
-  reg [CHUNK_W-1:0] alloc_chunk;
+  reg [CHUNK_W-1:0] single_chunk;
+  reg [CHUNK_W-1:0] pair_chunk;
+  reg single_any;
+  reg pair_any;
 
   always @(*) begin : chunk_pick
     integer i;
-    alloc_chunk = {CHUNK_W{1'b0}};
+    single_chunk = {CHUNK_W{1'b0}};
+    pair_chunk = {CHUNK_W{1'b0}};
+    single_any = 1'b0;
+    pair_any = 1'b0;
     for (i = CHUNKS - 1; i >= 0; i = i - 1) begin
       if (chunk_free[i]) begin
-        alloc_chunk = i[CHUNK_W-1:0];
+        single_chunk = i[CHUNK_W-1:0];
+        single_any = 1'b1;
+      end
+    end
+    for (i = CHUNKS - 2; i >= 0; i = i - 2) begin
+      if (chunk_free[i] && chunk_free[i+1]) begin
+        pair_chunk = i[CHUNK_W-1:0];
+        pair_any = 1'b1;
       end
     end
   end
 
+  wire [8:0] tile_row_bytes = TILE_EDGE << seq_job[J_COLOR_LOG2+:3];
+  wire need_pair = tile_row ? (tile_row_bytes > 9'd128) : (row_beats > 4'd4);
+  wire [CHUNK_W-1:0] alloc_chunk = need_pair ? pair_chunk : single_chunk;
   wire need_chunk = unit_start & ~use_table;
-  wire stall = need_chunk & ~|chunk_free;
+  wire stall = need_chunk & ~(need_pair ? pair_any : single_any);
   wire [CHUNK_W-1:0] chunk_now = ~unit_start ? unit_chunk :
       use_table ? table_chunk[pixel_row] : alloc_chunk;
   wire [2:0] ram_beat = (tile_row ? block_offset : 3'd0) + seq_beat;
+  wire [CHUNKS-1:0] chunk_taken = (emit & need_chunk) ?
+      ((need_pair ? TWO_CHUNKS : ONE_CHUNK) << alloc_chunk) : {CHUNKS{1'b0}};
 
   // the started flag reaches the tile slots two cycles after the drain
   // takes the tile's first burst, so a row of the same tile in between
@@ -585,7 +609,7 @@ module chd_wb_store (
   assign beat_mode = (seq_depth || !seq_job[J_RESOLVE]) ? MODE_SAMPLES :
       (seq_job[J_FORMAT+:2] == FMT_RGBA16F) ? MODE_HALF_RESOLVE : MODE_RESOLVE;
   assign beat_format = seq_job[J_FORMAT+:2];
-  assign beat_ram_addr = {chunk_now, ram_beat};
+  assign beat_ram_addr = {chunk_now[CHUNK_W-1:1], chunk_now[0] | ram_beat[2], ram_beat[1:0]};
   assign beat_commit = push;
 
   // burst descriptors: a tile row spans the blocks from the left edge of the
@@ -597,6 +621,7 @@ module chd_wb_store (
 
   assign burst_valid = push;
   assign burst_chunk = chunk_now;
+  assign burst_pair = need_pair;
   assign burst_addr = use_table ? table_addr[pixel_row] : row_addr;
   assign burst_bytes = tile_row ? ({3'd0, tile_pixels} << row_log2) : row_bytes;
   assign burst_pass = seq_job[J_PASS+:8];
@@ -644,8 +669,7 @@ module chd_wb_store (
           pushed_valid <= 1'b1;
           pushed_tile  <= seq_tile_id;
         end
-        chunk_free <= (chunk_free & ~((emit & need_chunk) ? ({{(CHUNKS - 1) {1'b0}}, 1'b1} << alloc_chunk) :
-            {CHUNKS{1'b0}})) | chunk_release;
+        chunk_free <= (chunk_free & ~chunk_taken) | chunk_release;
       end
     end
   end
