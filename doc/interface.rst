@@ -1173,10 +1173,11 @@ Tile stores
 
 Every store burst of the back end is issued on one AXI ID (ID 4), and store
 bursts leave in copy order. Tiles are copied in the order they are rendered,
-and the 8x8 blocks of a tile in raster order, block rows from the top and the
-blocks of a row from the left. Within a block the pixel rows are taken from
-the top, and each row gives its color burst before its depth/stencil burst.
-Blocks that lie wholly outside the render target give no burst.
+and every burst of a tile leaves before any burst of the next tile. The 8x8
+blocks of a tile are copied as their quads retire, so the order of the blocks
+within a tile is free. Within a block the pixel rows are taken from the top,
+and each row gives its color burst before its depth/stencil burst. Blocks
+that lie wholly outside the render target give no burst.
 
 A resolve store writes one burst per pixel row of the tile. The burst starts
 at the row's first pixel, ``RT_COLOR_BASE + y * RT_COLOR_PITCH + x0 *
@@ -1184,9 +1185,9 @@ bytes`` for the tile's left edge ``x0``, which always falls on a beat,
 and covers the tile's pixels of that row inside the render target, with
 strobes on whole pixels. A full row is 2, 4 or 8 beats at ``TILE_SIZE`` 32
 (RGB565, RGBA8, RGBA16F) and 1, 2 or 4 beats at 16. The burst of a tile row
-is issued with the copy of the last block of its block row that lies inside
-the render target, at that block's row, so every block of the block row is
-already in the store buffer.
+is issued with the copy of the last of the blocks of its block row inside the
+render target to be copied, at that block's row, so every block of the block
+row is already in the store buffer.
 
 A sample store (a scratch surface, or RT_DEPTH_BASE in the last pass with
 depth store enabled) writes one burst per pixel row of each block and
@@ -1248,7 +1249,7 @@ Faults and abort
    * - 6
      - render-target window
      - 0xFFFF
-     - first failing byte address
+     - first byte of the first failing row
    * - 7
      - front-end bus error
      - by burst, below
