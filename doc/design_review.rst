@@ -4,8 +4,9 @@ Design review
 The plan was reviewed against the requirements before design work began,
 and each finding below was shown with a concrete failing case. The
 architecture was changed as the Fix column states. A second review of the
-changed architecture found the cases R2-1 to R2-6. The last column gives the
-state of the test or run that covers each finding.
+changed architecture found the cases R2-1 to R2-6, and a review of the store
+buffer, which releases tile-buffer blocks on copy, found R3-1 to R3-5. The
+last column gives the state of the test or run that covers each finding.
 
 .. list-table::
    :header-rows: 1
@@ -211,3 +212,60 @@ state of the test or run that covers each finding.
      - ``fault_top_empty_load_abort`` and both reduced builds pass, idle
        245 to 632 cycles after the fault. ``_early`` fails: tile 0,0 of the
        color and depth store surfaces is left half-written.
+   * - R3-1
+     - Copies that read eight samples a clock take 32 clocks a block and 512
+       a tile of 293 clocks, so two opaque RGBA8 layers fall to about 4
+       pixels per clock.
+     - high
+     - The copy reads two quads a clock from each buffer, one per parity
+       bank, and its reads go ahead of blend's. A block is released when
+       the last read of its copy returns, and blocks of the tile being
+       copied are taken as they retire.
+     - ``top_rate_rgba8``, ``top_rate_rgb565``, ``top_rate_rgba16f`` and
+       ``top_rate_rgba16f_layers4``, with the per-block retire, copy,
+       release and ready times printed by the rate monitor.
+     - RATE_RESULT
+   * - R3-2
+     - A one-tile target with 3,000 triangles: the scratch loads of pass 1
+       issue while pass 0's last blocks sit in the store buffer with their
+       writes outstanding, and read the old scratch contents.
+     - high
+     - The loads of a pass start only after the previous pass is released,
+       which waits for an empty store buffer and the last write response.
+       Pass end and frame done wait for the same.
+     - The wb bench compares every surface byte with the reference in two-
+       and three-pass frames under write latency (``wb_rgba16f``,
+       ``wb_backpressure``, ``wb_s1_rgb565``), and its memory model fails a
+       read issued while an overlapping write is outstanding.
+       ``top_multipass`` at the top level. The exact top-level case is
+       written from the specification on the verification branch.
+     - R32_RESULT
+   * - R3-3
+     - Row bursts of a 1000x600 RGBA8 target (pitch 4,000 bytes) and sample
+       rows of 128 to 256 bytes cross 4 KB boundaries.
+     - high
+     - Every row that would cross a 4 KB boundary leaves as two bursts.
+     - The wb bench checks every store burst of each tile against the
+       specification's list, split rows included (figure ``split_bursts``),
+       with random pitches and bases, and the memory models fail any burst
+       across 4 KB. ``top_odd_1000x600``.
+     - R33_RESULT
+   * - R3-4
+     - A shaded quad whose response never comes holds the started tile's
+       block, and the abort never ends.
+     - high
+     - Already specified: 256 cycles into the abort, quads without a
+       response retire with no coverage.
+     - ``top_fault_lost_response`` and ``fault_top_resolve_abort``.
+     - R34_RESULT
+   * - R3-5
+     - At ``TILE_SIZE`` 16, 4x RGBA16F in a two-pass frame, a sample block
+       is 2 KB of color and 1 KB of depth/stencil, more than two resolved
+       block rows, and sample bursts that wait for the whole block never
+       leave.
+     - high
+     - The store buffer is 4 KB in every build, and each sample row leaves
+       as soon as it is written.
+     - ``wb_t16_q1_rgba16f`` (two- and three-pass RGBA16F frames with depth
+       store at ``TILE_SIZE`` 16, 4x) and ``top_t16_multipass``.
+     - R35_RESULT

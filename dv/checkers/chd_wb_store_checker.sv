@@ -11,9 +11,9 @@ module chd_wb_store_checker #(
     input logic [3:0] tag_valid,
     input logic [3:0] response,
     input logic row_start,
-    input logic alloc_next,
-    input logic [1:0] allocated,
-    input logic [1:0] full,
+    input logic [1:0] alloc_next,
+    input logic [3:0] allocated,
+    input logic [3:0] full,
     input logic drop,
     input logic emit,
     input logic stall,
@@ -26,8 +26,9 @@ module chd_wb_store_checker #(
     input logic [31:0] chunk_free,
     input logic [4:0] chunk_now,
     input logic [31:0] chunk_release,
-    input logic [1:0] done_now,
-    input logic done_wait
+    input logic [5:0] chunk_credit,
+    input logic [3:0] done_now,
+    input logic [3:0] done_held
 );
   /* verilator lint_on UNUSEDPARAM */
 
@@ -56,16 +57,20 @@ module chd_wb_store_checker #(
   a_table_chunk :
   assert property (@(posedge clk) disable iff (!rst_n) emit && unit_start && use_table |->
     !chunk_free[chunk_now]);
-  c_chunk_stall :
+  // the credit never counts more chunks than are free
+  a_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_credit <= 6'($countones(chunk_free)));
+    c_chunk_stall :
   cover property (@(posedge clk) disable iff (!rst_n) stall);
   c_table_push :
   cover property (@(posedge clk) disable iff (!rst_n) push && use_table);
 
-  // a finished block held back a cycle meets no other
-  a_done_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) done_wait |-> done_now == 0);
+  // a finished block waiting for its report is reported before its staging
+  // buffer finishes another
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (done_now & done_held) == 0);
   c_done_both :
-  cover property (@(posedge clk) disable iff (!rst_n) done_now == 2'b11);
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(done_now) > 1);
 
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) drop);

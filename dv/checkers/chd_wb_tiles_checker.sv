@@ -29,14 +29,20 @@ module chd_wb_tiles_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) begin_token |-> check_push_ready);
 
   // tiles are copied and completed in the order they began, and the copy
-  // never falls behind the completion
+  // never falls behind the completion; the pointers hold random values until
+  // the first reset
+  bit reset_done;
+  initial reset_done = 1'b0;
+  always @(negedge rst_n) reset_done <= 1'b1;
+
   a_order_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (order_in - order_out) <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
+    (order_in - order_out) <= 3'd4);
   a_copy_between :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_done)
     (order_copy - order_out) <= (order_in - order_out));
   a_complete_copied :
-  assert property (@(posedge clk) disable iff (!rst_n) tile_complete_go |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_done) tile_complete_go |->
     order_copy != order_out || copy_passed);
 
   // rast may pass tiles of a set before wb begins them; the 4-bit tile

@@ -838,12 +838,13 @@ int main(int argc, char** argv) {
       for (uint64_t a = s.first; a < s.first + s.second && mismatches < 12; ++a) compare(a, "surface", -1);
   }
 
-  // store bursts: tiles in order, blocks in raster order, a block's pixel rows
-  // from the top with colour before depth; a render-target colour row leaves
-  // with the last block of its block row inside the target as one burst
-  // from the tile's left edge, and every row is split at 4 KB
+  // store bursts: the tiles in order, each as one burst per pixel row of a
+  // block and surface, or per pixel row of the tile for render-target
+  // colour, from the tile's left edge; every row is split at 4 KB, and the
+  // blocks of a tile may leave in any order
   if (!bench.abort && bench.faults.empty()) {
     std::vector<WbBench::Aw> want;
+    std::vector<size_t> tile_end;
     int split_rows = 0;
     auto add_row = [&](uint64_t addr, uint64_t bytes) {
       uint64_t start = addr & ~uint64_t(31);
@@ -881,17 +882,31 @@ int main(int argc, char** argv) {
                       uint64_t(nx) * samples * 4);
           }
         }
+      tile_end.push_back(want.size());
     }
-    size_t first_bad = want.size();
-    for (size_t i = 0; i < std::min(want.size(), bench.aw_log.size()); ++i)
-      if (want[i].addr != bench.aw_log[i].addr || want[i].len != bench.aw_log[i].len || bench.aw_log[i].id != 0) {
-        first_bad = i;
-        break;
+    auto key = [](const WbBench::Aw& a) { return (uint64_t(a.addr) << 8) | uint64_t(a.len); };
+    size_t from = 0;
+    int bad_tiles = 0;
+    for (size_t k = 0; k < tile_end.size() && tile_end[k] <= bench.aw_log.size(); ++k) {
+      std::vector<uint64_t> got_keys, want_keys;
+      for (size_t i = from; i < tile_end[k]; ++i) {
+        got_keys.push_back(key(bench.aw_log[i]));
+        want_keys.push_back(key(want[i]));
+        if (bench.aw_log[i].id != 0) env.error(chd::strf("store burst %zu on id %d", i, bench.aw_log[i].id));
       }
-    if (first_bad < want.size() && first_bad < bench.aw_log.size())
-      env.error(chd::strf("store burst %zu: got 0x%x len %d id %d, want 0x%x len %d", first_bad,
-                          bench.aw_log[first_bad].addr, bench.aw_log[first_bad].len, bench.aw_log[first_bad].id,
-                          want[first_bad].addr, want[first_bad].len));
+      std::sort(got_keys.begin(), got_keys.end());
+      std::sort(want_keys.begin(), want_keys.end());
+      if (got_keys != want_keys && ++bad_tiles <= 2) {
+        for (size_t i = 0; i < got_keys.size(); ++i)
+          if (got_keys[i] != want_keys[i]) {
+            env.error(chd::strf("stored tile %zu: burst 0x%llx len %d where 0x%llx len %d was expected", k,
+                                (unsigned long long)(got_keys[i] >> 8), int(got_keys[i] & 255),
+                                (unsigned long long)(want_keys[i] >> 8), int(want_keys[i] & 255)));
+            break;
+          }
+      }
+      from = tile_end[k];
+    }
     env.check(want.size() == bench.aw_log.size(),
               chd::strf("%zu store bursts, %zu expected", bench.aw_log.size(), want.size()));
     env.figure("store_bursts", chd::strf("%zu", want.size()));

@@ -123,7 +123,8 @@ module chd_wb (
   localparam RAM_ADDR_W = CHUNK_W + 2;
   localparam COLOR_QUAD_W = QUAD_SAMPLES * 64;
   localparam DEPTH_QUAD_W = QUAD_SAMPLES * 32;
-  localparam STAGING = 2;
+  localparam STAGING = 4;
+  localparam STAGING_W = 2;
 
   input wire clk;
   input wire rst_n;
@@ -324,7 +325,7 @@ module chd_wb (
   wire [16:0] store_depth_pitch;
   wire [2:0] store_depth_log2;
   wire [SEQ_W-1:0] store_seq;
-  wire store_row_last;
+  wire [5:0] store_tile_w;
   wire store_done_valid;
   wire store_done_set;
   wire [PIXEL_BLOCK_W-1:0] store_done_block;
@@ -335,6 +336,8 @@ module chd_wb (
   wire store_finished_set;
   wire store_finished_slot;
   wire [3:0] tile_started;
+  wire [5:0] chunk_credit;
+  wire [4:0] reserve_chunks;
   wire [1:0] store_busy;
   wire [1:0] copy_busy;
   wire [1:0] drain_busy;
@@ -450,7 +453,7 @@ module chd_wb (
       .store_depth_pitch(store_depth_pitch),
       .store_depth_log2(store_depth_log2),
       .store_seq(store_seq),
-      .store_row_last(store_row_last),
+      .store_tile_w(store_tile_w),
       .store_done_valid(store_done_valid),
       .store_done_set(store_done_set),
       .store_done_block(store_done_block),
@@ -461,6 +464,8 @@ module chd_wb (
       .store_finished_set(store_finished_set),
       .store_finished_slot(store_finished_slot),
       .tile_started(tile_started),
+      .chunk_credit(chunk_credit),
+      .reserve_chunks(reserve_chunks),
       .store_busy(store_busy),
       .be_release_valid(be_release_valid),
       .be_release_buffer(be_release_buffer),
@@ -511,7 +516,7 @@ module chd_wb (
 
   // copy engine, format and resolve pipeline, store buffer and its drain
   wire beat_valid;
-  wire beat_buffer_index;
+  wire [STAGING_W-1:0] beat_buffer_index;
   wire beat_row;
   wire beat_depth;
   wire [2:0] beat_index;
@@ -535,6 +540,7 @@ module chd_wb (
   wire burst_set;
   wire [SEQ_W-1:0] burst_seq;
   wire [CHUNKS-1:0] chunk_release;
+  wire [2:0] chunk_release_count;
   wire ram_wr_valid;
   wire [RAM_ADDR_W-1:0] ram_wr_addr;
   wire [255:0] ram_wr_data;
@@ -580,7 +586,7 @@ module chd_wb (
       .store_depth_pitch(store_depth_pitch),
       .store_depth_log2(store_depth_log2),
       .store_seq(store_seq),
-      .store_row_last(store_row_last),
+      .store_tile_w(store_tile_w),
       .store_done_valid(store_done_valid),
       .store_done_set(store_done_set),
       .store_done_block(store_done_block),
@@ -631,6 +637,9 @@ module chd_wb (
       .burst_set(burst_set),
       .burst_seq(burst_seq),
       .chunk_release(chunk_release),
+      .chunk_release_count(chunk_release_count),
+      .chunk_credit(chunk_credit),
+      .reserve_chunks(reserve_chunks),
       .store_quiet(store_quiet),
       .store_progress(store_progress)
   );
@@ -690,6 +699,7 @@ module chd_wb (
       .ram_wr_data(ram_wr_data),
       .ram_wr_mask(ram_wr_mask),
       .chunk_release(chunk_release),
+      .chunk_release_count(chunk_release_count),
       .started_valid(started_valid),
       .started_set(started_set),
       .started_seq(started_seq),

@@ -34,7 +34,8 @@ module chd_wb_beat (
 
   localparam COLOR_QUAD_W = QUAD_SAMPLES * 64;
   localparam DEPTH_QUAD_W = QUAD_SAMPLES * 32;
-  localparam STAGING = 2;
+  localparam STAGING = 4;
+  localparam STAGING_W = 2;
   localparam ROW_PIXELS = 8;
   localparam ROW_SAMPLES = ROW_PIXELS * SAMPLES;
   localparam COLOR_ROW_W = ROW_SAMPLES * 64;
@@ -53,7 +54,7 @@ module chd_wb_beat (
 
   // beats from the sequencer
   input wire beat_valid;
-  input wire beat_buffer_index;
+  input wire [STAGING_W-1:0] beat_buffer_index;
   input wire beat_row;
   input wire beat_depth;
   input wire [2:0] beat_index;

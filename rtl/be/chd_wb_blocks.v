@@ -24,9 +24,11 @@ module chd_wb_blocks (
     done_counts,
     gen,
     copy_valid,
-    copy_sb,
+    copy_set,
     copy_seq,
     copy_advance,
+    chunk_credit,
+    reserve_chunks,
     wb_zs_clear_valid,
     wb_zs_clear_set,
     wb_zs_clear_block,
@@ -79,7 +81,7 @@ module chd_wb_blocks (
     store_depth_pitch,
     store_depth_log2,
     store_seq,
-    store_row_last,
+    store_tile_w,
     store_done_valid,
     store_done_set,
     store_done_block,
@@ -110,8 +112,7 @@ module chd_wb_blocks (
   localparam SET_BLOCKS = 2 * PIXEL_BLOCKS;
   localparam SET_BLOCK_W = PIXEL_BLOCK_W + 1;
   localparam SLOTS = 4;
-  localparam LAST_BX_INDEX = PIXEL_BLOCKS_PER_AXIS - 1;
-  localparam [PIXEL_BLOCK_W/2:0] LAST_BX = LAST_BX_INDEX[PIXEL_BLOCK_W/2:0];
+  localparam [11:0] TILE_EDGE = TILE_SIZE[11:0];
   localparam [1:0] PHASE_WAIT = 2'd0;
   localparam [1:0] PHASE_LOAD = 2'd1;
   localparam [1:0] PHASE_READY = 2'd2;
@@ -146,11 +147,15 @@ module chd_wb_blocks (
   input wire [2*SEQ_W-1:0] done_counts;
   input wire [1:0] gen;
 
-  // the next block to copy, in tile and block order
+  // the tile being copied, whose blocks go in any order; a render-target
+  // block row takes store buffer chunks for all its pixel rows when its
+  // first block is copied
   input wire copy_valid;
-  input wire [SET_BLOCK_W-1:0] copy_sb;
+  input wire copy_set;
   input wire [SEQ_W-1:0] copy_seq;
   output wire copy_advance;
+  input wire [5:0] chunk_credit;
+  output wire [4:0] reserve_chunks;
 
   // block preparation
   output reg wb_zs_clear_valid;
@@ -207,7 +212,7 @@ module chd_wb_blocks (
   output wire [16:0] store_depth_pitch;
   output wire [2:0] store_depth_log2;
   output wire [SEQ_W-1:0] store_seq;
-  output wire store_row_last;
+  output wire [5:0] store_tile_w;
   input wire store_done_valid;
   input wire store_done_set;
   input wire [PIXEL_BLOCK_W-1:0] store_done_block;
@@ -294,10 +299,33 @@ module chd_wb_blocks (
     end
   endfunction
 
+  // pixels of a tile row inside the render target
+  function [5:0] tile_width;
+    input [TILE_COORD_W-1:0] tile_coord;
+    input [10:0] size_m1;
+    reg [11:0] room;
+    begin
+      room = {1'b0, size_m1} + 12'd1 - {1'b0, tile_coord, {TILE_SHIFT{1'b0}}};
+      tile_width = (room >= TILE_EDGE) ? TILE_EDGE[5:0] : room[5:0];
+    end
+  endfunction
+
+  // bytes per pixel as a shift
+  function [2:0] format_bytes_log2;
+    input [1:0] format;
+    begin
+      format_bytes_log2 = (format == FMT_RGBA8) ? 3'd2 : (format == FMT_RGB565) ? 3'd1 : 3'd3;
+    end
+  endfunction
+
   reg [SET_BLOCKS-1:0] prep_want;
   reg [SET_BLOCKS-1:0] prep_load;
   reg [SET_BLOCKS-1:0] store_want;
   reg [SET_BLOCKS-1:0] skip_want;
+  reg [4:0] row_need[0:SET_BLOCKS-1];
+  reg [SET_BLOCKS-1:0] row_opens;
+  reg [PIXEL_BLOCKS_PER_AXIS-1:0] rows_open;
+  reg [SEQ_W:0] rows_tile;
   reg [JOB_W-1:0] load_job;
   reg [JOB_W-1:0] store_job;
   wire load_free = ~load_valid | load_ready;
@@ -340,38 +368,80 @@ module chd_wb_blocks (
       // block of a loading tile is stored before every block of it is loaded
       wire loads_done = (info[T_FIRST] & ~info[T_LAST]) | slot_loaded[slot];
 
+      // a render-target block row holds a chunk per pixel row, or a pair for
+      // rows of more than four beats, and leaves two chunks for depth rows
+      wire in_copy = copy_valid & (SB[SET_BLOCK_W-1] == copy_set) & (owner[g] == copy_seq);
+      wire row_open = rows_open[BY_INDEX] & (rows_tile == {copy_set, copy_seq});
+      wire pair = ({1'b0, TILE_SIZE[7:0]} << format_bytes_log2(info[T_FORMAT+:2])) > 9'd128;
+      wire [4:0] need = pair ? {ny, 1'b0} : {1'b0, ny};
+      wire [5:0] spare = info[T_DEPTH_STORE] ? 6'd2 : 6'd0;
+      wire room = ~info[T_LAST] | row_open | (chunk_credit >= {1'b0, need} + spare);
+
       always @(*) begin
         prep_load[g] = loads;
         prep_want[g] = (phase[g] == PHASE_WAIT) & ready_to_prep & (~loads | (fence_ok & load_free));
-        skip_want[g] = (phase[g] == PHASE_READY) & owned & end_seen[slot] & empty & rt_continue;
-        store_want[g] = (phase[g] == PHASE_READY) & owned & end_seen[slot] & ~empty &
-            zs_idle_q[g] & blend_idle_q[g] & rt_continue & loads_done & ~dep_wait & store_free;
+        skip_want[g] = (phase[g] == PHASE_READY) & owned & in_copy & end_seen[slot] & empty &
+            rt_continue;
+        store_want[g] = (phase[g] == PHASE_READY) & owned & in_copy & end_seen[slot] & ~empty &
+            zs_idle_q[g] & blend_idle_q[g] & rt_continue & loads_done & ~dep_wait & store_free & room;
+        row_need[g] = need;
+        row_opens[g] = info[T_LAST] & ~row_open;
       end
     end
   endgenerate
 
-  // lowest wanting block first for preparation; copies and skips take the
-  // next block in order alone
+  // lowest wanting block first
   reg prep_go;
   reg [SET_BLOCK_W-1:0] prep_sb;
+  reg store_go;
+  reg [SET_BLOCK_W-1:0] store_sb;
+  reg skip_go;
+  reg [SET_BLOCK_W-1:0] skip_sb;
 
   always @(*) begin : block_pick
     integer i;
-    prep_go = 1'b0;
-    prep_sb = {SET_BLOCK_W{1'b0}};
+    prep_go  = 1'b0;
+    prep_sb  = {SET_BLOCK_W{1'b0}};
+    store_go = 1'b0;
+    store_sb = {SET_BLOCK_W{1'b0}};
+    skip_go  = 1'b0;
+    skip_sb  = {SET_BLOCK_W{1'b0}};
     for (i = SET_BLOCKS - 1; i >= 0; i = i - 1) begin
       if (prep_want[i]) begin
         prep_go = 1'b1;
         prep_sb = i[SET_BLOCK_W-1:0];
       end
+      if (store_want[i]) begin
+        store_go = 1'b1;
+        store_sb = i[SET_BLOCK_W-1:0];
+      end
+      if (skip_want[i]) begin
+        skip_go = 1'b1;
+        skip_sb = i[SET_BLOCK_W-1:0];
+      end
     end
   end
 
-  wire copy_owned = copy_valid & (owner[copy_sb] == copy_seq);
-  wire store_go = copy_owned & store_want[copy_sb];
-  wire [SET_BLOCK_W-1:0] store_sb = copy_sb;
-  wire skip_go = copy_owned & skip_want[copy_sb];
-  wire [SET_BLOCK_W-1:0] skip_sb = copy_sb;
+  // block rows of the tile being copied that hold their chunks
+  wire [PIXEL_BLOCK_W/2-1:0] store_by = store_sb[PIXEL_BLOCK_W-1:PIXEL_BLOCK_W/2];
+
+  assign reserve_chunks = (store_go && row_opens[store_sb]) ? row_need[store_sb] : 5'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_open <= {PIXEL_BLOCKS_PER_AXIS{1'b0}};
+      rows_tile <= {(SEQ_W + 1) {1'b0}};
+    end else if (restart) begin
+      rows_open <= {PIXEL_BLOCKS_PER_AXIS{1'b0}};
+    end else if (store_go && row_opens[store_sb]) begin
+      if (rows_tile != {copy_set, copy_seq}) begin
+        rows_open <= {{(PIXEL_BLOCKS_PER_AXIS - 1) {1'b0}}, 1'b1} << store_by;
+      end else begin
+        rows_open <= rows_open | ({{(PIXEL_BLOCKS_PER_AXIS - 1) {1'b0}}, 1'b1} << store_by);
+      end
+      rows_tile <= {copy_set, copy_seq};
+    end
+  end
 
   assign prep_slot = slot_index(prep_sb, owner[prep_sb]);
   wire [TILE_W-1:0] prep_info = tile[prep_slot];
@@ -422,8 +492,7 @@ module chd_wb_blocks (
       job[J_DEPTH_PITCH+:17] = {5'd0, padded} << (sample_log2 + 3'd2);
       job[J_DEPTH_LOG2+:3] = sample_log2 + 3'd2;
       job[J_SEQ+:SEQ_W] = seq;
-      job[J_ROW_LAST] = (bx == LAST_BX) ||
-          (extent(info[T_X+:TILE_COORD_W], bx + 1'b1, info[T_WIDTH+:11]) == 4'd0);
+      job[J_TILE_W+:6] = tile_width(info[T_X+:TILE_COORD_W], info[T_WIDTH+:11]);
       job_of = job;
     end
   endfunction
@@ -433,7 +502,7 @@ module chd_wb_blocks (
   // leave the sequencer or they are skipped, one per cycle
   assign prep_fire  = prep_go;
   assign store_fire = store_go;
-  wire skip_fire = skip_go & ~store_done_valid & ~store_finished_valid;
+  wire skip_fire = skip_go & ~store_go & ~store_done_valid & ~store_finished_valid;
   wire [SET_BLOCK_W-1:0] done_sb = store_done_valid ? {store_done_set, store_done_block} : skip_sb;
   wire done_valid = store_done_valid | skip_fire;
   wire [1:0] skip_slot = slot_index(skip_sb, owner[skip_sb]);
@@ -520,7 +589,7 @@ module chd_wb_blocks (
   assign store_depth_pitch = store_job[J_DEPTH_PITCH+:17];
   assign store_depth_log2 = store_job[J_DEPTH_LOG2+:3];
   assign store_seq = store_job[J_SEQ+:SEQ_W];
-  assign store_row_last = store_job[J_ROW_LAST];
+  assign store_tile_w = store_job[J_TILE_W+:6];
 
   // block phases and ready bits
   generate

@@ -19,6 +19,7 @@ module chd_wb_drain (
     ram_wr_data,
     ram_wr_mask,
     chunk_release,
+    chunk_release_count,
     started_valid,
     started_set,
     started_seq,
@@ -94,6 +95,7 @@ module chd_wb_drain (
   input wire [255:0] ram_wr_data;
   input wire [31:0] ram_wr_mask;
   output reg [CHUNKS-1:0] chunk_release;
+  output reg [2:0] chunk_release_count;
   output reg started_valid;
   output reg started_set;
   output reg [SEQ_W-1:0] started_seq;
@@ -448,6 +450,7 @@ module chd_wb_drain (
       w_beat <= 3'd0;
       read_q <= 1'b0;
       chunk_release <= {CHUNKS{1'b0}};
+      chunk_release_count <= 3'd0;
     end else begin
       read_q <= w_read;
       if (w_read) begin
@@ -455,6 +458,8 @@ module chd_wb_drain (
       end
       chunk_release <= (wjob_pop ? ((w_pair ? TWO_CHUNKS : ONE_CHUNK) << w_chunk) : {CHUNKS{1'b0}}) |
           (desc_drop ? ((d_pair ? TWO_CHUNKS : ONE_CHUNK) << d_chunk) : {CHUNKS{1'b0}});
+      chunk_release_count <= (wjob_pop ? (w_pair ? 3'd2 : 3'd1) : 3'd0) +
+          (desc_drop ? (d_pair ? 3'd2 : 3'd1) : 3'd0);
     end
   end
 

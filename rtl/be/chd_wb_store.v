@@ -22,7 +22,7 @@ module chd_wb_store (
     store_depth_pitch,
     store_depth_log2,
     store_seq,
-    store_row_last,
+    store_tile_w,
     store_done_valid,
     store_done_set,
     store_done_block,
@@ -73,6 +73,9 @@ module chd_wb_store (
     burst_set,
     burst_seq,
     chunk_release,
+    chunk_release_count,
+    chunk_credit,
+    reserve_chunks,
     store_quiet,
     store_progress
 );
@@ -92,7 +95,9 @@ module chd_wb_store (
   localparam DEPTH_QUAD_W = QUAD_SAMPLES * 32;
   localparam BANKS = 2;
   localparam PORTS = 4;
-  localparam STAGING = 2;
+  localparam STAGING = 4;
+  localparam STAGING_W = 2;
+  localparam READ_TAG_W = STAGING_W + 1;
   localparam BX_W = PIXEL_BLOCK_W / 2;
   localparam COUNT_W = 8;
   localparam [1:0] MODE_SAMPLES = 2'd0;
@@ -131,7 +136,7 @@ module chd_wb_store (
   input wire [16:0] store_depth_pitch;
   input wire [2:0] store_depth_log2;
   input wire [SEQ_W-1:0] store_seq;
-  input wire store_row_last;
+  input wire [5:0] store_tile_w;
   output reg store_done_valid;
   output reg store_done_set;
   output reg [PIXEL_BLOCK_W-1:0] store_done_block;
@@ -162,7 +167,7 @@ module chd_wb_store (
 
   // beats to the format pipeline
   output wire beat_valid;
-  output wire beat_buffer_index;
+  output wire [STAGING_W-1:0] beat_buffer_index;
   output wire beat_row;
   output wire beat_depth;
   output wire [2:0] beat_index;
@@ -188,6 +193,9 @@ module chd_wb_store (
   output wire burst_set;
   output wire [SEQ_W-1:0] burst_seq;
   input wire [CHUNKS-1:0] chunk_release;
+  input wire [2:0] chunk_release_count;
+  output reg [5:0] chunk_credit;
+  input wire [4:0] reserve_chunks;
 
   output wire store_quiet;
   output wire store_progress;
@@ -215,7 +223,7 @@ module chd_wb_store (
   assign job_in[J_DEPTH_PITCH+:17] = store_depth_pitch;
   assign job_in[J_DEPTH_LOG2+:3] = store_depth_log2;
   assign job_in[J_SEQ+:SEQ_W] = store_seq;
-  assign job_in[J_ROW_LAST] = store_row_last;
+  assign job_in[J_TILE_W+:6] = store_tile_w;
 
   reg s1_valid;
   reg s2_valid;
@@ -233,10 +241,14 @@ module chd_wb_store (
   reg [21:0] s2_color_off1;
   reg [21:0] s2_depth_off0;
   reg [21:0] s2_depth_off1;
+  reg [21:0] s2_tile_off0;
+  reg [21:0] s2_tile_off1;
   reg [31:0] s3_color_a0;
   reg [31:0] s3_color_a1;
   reg [31:0] s3_depth_a0;
   reg [31:0] s3_depth_a1;
+  reg [31:0] s3_tile_a0;
+  reg [31:0] s3_tile_a1;
   wire take_job;
   wire s3_move = s3_valid & take_job;
   wire s2_move = s2_valid & (~s3_valid | s3_move);
@@ -298,6 +310,8 @@ module chd_wb_store (
       s2_color_off1 <= s1_color_row1 + {12'd0, s1_color_x};
       s2_depth_off0 <= s1_depth_row0 + {12'd0, s1_depth_x};
       s2_depth_off1 <= s1_depth_row1 + {12'd0, s1_depth_x};
+      s2_tile_off0 <= s1_color_row0;
+      s2_tile_off1 <= s1_color_row1;
     end
     if (s2_move) begin
       s3_job <= s2_job;
@@ -305,11 +319,15 @@ module chd_wb_store (
       s3_color_a1 <= s2_job[J_COLOR_ADDR+:32] + {10'd0, s2_color_off1};
       s3_depth_a0 <= s2_job[J_DEPTH_ADDR+:32] + {10'd0, s2_depth_off0};
       s3_depth_a1 <= s2_job[J_DEPTH_ADDR+:32] + {10'd0, s2_depth_off1};
+      s3_tile_a0 <= s2_job[J_COLOR_ADDR+:32] + {10'd0, s2_tile_off0};
+      s3_tile_a1 <= s2_job[J_COLOR_ADDR+:32] + {10'd0, s2_tile_off1};
     end
   end
 
   // reader: per quad row of the block, two reads per bank from blend and,
-  // with a depth surface, two from zs, into a staging buffer
+  // with a depth surface, two from zs, into a staging buffer. A row is
+  // started in the cycle the previous one reads its last quads, and a job
+  // is taken once its last row has started, so rows follow back to back.
   reg cur_valid;
   reg [JOB_W-1:0] cur_job;
   reg [1:0] cur_row;
@@ -318,38 +336,45 @@ module chd_wb_store (
   reg [31:0] color_run1;
   reg [31:0] depth_run0;
   reg [31:0] depth_run1;
+  reg [31:0] tile_run0;
+  reg [31:0] tile_run1;
   reg row_active;
   reg phase;
   reg [PORTS-1:0] port_done;
-  reg alloc_next;
+  reg [STAGING_W-1:0] alloc_next;
   reg [STAGING-1:0] allocated;
+  reg [STAGING_W-1:0] read_buffer;
+  reg read_set;
+  reg read_depth;
+  reg [BX_W-1:0] read_bx;
+  reg [BX_W+1:0] read_y;
   wire alloc_free = ~allocated[alloc_next];
-  wire [PORTS-1:0] port_need = {{2{cur_job[J_DEPTH]}}, 2'b11};
+  wire [PORTS-1:0] port_need = {{2{read_depth}}, 2'b11};
   wire [PORTS-1:0] port_valid = {PORTS{row_active}} & port_need & ~port_done;
   wire [PORTS-1:0] port_ready = {zs_wb_rd_ready, blend_wb_rd_ready};
   wire [PORTS-1:0] port_fire = port_valid & port_ready;
   wire phase_done = row_active & ((port_done | port_fire | ~port_need) == {PORTS{1'b1}});
   wire row_done = phase_done & phase;
-  wire job_done = row_done & (cur_row == cur_rows_m1);
-  wire row_start = cur_valid & ~row_active & alloc_free;
+  wire row_start = cur_valid & alloc_free & (~row_active | row_done);
+  wire last_start = row_start & (cur_row == cur_rows_m1);
   wire [BX_W-1:0] cur_bx = cur_job[J_BLOCK+:BX_W];
   wire [BX_W-1:0] cur_by = cur_job[J_BLOCK+BX_W+:BX_W];
 
-  assign take_job = ~cur_valid | job_done;
+  assign take_job = ~cur_valid | last_start;
 
   // quad rows of the block minus one, (ny - 1) / 2 for ny of 1 to 8
   wire [1:0] rows_m1 = s3_job[J_NY+1+:2] - {1'b0, ~s3_job[J_NY]};
 
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_read
-      wire [QUAD_COORD_W-1:0] quad_x = {cur_bx, phase, g[0]};
-      wire [QUAD_COORD_W-1:0] quad_y = {cur_by, cur_row};
+      wire [QUAD_COORD_W-1:0] quad_x = {read_bx, phase, g[0]};
+      wire [QUAD_COORD_W-1:0] quad_y = read_y;
       assign wb_blend_rd_valid[g] = port_valid[g];
-      assign wb_blend_rd_set[g] = cur_job[J_SET];
+      assign wb_blend_rd_set[g] = read_set;
       assign wb_blend_rd_quad_x[g*QUAD_COORD_W+:QUAD_COORD_W] = quad_x;
       assign wb_blend_rd_quad_y[g*QUAD_COORD_W+:QUAD_COORD_W] = quad_y;
       assign wb_zs_rd_valid[g] = port_valid[BANKS+g];
-      assign wb_zs_rd_set[g] = cur_job[J_SET];
+      assign wb_zs_rd_set[g] = read_set;
       assign wb_zs_rd_quad_x[g*QUAD_COORD_W+:QUAD_COORD_W] = quad_x;
       assign wb_zs_rd_quad_y[g*QUAD_COORD_W+:QUAD_COORD_W] = quad_y;
     end
@@ -361,33 +386,39 @@ module chd_wb_store (
       row_active <= 1'b0;
       phase      <= 1'b0;
       port_done  <= {PORTS{1'b0}};
-      alloc_next <= 1'b0;
+      alloc_next <= {STAGING_W{1'b0}};
       cur_row    <= 2'd0;
     end else begin
       if (take_job) begin
         cur_valid <= s3_valid;
+        cur_row   <= 2'd0;
+      end else if (row_start) begin
+        cur_row <= cur_row + 2'd1;
       end
       if (row_start) begin
         row_active <= 1'b1;
         phase      <= 1'b0;
         port_done  <= {PORTS{1'b0}};
+        alloc_next <= alloc_next + 1'b1;
       end else if (row_done) begin
         row_active <= 1'b0;
-        alloc_next <= ~alloc_next;
-        cur_row    <= job_done ? 2'd0 : cur_row + 2'd1;
       end else if (phase_done) begin
         phase     <= 1'b1;
         port_done <= {PORTS{1'b0}};
       end else begin
         port_done <= port_done | port_fire;
       end
-      if (take_job && s3_valid) begin
-        cur_row <= 2'd0;
-      end
     end
   end
 
   always @(posedge clk) begin
+    if (row_start) begin
+      read_buffer <= alloc_next;
+      read_set <= cur_job[J_SET];
+      read_depth <= cur_job[J_DEPTH];
+      read_bx <= cur_bx;
+      read_y <= {cur_by, cur_row};
+    end
     if (s3_move) begin
       cur_job <= s3_job;
       cur_rows_m1 <= rows_m1;
@@ -395,11 +426,15 @@ module chd_wb_store (
       color_run1 <= s3_color_a1;
       depth_run0 <= s3_depth_a0;
       depth_run1 <= s3_depth_a1;
-    end else if (row_done) begin
+      tile_run0 <= s3_tile_a0;
+      tile_run1 <= s3_tile_a1;
+    end else if (row_start) begin
       color_run0 <= color_run0 + {14'd0, cur_job[J_COLOR_PITCH+:17], 1'b0};
       color_run1 <= color_run1 + {14'd0, cur_job[J_COLOR_PITCH+:17], 1'b0};
       depth_run0 <= depth_run0 + {14'd0, cur_job[J_DEPTH_PITCH+:17], 1'b0};
       depth_run1 <= depth_run1 + {14'd0, cur_job[J_DEPTH_PITCH+:17], 1'b0};
+      tile_run0 <= tile_run0 + {14'd0, cur_job[J_COLOR_PITCH+:17], 1'b0};
+      tile_run1 <= tile_run1 + {14'd0, cur_job[J_COLOR_PITCH+:17], 1'b0};
     end
   end
 
@@ -411,6 +446,8 @@ module chd_wb_store (
   reg [31:0] desc_color_a1[0:STAGING-1];
   reg [31:0] desc_depth_a0[0:STAGING-1];
   reg [31:0] desc_depth_a1[0:STAGING-1];
+  reg [31:0] desc_tile_a0[0:STAGING-1];
+  reg [31:0] desc_tile_a1[0:STAGING-1];
   reg [3:0] received[0:STAGING-1];
   reg [STAGING-1:0] full;
   reg [COLOR_QUAD_W-1:0] color_quad[0:STAGING*4-1];
@@ -424,28 +461,33 @@ module chd_wb_store (
   endgenerate
 
   // read tags: staging buffer and phase of every read in flight per port
-  wire [  PORTS-1:0] tag_valid;
-  wire [PORTS*2-1:0] tag;
-  wire [  PORTS-1:0] response = {zs_wb_rd_valid, blend_wb_rd_valid};
+  wire [PORTS-1:0] tag_valid;
+  wire [PORTS*READ_TAG_W-1:0] tag;
+  wire [PORTS-1:0] response = {zs_wb_rd_valid, blend_wb_rd_valid};
+  wire [STAGING_W-1:0] tag_buffer[0:PORTS-1];
+  wire [PORTS-1:0] tag_phase;
 
-  // a port has at most four reads in flight, two per staging buffer, so the
-  // tag queue never fills
+  // a port has at most two reads in flight per staging buffer, so the tag
+  // queue never fills
   /* verilator lint_off PINCONNECTEMPTY */
   generate
     for (g = 0; g < PORTS; g = g + 1) begin : g_tag
+      assign tag_buffer[g] = tag[g*READ_TAG_W+1+:STAGING_W];
+      assign tag_phase[g]  = tag[g*READ_TAG_W];
+
       chd_fifo #(
-          .WIDTH(2),
-          .DEPTH(4)
+          .WIDTH(READ_TAG_W),
+          .DEPTH(2 * STAGING)
       ) u_tag (
           .clk(clk),
           .rst_n(rst_n),
           .flush(1'b0),
           .push_valid(port_fire[g]),
           .push_ready(),
-          .push_data({alloc_next, phase}),
+          .push_data({read_buffer, phase}),
           .pop_valid(tag_valid[g]),
           .pop_ready(response[g]),
-          .pop_data(tag[2*g+:2]),
+          .pop_data(tag[g*READ_TAG_W+:READ_TAG_W]),
           .level()
       );
     end
@@ -462,7 +504,7 @@ module chd_wb_store (
     end
     for (i = 0; i < PORTS; i = i + 1) begin
       if (response[i]) begin
-        arrive[tag[2*i+1]] = arrive[tag[2*i+1]] + 4'd1;
+        arrive[tag_buffer[i]] = arrive[tag_buffer[i]] + 4'd1;
       end
     end
     for (i = 0; i < STAGING; i = i + 1) begin
@@ -475,11 +517,11 @@ module chd_wb_store (
     integer i;
     for (i = 0; i < BANKS; i = i + 1) begin
       if (blend_wb_rd_valid[i]) begin
-        color_quad[{tag[2*i+1], tag[2*i], i[0]}] <= blend_wb_rd_data[i*COLOR_QUAD_W+:COLOR_QUAD_W];
+        color_quad[{tag_buffer[i], tag_phase[i], i[0]}] <= blend_wb_rd_data[i*COLOR_QUAD_W+:COLOR_QUAD_W];
       end
       if (zs_wb_rd_valid[i]) begin
         depth_quad[{
-          tag[2*(BANKS+i)+1], tag[2*(BANKS+i)], i[0]
+          tag_buffer[BANKS+i], tag_phase[BANKS+i], i[0]
         }] <= zs_wb_rd_data[i*DEPTH_QUAD_W+:DEPTH_QUAD_W];
       end
     end
@@ -490,6 +532,8 @@ module chd_wb_store (
       desc_color_a1[alloc_next] <= color_run1;
       desc_depth_a0[alloc_next] <= depth_run0;
       desc_depth_a1[alloc_next] <= depth_run1;
+      desc_tile_a0[alloc_next] <= tile_run0;
+      desc_tile_a1[alloc_next] <= tile_run1;
     end
   end
 
@@ -507,7 +551,7 @@ module chd_wb_store (
 
   // sequencer: the pixel rows of the quad row, colour then depth, each
   // written to a chunk of the store buffer
-  reg seq_next;
+  reg [STAGING_W-1:0] seq_next;
   reg seq_row;
   reg seq_depth;
   reg [2:0] seq_beat;
@@ -531,13 +575,18 @@ module chd_wb_store (
   wire [1:0] seq_tile = {seq_job[J_SET], seq_job[J_SLOT]};
   wire unit_start = (seq_beat == 3'd0);
 
-  // a render-target colour row is part of its tile's row: the block row's
-  // first block takes the chunks of each pixel row and the later blocks of
-  // the row write into the same chunks. A chunk holds four beats, and a row
-  // of more takes an aligned pair.
+  // a render-target colour row is part of its tile's row: the first block of
+  // the block row to be copied takes the chunks of each pixel row, the others
+  // write into the same chunks, and the last one queues the row's burst. A
+  // chunk holds four beats, and a row of more takes an aligned pair.
+  localparam TABLE = PIXEL_BLOCKS_PER_AXIS * 8;
+  localparam TABLE_W = $clog2(TABLE);
   wire [BX_W-1:0] seq_bx = seq_job[J_BLOCK+:BX_W];
+  wire [BX_W-1:0] seq_by = seq_job[J_BLOCK+BX_W+:BX_W];
+  wire [TABLE_W-1:0] table_index = {seq_by, pixel_row};
   wire tile_row = seq_job[J_RT] & ~seq_depth;
-  wire use_table = tile_row & (seq_bx != 0);
+  reg [TABLE-1:0] table_valid;
+  wire use_table = tile_row & table_valid[table_index];
   reg [2:0] block_offset;
 
   always @(*) begin
@@ -548,8 +597,8 @@ module chd_wb_store (
     endcase
   end
 
-  reg [CHUNK_W-1:0] table_chunk[0:7];
-  reg [31:0] table_addr[0:7];
+  reg [CHUNK_W-1:0] table_chunk[0:TABLE-1];
+  reg [2:0] table_count[0:TABLE-1];
   reg [CHUNK_W-1:0] unit_chunk;
   reg [CHUNKS-1:0] chunk_free;
   reg [CHUNK_W-1:0] single_chunk;
@@ -580,10 +629,20 @@ module chd_wb_store (
   wire [8:0] tile_row_bytes = TILE_EDGE << seq_job[J_COLOR_LOG2+:3];
   wire need_pair = tile_row ? (tile_row_bytes > 9'd128) : (row_beats > 4'd4);
   wire [CHUNK_W-1:0] alloc_chunk = need_pair ? pair_chunk : single_chunk;
+  // chunks of render-target rows were counted off the credit when wb_blocks
+  // took the block row's first block, so they never wait for credit
   wire need_chunk = unit_start & ~use_table;
-  wire stall = need_chunk & ~(need_pair ? pair_any : single_any);
+  wire [5:0] chunk_cost = need_pair ? 6'd2 : 6'd1;
+  wire credit_ok = tile_row | (chunk_credit >= chunk_cost);
+  wire stall = need_chunk & (~(need_pair ? pair_any : single_any) | ~credit_ok);
   wire [CHUNK_W-1:0] chunk_now = ~unit_start ? unit_chunk :
-      use_table ? table_chunk[pixel_row] : alloc_chunk;
+      use_table ? table_chunk[table_index] : alloc_chunk;
+  wire [2:0] blocks_in = use_table ? table_count[table_index] : 3'd0;
+  // blocks of the block row inside the render target, from the tile width
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [5:0] width_up = seq_job[J_TILE_W+:6] + 6'd7;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire row_complete = blocks_in + 3'd1 == width_up[5:3];
   wire [2:0] ram_beat = (tile_row ? block_offset : 3'd0) + seq_beat;
   wire [CHUNKS-1:0] chunk_taken = (emit & need_chunk) ?
       ((need_pair ? TWO_CHUNKS : ONE_CHUNK) << alloc_chunk) : {CHUNKS{1'b0}};
@@ -597,7 +656,7 @@ module chd_wb_store (
   wire drop = seq_have & unit_start & ~keep;
   wire emit = seq_have & ~drop & ~stall;
   wire seq_buffer_done = drop | (emit & buffer_end);
-  wire push = emit & row_end & (~tile_row | seq_job[J_ROW_LAST]);
+  wire push = emit & row_end & (~tile_row | row_complete);
 
   assign beat_valid = emit;
   assign beat_buffer_index = seq_next;
@@ -612,18 +671,17 @@ module chd_wb_store (
   assign beat_ram_addr = {chunk_now[CHUNK_W-1:1], chunk_now[0] | ram_beat[2], ram_beat[1:0]};
   assign beat_commit = push;
 
-  // burst descriptors: a tile row spans the blocks from the left edge of the
-  // tile to this one
+  // burst descriptors: a tile row spans the blocks inside the render target
   reg pushed_valid;
   reg [SEQ_W:0] pushed_tile;
   wire [SEQ_W:0] seq_tile_id = {seq_job[J_SET], seq_job[J_SEQ+:SEQ_W]};
-  wire [5:0] tile_pixels = {{(3 - BX_W) {1'b0}}, seq_bx, 3'b000} + {2'd0, seq_job[J_NX+:4]};
+  wire [31:0] tile_addr = seq_row ? desc_tile_a1[seq_next] : desc_tile_a0[seq_next];
 
   assign burst_valid = push;
   assign burst_chunk = chunk_now;
   assign burst_pair = need_pair;
-  assign burst_addr = use_table ? table_addr[pixel_row] : row_addr;
-  assign burst_bytes = tile_row ? ({3'd0, tile_pixels} << row_log2) : row_bytes;
+  assign burst_addr = tile_row ? tile_addr : row_addr;
+  assign burst_bytes = tile_row ? ({3'd0, seq_job[J_TILE_W+:6]} << row_log2) : row_bytes;
   assign burst_pass = seq_job[J_PASS+:8];
   assign burst_buffer = seq_job[J_BUFFER];
   assign burst_rt = seq_job[J_RT];
@@ -633,16 +691,18 @@ module chd_wb_store (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_next   <= 1'b0;
+      seq_next   <= {STAGING_W{1'b0}};
       seq_row    <= 1'b0;
       seq_depth  <= 1'b0;
       seq_beat   <= 3'd0;
       pushed_valid <= 1'b0;
       pushed_tile <= {(SEQ_W + 1) {1'b0}};
       chunk_free <= {CHUNKS{1'b1}};
+      chunk_credit <= CHUNKS[5:0];
+      table_valid <= {TABLE{1'b0}};
     end else begin
       if (seq_buffer_done) begin
-        seq_next  <= ~seq_next;
+        seq_next  <= seq_next + 1'b1;
         seq_row   <= 1'b0;
         seq_depth <= 1'b0;
         seq_beat  <= 3'd0;
@@ -664,12 +724,19 @@ module chd_wb_store (
       if (restart) begin
         pushed_valid <= 1'b0;
         chunk_free <= {CHUNKS{1'b1}};
+        chunk_credit <= CHUNKS[5:0];
+        table_valid <= {TABLE{1'b0}};
       end else begin
         if (push) begin
           pushed_valid <= 1'b1;
           pushed_tile  <= seq_tile_id;
         end
         chunk_free <= (chunk_free & ~chunk_taken) | chunk_release;
+        chunk_credit <= chunk_credit + {3'd0, chunk_release_count} - {1'b0, reserve_chunks} -
+            ((emit & need_chunk & ~tile_row) ? chunk_cost : 6'd0);
+        if (emit && row_end && tile_row) begin
+          table_valid[table_index] <= ~row_complete;
+        end
       end
     end
   end
@@ -678,9 +745,9 @@ module chd_wb_store (
     if (emit && unit_start) begin
       unit_chunk <= chunk_now;
     end
-    if (emit && unit_start && tile_row && seq_bx == 0) begin
-      table_chunk[pixel_row] <= alloc_chunk;
-      table_addr[pixel_row]  <= row_addr;
+    if (emit && row_end && tile_row) begin
+      table_chunk[table_index] <= chunk_now;
+      table_count[table_index] <= blocks_in + 3'd1;
     end
   end
 
@@ -696,7 +763,7 @@ module chd_wb_store (
       end
     end else begin
       for (i = 0; i < STAGING; i = i + 1) begin
-        if (row_start && alloc_next == i[0]) begin
+        if (row_start && alloc_next == i[STAGING_W-1:0]) begin
           allocated[i] <= 1'b1;
           full[i] <= 1'b0;
           received[i] <= 4'd0;
@@ -706,7 +773,7 @@ module chd_wb_store (
           if (becomes_full[i]) begin
             full[i] <= 1'b1;
           end
-          if (seq_buffer_done && seq_next == i[0]) begin
+          if (seq_buffer_done && seq_next == i[STAGING_W-1:0]) begin
             allocated[i] <= 1'b0;
             full[i] <= 1'b0;
           end
@@ -716,25 +783,47 @@ module chd_wb_store (
   end
 
   // the block's data has left the tile buffers once its last row is staged.
-  // When both buffers take a block's last row in one cycle, buffer 1 reports
-  // a cycle later. Both are full then, so neither can take another row yet.
+  // Blocks finished in one cycle are reported one a clock, lowest buffer
+  // first; a buffer is sequenced and filled again before it can finish
+  // another block, which takes longer than the others' reports.
   wire [STAGING-1:0] done_now = becomes_full & desc_last;
-  reg done_wait;
-  wire done_pick = done_wait | (done_now[1] & ~done_now[0]);
+  reg [STAGING-1:0] done_held;
+  reg [PIXEL_BLOCK_W:0] done_sb[0:STAGING-1];
+  reg [STAGING_W-1:0] done_pick;
+  wire [STAGING-1:0] done_any = done_held | done_now;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      store_done_valid <= 1'b0;
-      done_wait <= 1'b0;
-    end else begin
-      store_done_valid <= |done_now | done_wait;
-      done_wait <= &done_now;
+  always @(*) begin : done_select
+    integer i;
+    done_pick = {STAGING_W{1'b0}};
+    for (i = STAGING - 1; i >= 0; i = i - 1) begin
+      if (done_any[i]) begin
+        done_pick = i[STAGING_W-1:0];
+      end
     end
   end
 
-  always @(posedge clk) begin
-    store_done_set   <= desc_job[done_pick][J_SET];
-    store_done_block <= desc_job[done_pick][J_BLOCK+:PIXEL_BLOCK_W];
+  always @(posedge clk or negedge rst_n) begin : done_track
+    integer i;
+    if (!rst_n) begin
+      store_done_valid <= 1'b0;
+      done_held <= {STAGING{1'b0}};
+    end else begin
+      store_done_valid <= |done_any;
+      for (i = 0; i < STAGING; i = i + 1) begin
+        done_held[i] <= done_any[i] & (done_pick != i[STAGING_W-1:0]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin : done_capture
+    integer i;
+    for (i = 0; i < STAGING; i = i + 1) begin
+      if (done_now[i]) begin
+        done_sb[i] <= {desc_job[i][J_SET], desc_job[i][J_BLOCK+:PIXEL_BLOCK_W]};
+      end
+    end
+    {store_done_set, store_done_block} <= done_held[done_pick] ? done_sb[done_pick] :
+        {desc_job[done_pick][J_SET], desc_job[done_pick][J_BLOCK+:PIXEL_BLOCK_W]};
   end
 
   // jobs in the copy per pass buffer, until their last row has been
@@ -772,7 +861,8 @@ module chd_wb_store (
   end
 
   assign store_busy = {jobs[1] != 0, jobs[0] != 0};
-  assign store_quiet = ~s1_valid & ~s2_valid & ~s3_valid & ~cur_valid & ~|allocated & ~|tag_valid;
+  assign store_quiet = ~s1_valid & ~s2_valid & ~s3_valid & ~cur_valid & ~|allocated & ~|tag_valid &
+      ~|done_held;
   assign store_progress = row_start | emit;
 
 endmodule

@@ -100,7 +100,7 @@ module chd_wb_tiles (
     store_depth_pitch,
     store_depth_log2,
     store_seq,
-    store_row_last,
+    store_tile_w,
     store_done_valid,
     store_done_set,
     store_done_block,
@@ -111,6 +111,8 @@ module chd_wb_tiles (
     store_finished_set,
     store_finished_slot,
     tile_started,
+    chunk_credit,
+    reserve_chunks,
     store_busy,
     be_release_valid,
     be_release_buffer,
@@ -246,7 +248,7 @@ module chd_wb_tiles (
   output wire [16:0] store_depth_pitch;
   output wire [2:0] store_depth_log2;
   output wire [SEQ_W-1:0] store_seq;
-  output wire store_row_last;
+  output wire [5:0] store_tile_w;
   input wire store_done_valid;
   input wire store_done_set;
   input wire [PIXEL_BLOCK_W-1:0] store_done_block;
@@ -257,6 +259,8 @@ module chd_wb_tiles (
   input wire store_finished_set;
   input wire store_finished_slot;
   output wire [SLOTS-1:0] tile_started;
+  input wire [5:0] chunk_credit;
+  output wire [4:0] reserve_chunks;
   input wire [1:0] store_busy;
 
   // pass buffer release
@@ -385,19 +389,18 @@ module chd_wb_tiles (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // tiles in the order they began: the copy takes them in turn and they
-  // complete in the same order
+  // tiles in the order they began: the copy takes them in turn, each block
+  // of a tile as it retires, and they complete in the same order
   wire [1:0] check_index = {check_done_set, check_done_slot};
   reg [1:0] order_slot[0:SLOTS-1];
   reg [2:0] order_in;
   reg [2:0] order_copy;
   reg [2:0] order_out;
-  reg [COUNT_W-1:0] next_block[0:SLOTS-1];
+  reg [COUNT_W-1:0] blocks_taken[0:SLOTS-1];
   wire [1:0] copy_slot = order_slot[order_copy[1:0]];
   wire copy_pending = (order_copy != order_in);
-  wire copy_passed = copy_pending & (next_block[copy_slot] == ALL_BLOCKS);
-  wire copy_valid = copy_pending & live[copy_slot] & (next_block[copy_slot] != ALL_BLOCKS);
-  wire [PIXEL_BLOCK_W:0] copy_sb = {copy_slot[1], next_block[copy_slot][PIXEL_BLOCK_W-1:0]};
+  wire copy_passed = copy_pending & (blocks_taken[copy_slot] == ALL_BLOCKS);
+  wire copy_valid = copy_pending & live[copy_slot] & (blocks_taken[copy_slot] != ALL_BLOCKS);
   wire [SEQ_W-1:0] copy_seq = slot_seq[copy_slot];
   wire copy_advance;
   wire [1:0] complete_slot = order_slot[order_out[1:0]];
@@ -490,9 +493,11 @@ module chd_wb_tiles (
       .done_counts({done_count[1], done_count[0]}),
       .gen(gen),
       .copy_valid(copy_valid),
-      .copy_sb(copy_sb),
+      .copy_set(copy_slot[1]),
       .copy_seq(copy_seq),
       .copy_advance(copy_advance),
+      .chunk_credit(chunk_credit),
+      .reserve_chunks(reserve_chunks),
       .wb_zs_clear_valid(wb_zs_clear_valid),
       .wb_zs_clear_set(wb_zs_clear_set),
       .wb_zs_clear_block(wb_zs_clear_block),
@@ -545,7 +550,7 @@ module chd_wb_tiles (
       .store_depth_pitch(store_depth_pitch),
       .store_depth_log2(store_depth_log2),
       .store_seq(store_seq),
-      .store_row_last(store_row_last),
+      .store_tile_w(store_tile_w),
       .store_done_valid(store_done_valid),
       .store_done_set(store_done_set),
       .store_done_block(store_done_block),
@@ -580,7 +585,7 @@ module chd_wb_tiles (
         dep_seq[i] <= {SEQ_W{1'b0}};
         blocks_left[i] <= {COUNT_W{1'b0}};
         unprepared[i] <= {COUNT_W{1'b0}};
-        next_block[i] <= {COUNT_W{1'b0}};
+        blocks_taken[i] <= {COUNT_W{1'b0}};
       end
       alloc_seq[0]  <= {SEQ_W{1'b0}};
       alloc_seq[1]  <= {SEQ_W{1'b0}};
@@ -614,7 +619,7 @@ module chd_wb_tiles (
           slot_seq[i] <= alloc_seq[zs_tile_set];
           blocks_left[i] <= ALL_BLOCKS;
           unprepared[i] <= ALL_BLOCKS;
-          next_block[i] <= {COUNT_W{1'b0}};
+          blocks_taken[i] <= {COUNT_W{1'b0}};
           fence[i] <= gen[~zs_tile_buffer] ^ open[~zs_tile_buffer];
           dep_valid[i] <= begin_dep_valid;
           dep_slot[i] <= pick1;
@@ -631,7 +636,7 @@ module chd_wb_tiles (
             started[i] <= 1'b1;
           end
           if (copy_advance && copy_slot == i[1:0]) begin
-            next_block[i] <= next_block[i] + 1'b1;
+            blocks_taken[i] <= blocks_taken[i] + 1'b1;
           end
           unprepared[i] <= unprepared[i] -
               {{(COUNT_W - 1) {1'b0}}, prepared_now && prep_slot == i[1:0]} -

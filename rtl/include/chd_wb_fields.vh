@@ -56,5 +56,5 @@ localparam J_DEPTH_ADDR = J_DEPTH + 1;
 localparam J_DEPTH_PITCH = J_DEPTH_ADDR + 32;
 localparam J_DEPTH_LOG2 = J_DEPTH_PITCH + 17;
 localparam J_SEQ = J_DEPTH_LOG2 + 3;
-localparam J_ROW_LAST = J_SEQ + SEQ_W;
-localparam JOB_W = J_ROW_LAST + 1;
+localparam J_TILE_W = J_SEQ + SEQ_W;
+localparam JOB_W = J_TILE_W + 6;
