@@ -437,37 +437,56 @@ next tile may enter the block once it is released and its clear flags are
 set or, in a later pass of the frame, once it is loaded. In a pass that
 loads, the copy of a tile starts only after the whole tile has been loaded.
 
-Tiles are copied in the order they began, and the blocks of a tile in raster
-order. The copy and the store buffer keep that order, so the stores of one
-tile position from two passes reach memory in pass order. Tiles are numbered
-per set with four bits, because rast can pass up to four empty tiles of a set
-before wb sees them begin, and a narrower number would let a block's ready
-bit match a tile that rast has already left.
+Tiles are copied in the order they began, and the blocks of a tile as they
+retire, lowest block first when several are ready. A tile's blocks are all
+taken before any block of the next tile. The copy and the store buffer keep
+that order, so the stores of one tile position from two passes reach memory
+in pass order. Tiles are numbered per set with four bits, because rast can
+pass up to four empty tiles of a set before wb sees them begin, and a
+narrower number would let a block's ready bit match a tile that rast has
+already left.
 
 The copy path has four stages:
 
-* a job pipeline computes the block's row addresses from the tile's surfaces;
-* the reader fetches one quad row of the block at a time into one of two
-  staging registers, color and depth/stencil together;
+* a job pipeline computes the block's row addresses, and the tile row's, from
+  the tile's surfaces;
+* the reader fetches the block a quad row at a time into four staging
+  registers, color and depth/stencil together, and starts a row in the cycle
+  the previous one issues its last reads;
 * the sequencer takes each pixel row of a staged quad row, color before
   depth, through the format and resolve pipeline, which writes one 256-bit
   beat a clock into the store buffer;
 * the drain forms the bursts, reads their beats back and issues them on the
   back-end master with one AXI ID.
 
+Copy time per block, with the read ports and the store buffer free, is set
+by the larger of the reads (8 clocks) and the beats written (8 for RGB565 and
+RGBA8 resolve, 16 for RGBA16F resolve, and ``8 * SAMPLES * bytes / 32`` per
+surface for sample stores), plus about 15 clocks from the job to the return
+of its last read. A 32x32 RGBA8 tile is copied in 128 clocks of its 293.
+
 The store buffer is a 4 KB one-read one-write RAM of 128 beats in every
 build, kept as 32 chunks of four beats. A pixel row that needs more than
 four beats takes an aligned pair of chunks. In the last pass of a frame the
 color of a block is box-resolved on its way in, and each pixel row of the
-tile has its own chunk, taken by the first block of the block row and filled
-by the blocks to its right. The row's burst is queued when the last block of
-the block row inside the render target has written it, so the buffer holds a
-whole RGBA8 tile, or two block rows of RGBA16F. Sample rows (scratch color
-and depth/stencil, and the depth store of the last pass) take a chunk each
-and are queued as soon as they are written. A queued burst leaves once its
-last beat is in the RAM. The drain splits a row that crosses a 4 KB
-boundary into two bursts and frees the chunk when its last beat has been
-read out. The sequencer waits while no chunk is free.
+tile has its own chunk, taken by the first block of its block row to be
+copied and filled by the others. The row's burst is queued when the last of
+them has written it, so the buffer holds a whole RGBA8 tile, or two block
+rows of RGBA16F. Sample rows (scratch color and depth/stencil, and the depth
+store of the last pass) take a chunk each and are queued as soon as they are
+written. A queued burst leaves once its last beat is in the RAM. The drain
+splits a row that crosses a 4 KB boundary into two bursts and frees the chunk
+when its last beat has been read out.
+
+A block row whose chunks were taken as its blocks arrive could leave no
+chunk for the blocks that would complete it. wb therefore counts chunk
+credit: a render-target block row takes the credit for all its pixel rows
+when its first block is chosen for copy, and a block of a block row without
+credit is not chosen. With depth store two chunks stay in reserve for depth
+rows. Sample rows take their credit when they are written, and every chunk
+returns its credit when the drain frees it. The sequencer waits only for
+sample-row credit and for a free aligned pair, both of which the drain
+returns without waiting for the copy.
 
 A block that has left the tile buffer is not yet in memory. The loads of a
 pass start only once the previous pass of the frame has been released, and a

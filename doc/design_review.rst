@@ -57,7 +57,8 @@ last column gives the state of the test or run that covers each finding.
      - Tile buffer sets are released block by block after each 8x8 block
        is stored.
      - ``top_rate_rgba8`` and ``top_rate_rgba16f``, two opaque layers.
-     - run: 5.35 and 3.15 pixels per clock against 7, target missed and listed
+     - superseded by R3-1: run 6.91 (RGBA8) and 5.61 (RGBA16F) pixels per
+       clock against 7, target missed and listed
    * - DR-05
      - A render target that is not a multiple of the tile size (1920x720,
        width 1000) either fails the window check on every frame or writes
@@ -224,7 +225,9 @@ last column gives the state of the test or run that covers each finding.
      - ``top_rate_rgba8``, ``top_rate_rgb565``, ``top_rate_rgba16f`` and
        ``top_rate_rgba16f_layers4``, with the per-block retire, copy,
        release and ready times printed by the rate monitor.
-     - RATE_RESULT
+     - run: 6.91 (RGBA8) and 6.91 (RGB565) pixels per clock against 7,
+       target missed and listed; 5.61 on two RGBA16F layers, at its write
+       bound of 5.6; 7.21 on four RGBA16F layers
    * - R3-2
      - A one-tile target with 3,000 triangles: the scratch loads of pass 1
        issue while pass 0's last blocks sit in the store buffer with their
@@ -239,7 +242,7 @@ last column gives the state of the test or run that covers each finding.
        read issued while an overlapping write is outstanding.
        ``top_multipass`` at the top level. The exact top-level case is
        written from the specification on the verification branch.
-     - R32_RESULT
+     - tests pass
    * - R3-3
      - Row bursts of a 1000x600 RGBA8 target (pitch 4,000 bytes) and sample
        rows of 128 to 256 bytes cross 4 KB boundaries.
@@ -249,7 +252,7 @@ last column gives the state of the test or run that covers each finding.
        specification's list, split rows included (figure ``split_bursts``),
        with random pitches and bases, and the memory models fail any burst
        across 4 KB. ``top_odd_1000x600``.
-     - R33_RESULT
+     - tests pass; ``wb_rgba16f`` splits 166 rows
    * - R3-4
      - A shaded quad whose response never comes holds the started tile's
        block, and the abort never ends.
@@ -257,7 +260,8 @@ last column gives the state of the test or run that covers each finding.
      - Already specified: 256 cycles into the abort, quads without a
        response retire with no coverage.
      - ``top_fault_lost_response`` and ``fault_top_resolve_abort``.
-     - R34_RESULT
+     - tests pass, ``fault_top_resolve_abort`` idle 971 cycles after the
+       fault
    * - R3-5
      - At ``TILE_SIZE`` 16, 4x RGBA16F in a two-pass frame, a sample block
        is 2 KB of color and 1 KB of depth/stencil, more than two resolved
@@ -268,4 +272,4 @@ last column gives the state of the test or run that covers each finding.
        as soon as it is written.
      - ``wb_t16_q1_rgba16f`` (two- and three-pass RGBA16F frames with depth
        store at ``TILE_SIZE`` 16, 4x) and ``top_t16_multipass``.
-     - R35_RESULT
+     - tests pass

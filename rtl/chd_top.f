@@ -71,6 +71,7 @@ be/chd_walk_iter.v
 be/chd_wb.v
 be/chd_wb_beat.v
 be/chd_wb_drain.v
+be/chd_wb_chunks.v
 be/chd_wb_check.v
 be/chd_wb_load.v
 be/chd_wb_resolve.v

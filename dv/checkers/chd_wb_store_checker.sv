@@ -22,11 +22,8 @@ module chd_wb_store_checker #(
     input logic use_table,
     input logic push,
     input logic tile_row,
-    input logic need_pair,
-    input logic [31:0] chunk_free,
-    input logic [4:0] chunk_now,
-    input logic [31:0] chunk_release,
-    input logic [5:0] chunk_credit,
+    input logic [$clog2(TILE_SIZE)-1:0] table_index,
+    input logic [TILE_SIZE-1:0] table_valid,
     input logic [3:0] done_now,
     input logic [3:0] done_held
 );
@@ -48,19 +45,11 @@ module chd_wb_store_checker #(
   a_stall :
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> !stall);
 
-  // a chunk is taken only while free and returned only while taken
-  a_chunk_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) emit && need_chunk |-> chunk_free[chunk_now] &&
-    (!need_pair || (!chunk_now[0] && chunk_free[chunk_now+1])));
-  a_chunk_returned :
-  assert property (@(posedge clk) disable iff (!rst_n) (chunk_release & chunk_free) == 0);
-  a_table_chunk :
-  assert property (@(posedge clk) disable iff (!rst_n) emit && unit_start && use_table |->
-    !chunk_free[chunk_now]);
-  // the credit never counts more chunks than are free
-  a_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) chunk_credit <= 6'($countones(chunk_free)));
-    c_chunk_stall :
+  // a tile row's later blocks write into the chunk its first block took
+  a_table_row :
+  assert property (@(posedge clk) disable iff (!rst_n) use_table |-> tile_row &&
+    table_valid[table_index]);
+  c_chunk_stall :
   cover property (@(posedge clk) disable iff (!rst_n) stall);
   c_table_push :
   cover property (@(posedge clk) disable iff (!rst_n) push && use_table);

@@ -20,6 +20,7 @@
 ../../rtl/be/chd_wb_store.v
 ../../rtl/be/chd_wb_beat.v
 ../../rtl/be/chd_wb_drain.v
+../../rtl/be/chd_wb_chunks.v
 ../../rtl/be/chd_wb_load.v
 ../../rtl/be/chd_wb.v
 chd_wb_bench.v

@@ -106,8 +106,6 @@ module chd_wb_store (
   localparam CHUNKS = 32;
   localparam CHUNK_W = 5;
   localparam RAM_ADDR_W = CHUNK_W + 2;
-  localparam [CHUNKS-1:0] ONE_CHUNK = 1;
-  localparam [CHUNKS-1:0] TWO_CHUNKS = 3;
   localparam [8:0] TILE_EDGE = TILE_SIZE[8:0];
 
 
@@ -194,7 +192,7 @@ module chd_wb_store (
   output wire [SEQ_W-1:0] burst_seq;
   input wire [CHUNKS-1:0] chunk_release;
   input wire [2:0] chunk_release_count;
-  output reg [5:0] chunk_credit;
+  output wire [5:0] chunk_credit;
   input wire [4:0] reserve_chunks;
 
   output wire store_quiet;
@@ -600,31 +598,10 @@ module chd_wb_store (
   reg [CHUNK_W-1:0] table_chunk[0:TABLE-1];
   reg [2:0] table_count[0:TABLE-1];
   reg [CHUNK_W-1:0] unit_chunk;
-  reg [CHUNKS-1:0] chunk_free;
-  reg [CHUNK_W-1:0] single_chunk;
-  reg [CHUNK_W-1:0] pair_chunk;
-  reg single_any;
-  reg pair_any;
-
-  always @(*) begin : chunk_pick
-    integer i;
-    single_chunk = {CHUNK_W{1'b0}};
-    pair_chunk = {CHUNK_W{1'b0}};
-    single_any = 1'b0;
-    pair_any = 1'b0;
-    for (i = CHUNKS - 1; i >= 0; i = i - 1) begin
-      if (chunk_free[i]) begin
-        single_chunk = i[CHUNK_W-1:0];
-        single_any = 1'b1;
-      end
-    end
-    for (i = CHUNKS - 2; i >= 0; i = i - 2) begin
-      if (chunk_free[i] && chunk_free[i+1]) begin
-        pair_chunk = i[CHUNK_W-1:0];
-        pair_any = 1'b1;
-      end
-    end
-  end
+  wire [CHUNK_W-1:0] single_chunk;
+  wire [CHUNK_W-1:0] pair_chunk;
+  wire single_any;
+  wire pair_any;
 
   wire [8:0] tile_row_bytes = TILE_EDGE << seq_job[J_COLOR_LOG2+:3];
   wire need_pair = tile_row ? (tile_row_bytes > 9'd128) : (row_beats > 4'd4);
@@ -644,8 +621,23 @@ module chd_wb_store (
   /* verilator lint_on UNUSEDSIGNAL */
   wire row_complete = blocks_in + 3'd1 == width_up[5:3];
   wire [2:0] ram_beat = (tile_row ? block_offset : 3'd0) + seq_beat;
-  wire [CHUNKS-1:0] chunk_taken = (emit & need_chunk) ?
-      ((need_pair ? TWO_CHUNKS : ONE_CHUNK) << alloc_chunk) : {CHUNKS{1'b0}};
+
+  chd_wb_chunks u_chunks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .restart(restart),
+      .take_valid(emit & need_chunk),
+      .take_pair(need_pair),
+      .take_credit(~tile_row),
+      .reserve_chunks(reserve_chunks),
+      .chunk_release(chunk_release),
+      .chunk_release_count(chunk_release_count),
+      .single_chunk(single_chunk),
+      .single_any(single_any),
+      .pair_chunk(pair_chunk),
+      .pair_any(pair_any),
+      .chunk_credit(chunk_credit)
+  );
 
   // the started flag reaches the tile slots two cycles after the drain
   // takes the tile's first burst, so a row of the same tile in between
@@ -697,8 +689,6 @@ module chd_wb_store (
       seq_beat   <= 3'd0;
       pushed_valid <= 1'b0;
       pushed_tile <= {(SEQ_W + 1) {1'b0}};
-      chunk_free <= {CHUNKS{1'b1}};
-      chunk_credit <= CHUNKS[5:0];
       table_valid <= {TABLE{1'b0}};
     end else begin
       if (seq_buffer_done) begin
@@ -720,20 +710,15 @@ module chd_wb_store (
         end
       end
 
-      // chunks leaked by tiles that an abort cut short return at its end
+      // rows of tiles that an abort cut short are forgotten at its end
       if (restart) begin
         pushed_valid <= 1'b0;
-        chunk_free <= {CHUNKS{1'b1}};
-        chunk_credit <= CHUNKS[5:0];
         table_valid <= {TABLE{1'b0}};
       end else begin
         if (push) begin
           pushed_valid <= 1'b1;
           pushed_tile  <= seq_tile_id;
         end
-        chunk_free <= (chunk_free & ~chunk_taken) | chunk_release;
-        chunk_credit <= chunk_credit + {3'd0, chunk_release_count} - {1'b0, reserve_chunks} -
-            ((emit & need_chunk & ~tile_row) ? chunk_cost : 6'd0);
         if (emit && row_end && tile_row) begin
           table_valid[table_index] <= ~row_complete;
         end

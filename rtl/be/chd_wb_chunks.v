@@ -1,0 +1,84 @@
+module chd_wb_chunks (
+    clk,
+    rst_n,
+    restart,
+    take_valid,
+    take_pair,
+    take_credit,
+    reserve_chunks,
+    chunk_release,
+    chunk_release_count,
+    single_chunk,
+    single_any,
+    pair_chunk,
+    pair_any,
+    chunk_credit
+);
+
+  localparam CHUNKS = 32;
+  localparam CHUNK_W = 5;
+  localparam [CHUNKS-1:0] ONE_CHUNK = 1;
+  localparam [CHUNKS-1:0] TWO_CHUNKS = 3;
+  localparam [5:0] ALL_CREDIT = CHUNKS;
+
+  input wire clk;
+  input wire rst_n;
+  input wire restart;
+
+  // a chunk or an aligned pair taken, with or without its credit
+  input wire take_valid;
+  input wire take_pair;
+  input wire take_credit;
+  input wire [4:0] reserve_chunks;
+  input wire [CHUNKS-1:0] chunk_release;
+  input wire [2:0] chunk_release_count;
+
+  // lowest free chunk and lowest free pair
+  output reg [CHUNK_W-1:0] single_chunk;
+  output reg single_any;
+  output reg [CHUNK_W-1:0] pair_chunk;
+  output reg pair_any;
+  output reg [5:0] chunk_credit;
+
+  reg [CHUNKS-1:0] chunk_free;
+
+  always @(*) begin : chunk_pick
+    integer i;
+    single_chunk = {CHUNK_W{1'b0}};
+    pair_chunk = {CHUNK_W{1'b0}};
+    single_any = 1'b0;
+    pair_any = 1'b0;
+    for (i = CHUNKS - 1; i >= 0; i = i - 1) begin
+      if (chunk_free[i]) begin
+        single_chunk = i[CHUNK_W-1:0];
+        single_any = 1'b1;
+      end
+    end
+    for (i = CHUNKS - 2; i >= 0; i = i - 2) begin
+      if (chunk_free[i] && chunk_free[i+1]) begin
+        pair_chunk = i[CHUNK_W-1:0];
+        pair_any = 1'b1;
+      end
+    end
+  end
+
+  wire [CHUNKS-1:0] chunk_taken = ~take_valid ? {CHUNKS{1'b0}} :
+      take_pair ? (TWO_CHUNKS << pair_chunk) : (ONE_CHUNK << single_chunk);
+  wire [5:0] credit_taken = (take_valid & take_credit) ? (take_pair ? 6'd2 : 6'd1) : 6'd0;
+
+  // chunks that a tile cut short by an abort still holds return at its end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_free   <= {CHUNKS{1'b1}};
+      chunk_credit <= ALL_CREDIT;
+    end else if (restart) begin
+      chunk_free   <= {CHUNKS{1'b1}};
+      chunk_credit <= ALL_CREDIT;
+    end else begin
+      chunk_free <= (chunk_free & ~chunk_taken) | chunk_release;
+      chunk_credit <= chunk_credit + {3'd0, chunk_release_count} - {1'b0, reserve_chunks} -
+          credit_taken;
+    end
+  end
+
+endmodule
