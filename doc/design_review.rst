@@ -86,11 +86,9 @@ last column gives the state of the test or run that covers each finding.
        same at the first resolve store of the last pass, and
        ``fault_top_t16_p512_store_abort`` and ``fault_top_s1_q1_store_abort``
        at reduced builds.
-     - unit tests pass. Exact case: idle 412 to 534 cycles after the fault
-       in the default and reduced builds, no write outside the window, no
-       tile half-written (1,607 cycles for the resolve store). The
-       scratch-store tests fail afterwards, because the block hangs after
-       the fault clear.
+     - tests pass. Exact case: idle 280 to 296 cycles after the fault in
+       the default and reduced builds, no write outside the window, no tile
+       half-written (971 cycles for the resolve store).
    * - DR-07
      - With 16-pixel tiles and 2,048 primitives the coarse SRAM needs
        512 Kbit per buffer, not 128 Kbit, and block indexes alias.

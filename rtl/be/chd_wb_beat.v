@@ -175,7 +175,7 @@ module chd_wb_beat (
 
   // integer resolve of eight pixels: (c0 + c1 + c2 + c3 + 2) >> 2 per channel
   reg [255:0] integer_beat;
-  reg [  9:0] sum;
+  reg [9:0] sum;
 
   always @(*) begin : integer_resolve
     integer i;

@@ -544,8 +544,8 @@ module chd_wb_blocks (
       wb_blend_clear_load  <= prep_is_load;
     end
     if (prep_fire && prep_is_load) begin
-      load_job <= job_of(prep_sb, prep_slot[0], prep_info, tile_addr[prep_slot], 1'b1,
-                         owner[prep_sb]);
+      load_job <=
+          job_of(prep_sb, prep_slot[0], prep_info, tile_addr[prep_slot], 1'b1, owner[prep_sb]);
     end
     if (store_fire) begin
       store_job <= job_of(store_sb, store_index[0], store_info, tile_addr[store_index], 1'b0,

@@ -51,13 +51,13 @@ module chd_wb_chunks (
     for (i = CHUNKS - 1; i >= 0; i = i - 1) begin
       if (chunk_free[i]) begin
         single_chunk = i[CHUNK_W-1:0];
-        single_any = 1'b1;
+        single_any   = 1'b1;
       end
     end
     for (i = CHUNKS - 2; i >= 0; i = i - 2) begin
       if (chunk_free[i] && chunk_free[i+1]) begin
         pair_chunk = i[CHUNK_W-1:0];
-        pair_any = 1'b1;
+        pair_any   = 1'b1;
       end
     end
   end

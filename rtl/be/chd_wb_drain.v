@@ -129,7 +129,7 @@ module chd_wb_drain (
   output wire drain_quiet;
 
   // abort end
-  reg abort_q;
+  reg  abort_q;
   wire restart = abort_q & ~fe_abort;
 
   always @(posedge clk or negedge rst_n) begin
@@ -217,8 +217,8 @@ module chd_wb_drain (
 
   // abort: a render-target tile whose first burst was taken before the abort
   // is issued to the end, every other burst is dropped with its chunk
-  reg tile_started;
-  reg f_valid;
+  reg  tile_started;
+  reg  f_valid;
   wire f_free;
   wire desc_ready = desc_held & (committed != 0);
   wire issue = ~fe_abort | (~d_first & tile_started);
@@ -466,7 +466,7 @@ module chd_wb_drain (
   always @(posedge clk) begin
     if (w_read) begin
       read_strobe <= strobe;
-      read_last <= w_end | ({1'b0, w_beat} == w_first_beats - 4'd1);
+      read_last   <= w_end | ({1'b0, w_beat} == w_first_beats - 4'd1);
     end
   end
 

@@ -431,8 +431,8 @@ module chd_wb_store (
       color_run1 <= color_run1 + {14'd0, cur_job[J_COLOR_PITCH+:17], 1'b0};
       depth_run0 <= depth_run0 + {14'd0, cur_job[J_DEPTH_PITCH+:17], 1'b0};
       depth_run1 <= depth_run1 + {14'd0, cur_job[J_DEPTH_PITCH+:17], 1'b0};
-      tile_run0 <= tile_run0 + {14'd0, cur_job[J_COLOR_PITCH+:17], 1'b0};
-      tile_run1 <= tile_run1 + {14'd0, cur_job[J_COLOR_PITCH+:17], 1'b0};
+      tile_run0  <= tile_run0 + {14'd0, cur_job[J_COLOR_PITCH+:17], 1'b0};
+      tile_run1  <= tile_run1 + {14'd0, cur_job[J_COLOR_PITCH+:17], 1'b0};
     end
   end
 
@@ -515,7 +515,9 @@ module chd_wb_store (
     integer i;
     for (i = 0; i < BANKS; i = i + 1) begin
       if (blend_wb_rd_valid[i]) begin
-        color_quad[{tag_buffer[i], tag_phase[i], i[0]}] <= blend_wb_rd_data[i*COLOR_QUAD_W+:COLOR_QUAD_W];
+        color_quad[{
+          tag_buffer[i], tag_phase[i], i[0]
+        }] <= blend_wb_rd_data[i*COLOR_QUAD_W+:COLOR_QUAD_W];
       end
       if (zs_wb_rd_valid[i]) begin
         depth_quad[{
@@ -536,7 +538,7 @@ module chd_wb_store (
   end
 
   // abort end
-  reg abort_q;
+  reg  abort_q;
   wire restart = abort_q & ~fe_abort;
 
   always @(posedge clk or negedge rst_n) begin
@@ -713,7 +715,7 @@ module chd_wb_store (
       // rows of tiles that an abort cut short are forgotten at its end
       if (restart) begin
         pushed_valid <= 1'b0;
-        table_valid <= {TABLE{1'b0}};
+        table_valid  <= {TABLE{1'b0}};
       end else begin
         if (push) begin
           pushed_valid <= 1'b1;
