@@ -624,6 +624,17 @@ module chd_wb_store (
   wire row_complete = blocks_in + 3'd1 == width_up[5:3];
   wire [2:0] ram_beat = (tile_row ? block_offset : 3'd0) + seq_beat;
 
+  // the started flag reaches the tile slots two cycles after the drain
+  // takes the tile's first burst, so a row of the same tile in between
+  // counts as started too
+  wire started_here = started_valid & (started_set == seq_job[J_SET]) &
+      (started_seq == seq_job[J_SEQ+:SEQ_W]);
+  wire keep = ~fe_abort | (seq_job[J_RT] & (tile_started[seq_tile] | started_here));
+  wire drop = seq_have & unit_start & ~keep;
+  wire emit = seq_have & ~drop & ~stall;
+  wire seq_buffer_done = drop | (emit & buffer_end);
+  wire push = emit & row_end & (~tile_row | row_complete);
+
   chd_wb_chunks u_chunks (
       .clk(clk),
       .rst_n(rst_n),
@@ -640,17 +651,6 @@ module chd_wb_store (
       .pair_any(pair_any),
       .chunk_credit(chunk_credit)
   );
-
-  // the started flag reaches the tile slots two cycles after the drain
-  // takes the tile's first burst, so a row of the same tile in between
-  // counts as started too
-  wire started_here = started_valid & (started_set == seq_job[J_SET]) &
-      (started_seq == seq_job[J_SEQ+:SEQ_W]);
-  wire keep = ~fe_abort | (seq_job[J_RT] & (tile_started[seq_tile] | started_here));
-  wire drop = seq_have & unit_start & ~keep;
-  wire emit = seq_have & ~drop & ~stall;
-  wire seq_buffer_done = drop | (emit & buffer_end);
-  wire push = emit & row_end & (~tile_row | row_complete);
 
   assign beat_valid = emit;
   assign beat_buffer_index = seq_next;
