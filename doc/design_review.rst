@@ -4,8 +4,9 @@ Design review
 The plan was reviewed against the requirements before design work began,
 and each finding below was shown with a concrete failing case. The
 architecture was changed as the Fix column states. A second review of the
-changed architecture found the cases R2-1 to R2-6. The last column gives the
-state of the test or run that covers each finding.
+changed architecture found the cases R2-1 to R2-6, and a review of the store
+buffer, which releases tile-buffer blocks on copy, found R3-1 to R3-5. The
+last column gives the state of the test or run that covers each finding.
 
 .. list-table::
    :header-rows: 1
@@ -56,7 +57,8 @@ state of the test or run that covers each finding.
      - Tile buffer sets are released block by block after each 8x8 block
        is stored.
      - ``top_rate_rgba8`` and ``top_rate_rgba16f``, two opaque layers.
-     - run: 5.35 and 3.15 pixels per clock against 7, target missed and listed
+     - superseded by R3-1: run 6.91 (RGBA8) and 5.61 (RGBA16F) pixels per
+       clock against 7, target missed and listed
    * - DR-05
      - A render target that is not a multiple of the tile size (1920x720,
        width 1000) either fails the window check on every frame or writes
@@ -84,11 +86,9 @@ state of the test or run that covers each finding.
        same at the first resolve store of the last pass, and
        ``fault_top_t16_p512_store_abort`` and ``fault_top_s1_q1_store_abort``
        at reduced builds.
-     - unit tests pass. Exact case: idle 412 to 534 cycles after the fault
-       in the default and reduced builds, no write outside the window, no
-       tile half-written (1,607 cycles for the resolve store). The
-       scratch-store tests fail afterwards, because the block hangs after
-       the fault clear.
+     - tests pass. Exact case: idle 280 to 296 cycles after the fault in
+       the default and reduced builds, no write outside the window, no tile
+       half-written (971 cycles for the resolve store).
    * - DR-07
      - With 16-pixel tiles and 2,048 primitives the coarse SRAM needs
        512 Kbit per buffer, not 128 Kbit, and block indexes alias.
@@ -211,3 +211,63 @@ state of the test or run that covers each finding.
      - ``fault_top_empty_load_abort`` and both reduced builds pass, idle
        245 to 632 cycles after the fault. ``_early`` fails: tile 0,0 of the
        color and depth store surfaces is left half-written.
+   * - R3-1
+     - Copies that read eight samples a clock take 32 clocks a block and 512
+       a tile of 293 clocks, so two opaque RGBA8 layers fall to about 4
+       pixels per clock.
+     - high
+     - The copy reads two quads a clock from each buffer, one per parity
+       bank, and its reads go ahead of blend's. A block is released when
+       the last read of its copy returns, and blocks of the tile being
+       copied are taken as they retire.
+     - ``top_rate_rgba8``, ``top_rate_rgb565``, ``top_rate_rgba16f`` and
+       ``top_rate_rgba16f_layers4``, with the per-block retire, copy,
+       release and ready times printed by the rate monitor.
+     - run: 6.91 (RGBA8) and 6.91 (RGB565) pixels per clock against 7,
+       target missed and listed; 5.61 on two RGBA16F layers, at its write
+       bound of 5.6; 7.21 on four RGBA16F layers
+   * - R3-2
+     - A one-tile target with 3,000 triangles: the scratch loads of pass 1
+       issue while pass 0's last blocks sit in the store buffer with their
+       writes outstanding, and read the old scratch contents.
+     - high
+     - The loads of a pass start only after the previous pass is released,
+       which waits for an empty store buffer and the last write response.
+       Pass end and frame done wait for the same.
+     - The wb bench compares every surface byte with the reference in two-
+       and three-pass frames under write latency (``wb_rgba16f``,
+       ``wb_backpressure``, ``wb_s1_rgb565``), and its memory model fails a
+       read issued while an overlapping write is outstanding.
+       ``top_multipass`` at the top level. The exact top-level case is
+       written from the specification on the verification branch.
+     - tests pass
+   * - R3-3
+     - Row bursts of a 1000x600 RGBA8 target (pitch 4,000 bytes) and sample
+       rows of 128 to 256 bytes cross 4 KB boundaries.
+     - high
+     - Every row that would cross a 4 KB boundary leaves as two bursts.
+     - The wb bench checks every store burst of each tile against the
+       specification's list, split rows included (figure ``split_bursts``),
+       with random pitches and bases, and the memory models fail any burst
+       across 4 KB. ``top_odd_1000x600``.
+     - tests pass; ``wb_rgba16f`` splits 166 rows
+   * - R3-4
+     - A shaded quad whose response never comes holds the started tile's
+       block, and the abort never ends.
+     - high
+     - Already specified: 256 cycles into the abort, quads without a
+       response retire with no coverage.
+     - ``top_fault_lost_response`` and ``fault_top_resolve_abort``.
+     - tests pass, ``fault_top_resolve_abort`` idle 971 cycles after the
+       fault
+   * - R3-5
+     - At ``TILE_SIZE`` 16, 4x RGBA16F in a two-pass frame, a sample block
+       is 2 KB of color and 1 KB of depth/stencil, more than two resolved
+       block rows, and sample bursts that wait for the whole block never
+       leave.
+     - high
+     - The store buffer is 4 KB in every build, and each sample row leaves
+       as soon as it is written.
+     - ``wb_t16_q1_rgba16f`` (two- and three-pass RGBA16F frames with depth
+       store at ``TILE_SIZE`` 16, 4x) and ``top_t16_multipass``.
+     - tests pass

@@ -136,6 +136,11 @@ class WbBench : public chd::Component {
   int credits[2] = {2, 2};
   int zs_breaches = 0;
   uint64_t trace_from = 0, trace_to = 0;
+  struct Aw {
+    uint32_t addr;
+    int len, id;
+  };
+  std::vector<Aw> aw_log;
 
   bool rast_idle() const { return next_tile >= int(tiles.size()) && phase_ == 0; }
   bool lanes_empty() const {
@@ -253,6 +258,7 @@ class WbBench : public chd::Component {
     fault_code_ = top_.wb_fault_code;
     fault_pass_ = top_.wb_fault_pass;
     fault_addr_ = top_.wb_fault_addr;
+    if (top_.wb_awvalid && top_.wb_awready) aw_log.push_back({top_.wb_awaddr, int(top_.wb_awlen), int(top_.wb_awid)});
     if (env_.cycle >= trace_from && env_.cycle < trace_to) {
       if (top_.wb_awvalid && top_.wb_awready)
         env_.info(chd::strf("aw 0x%x len %d", top_.wb_awaddr, top_.wb_awlen));
@@ -830,6 +836,81 @@ int main(int argc, char** argv) {
   if (!bench.abort) {
     for (auto& s : surfaces)
       for (uint64_t a = s.first; a < s.first + s.second && mismatches < 12; ++a) compare(a, "surface", -1);
+  }
+
+  // store bursts: the tiles in order, each as one burst per pixel row of a
+  // block and surface, or per pixel row of the tile for render-target
+  // colour, from the tile's left edge; every row is split at 4 KB, and the
+  // blocks of a tile may leave in any order
+  if (!bench.abort && bench.faults.empty()) {
+    std::vector<WbBench::Aw> want;
+    std::vector<size_t> tile_end;
+    int split_rows = 0;
+    auto add_row = [&](uint64_t addr, uint64_t bytes) {
+      uint64_t start = addr & ~uint64_t(31);
+      const uint64_t end = addr + bytes;
+      if ((start >> 12) != ((end - 1) >> 12)) ++split_rows;
+      while (start < end) {
+        const uint64_t page_end = (start | 4095) + 1;
+        const uint64_t stop = std::min(end, page_end);
+        want.push_back({uint32_t(start), int((stop - start + 31) / 32) - 1, 0});
+        start = stop;
+      }
+    };
+    for (const Tile& t : bench.tiles) {
+      if (!t.ended) continue;
+      const Target& rt = bench.frames[size_t(t.frame)].rt;
+      const int bpp = 1 << cr::bytes_log2(rt.format);
+      const uint64_t cpitch = sample_pitch(rt, samples, bpp), dpitch = sample_pitch(rt, samples, 4);
+      const int baxis = tile / 8;
+      const int tile_w = std::min(tile, rt.width - t.tx * tile);
+      for (int by = 0; by < baxis; ++by)
+        for (int bx = 0; bx < baxis; ++bx) {
+          const int x0 = t.tx * tile + bx * 8, y0 = t.ty * tile + by * 8;
+          const int nx = std::min(8, rt.width - x0), ny = std::min(8, rt.height - y0);
+          if (nx <= 0 || ny <= 0) continue;
+          const bool row_last = bx == baxis - 1 || x0 + 8 >= rt.width;
+          for (int r = 0; r < ny; ++r) {
+            const uint64_t y = uint64_t(y0 + r);
+            if (t.last) {
+              if (row_last) add_row(rt.color_base + y * rt.color_pitch + uint64_t(t.tx * tile) * bpp, uint64_t(tile_w) * bpp);
+            } else {
+              add_row(rt.scratch_color + y * cpitch + uint64_t(x0) * samples * bpp, uint64_t(nx) * samples * bpp);
+            }
+            if (!t.last || rt.depth_store)
+              add_row((t.last ? rt.depth_base : rt.scratch_depth) + y * dpitch + uint64_t(x0) * samples * 4,
+                      uint64_t(nx) * samples * 4);
+          }
+        }
+      tile_end.push_back(want.size());
+    }
+    auto key = [](const WbBench::Aw& a) { return (uint64_t(a.addr) << 8) | uint64_t(a.len); };
+    size_t from = 0;
+    int bad_tiles = 0;
+    for (size_t k = 0; k < tile_end.size() && tile_end[k] <= bench.aw_log.size(); ++k) {
+      std::vector<uint64_t> got_keys, want_keys;
+      for (size_t i = from; i < tile_end[k]; ++i) {
+        got_keys.push_back(key(bench.aw_log[i]));
+        want_keys.push_back(key(want[i]));
+        if (bench.aw_log[i].id != 0) env.error(chd::strf("store burst %zu on id %d", i, bench.aw_log[i].id));
+      }
+      std::sort(got_keys.begin(), got_keys.end());
+      std::sort(want_keys.begin(), want_keys.end());
+      if (got_keys != want_keys && ++bad_tiles <= 2) {
+        for (size_t i = 0; i < got_keys.size(); ++i)
+          if (got_keys[i] != want_keys[i]) {
+            env.error(chd::strf("stored tile %zu: burst 0x%llx len %d where 0x%llx len %d was expected", k,
+                                (unsigned long long)(got_keys[i] >> 8), int(got_keys[i] & 255),
+                                (unsigned long long)(want_keys[i] >> 8), int(want_keys[i] & 255)));
+            break;
+          }
+      }
+      from = tile_end[k];
+    }
+    env.check(want.size() == bench.aw_log.size(),
+              chd::strf("%zu store bursts, %zu expected", bench.aw_log.size(), want.size()));
+    env.figure("store_bursts", chd::strf("%zu", want.size()));
+    env.figure("split_bursts", chd::strf("%d", split_rows));
   }
 
   // releases: one per pass in order, none after an abort
