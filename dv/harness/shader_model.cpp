@@ -42,7 +42,7 @@ void ShaderModel::drive() {
   for (const auto& kv : outstanding_) {
     if (kv.second.lost || kv.second.ready_at > env_.cycle) continue;
     bool taken = false;
-    for (const auto& s : slots_) taken |= s.valid && !s.mislabel && s.tag == kv.first;
+    for (const auto& s : slots_) taken |= s.valid && (s.mislabel ? mislabel_replaces && s.own_tag == kv.first : s.tag == kv.first);
     if (!taken) ready.push_back(kv.first);
   }
   uint64_t valid_bits = 0;
@@ -63,7 +63,8 @@ void ShaderModel::drive() {
       s.tag = tag;
       s.mislabel = false;
       s.out = shader_fn(in);
-      if (mislabel_count > 0) {
+      s.own_tag = tag;
+      if (mislabel_count > 0 && (!mislabel_filter || mislabel_filter(p.req))) {
         if (mislabel_skip > 0) {
           --mislabel_skip;
         } else {
@@ -158,6 +159,11 @@ void ShaderModel::commit() {
       ++responses;
     } else {
       mislabel_events.push_back({env_.cycle, s.tag});
+      if (mislabel_replaces && outstanding_.count(s.own_tag) && !outstanding_[s.own_tag].lost) {
+        outstanding_[s.own_tag].lost = true;
+        ++lost;
+        lost_tags.push_back(s.own_tag);
+      }
     }
     s.valid = false;
   }

@@ -59,6 +59,11 @@ class ShaderModel : public Component {
   // tag that is not outstanding, or never answer count requests
   int mislabel_skip = 0, mislabel_count = 0;
   int lose_skip = 0, lose_count = 0;
+  // a mislabelled response takes the place of its quad's own response, which
+  // is then never sent; only quads that pass the filter, when one is set, are
+  // mislabelled
+  bool mislabel_replaces = false;
+  std::function<bool(const ShaderRequest&)> mislabel_filter;
 
   // latency of a request in cycles; the default draws from [latency_min, latency_max]
   std::function<int(const ShaderRequest&)> latency_fn;
@@ -94,6 +99,7 @@ class ShaderModel : public Component {
   struct Slot {
     bool valid = false;
     uint32_t tag = 0;
+    uint32_t own_tag = 0;
     bool mislabel = false;
     ShaderOutput out{};
   };
