@@ -139,6 +139,31 @@ Test plan
        stores answered SLVERR together, or a render-target window fault
        among write-response errors), every fault held or counted lost
      - ``fault_top_wb_pair_*``
+   * - tile stores against the burst rules of the specification: every
+       write burst's shape, strobes and 4 KB split, one write ID, the whole
+       run's store bursts in copy order, no load before the previous pass's
+       stores are answered; the harness's AXI monitor is itself checked to
+       fail a burst across 4 KB
+     - ``store_*`` (``dv/tests/tb_store.cpp``), ``store_monitor_4k``
+   * - a one-tile target of 3,000 triangles over two passes with write
+       responses held back, frame done checked against the last response
+     - ``store_held_responses``, ``store_held_responses_rgba16f``
+   * - 1000x600 RGBA8 and RGBA16F targets whose pitch and bases put tile
+       rows and sample rows across 4 KB, stored and loaded
+     - ``store_boundary_rgba8``, ``store_boundary_rgba16f``
+   * - two-pass RGBA16F frames with the depth store at 16-pixel tiles
+     - ``store_t16_two_pass``, ``store_two_pass``
+   * - aborts during a resolve store: in mid-copy, in a row burst, from a
+       write-response error and a window fault at a row burst, and a lost
+       shader response in place of a quad of the started tile; idle within
+       2,000 cycles, started tiles stored whole, restart exact
+     - ``store_abort_*``, ``store_error_row_burst``, ``store_window_row``
+   * - reset in a row burst, access and stream beat in the first cycle after
+     - ``store_reset_mid``
+   * - write errors, fine-read errors and wrong shader tags within a few
+       clocks, more than the log holds, every record checked and the lost
+       count exact
+     - ``store_many_faults``
    * - the primitive a front-end bus error names, alignment bits, RING_HEAD
        refused while fetching is enabled
      - ``fe_fault_mask_write``, ``fe_fault_record_write``,

@@ -1,0 +1,1658 @@
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+#include <tuple>
+#include <vector>
+
+#include "Vchd_top.h"
+#include "axi_mem.h"
+#include "axil.h"
+#include "chd_model.h"
+#include "fault_agents.h"
+#include "ring_feed.h"
+#include "scene.h"
+#include "shader_model.h"
+#include "sim.h"
+#include "verilated.h"
+#include "vstream.h"
+
+using namespace chd;
+namespace md = chd::model;
+
+namespace {
+
+const uint32_t kRingBase = 0x00100000;
+const uint32_t kPassBase0 = 0x01000000;
+const uint32_t kPassBase1 = 0x02000000;
+const uint32_t kBinWinBase = 0x01000000;
+const uint32_t kBinWinLimit = 0x03000000;
+const uint32_t kSurfaceBase = 0x20000000;
+const uint32_t kFrameStride = 0x08000000;
+const uint32_t kContext = 0x00005a17;
+const uint32_t kNoPrim = 0xffff;
+const uint32_t kBlendOver = (0xfu << 23) | 1u | (6u << 7) | (7u << 11) | (1u << 15) | (7u << 19);
+
+// one surface that wb writes, with the row of pixels one burst carries
+struct StoreSurface {
+  std::string name;
+  int frame = 0;
+  bool resolve = false;  // a pixel row of a tile per burst, else of an 8x8 block
+  uint32_t base = 0;
+  uint32_t pitch = 0;
+  int width = 0;
+  int height = 0;
+  int unit = 0;   // bytes per pixel as stored
+  int chunk = 0;  // pixels of a row per burst
+
+  uint64_t end() const { return base + (uint64_t)(height - 1) * pitch + (uint64_t)width * unit; }
+  int chunks() const { return (width + chunk - 1) / chunk; }
+  // byte range [lo, hi) of chunk c of row y
+  void range(int y, int c, uint64_t* lo, uint64_t* hi) const {
+    *lo = base + (uint64_t)y * pitch + (uint64_t)c * chunk * unit;
+    *hi = *lo + (uint64_t)std::min(chunk, width - c * chunk) * unit;
+  }
+  // the bursts of a chunk: its beats, split where they cross 4 KB
+  std::vector<std::pair<uint64_t, int>> pieces(int y, int c) const {
+    uint64_t lo, hi;
+    range(y, c, &lo, &hi);
+    std::vector<std::pair<uint64_t, int>> v;
+    uint64_t a = lo & ~31ULL;
+    const uint64_t stop = (hi + 31) & ~31ULL;
+    while (a < stop) {
+      const uint64_t next = std::min<uint64_t>(stop, (a & ~4095ULL) + 4096);
+      v.push_back({a, (int)((next - a) / 32)});
+      a = next;
+    }
+    return v;
+  }
+  bool crosses(int y, int c) const { return pieces(y, c).size() > 1; }
+};
+
+// a store burst in copy order: the tile, pixel row and surface it belongs to
+struct ExpectedBurst {
+  uint64_t addr = 0;
+  int len = 0;
+  int surface = 0;
+  int pass = 0;  // index in the model's pass list
+  int tx = 0, ty = 0, y = 0;
+  bool tile_start = false;
+};
+
+struct WriteBurst {
+  uint32_t id = 0;
+  uint64_t addr = 0;
+  int len = 0;
+  uint64_t cycle = 0;
+  std::vector<uint32_t> strobes;
+};
+
+// passive monitor of the back-end master: the shape of every write burst
+// against the store it belongs to, one write ID, write responses, and loads
+// of rows that cross 4 KB
+class StoreMonitor : public Component {
+ public:
+  StoreMonitor(Env& env, Vchd_top* top) : Component(env, "store monitor"), top_(top) {}
+
+  std::vector<StoreSurface> surfaces;
+  uint64_t bursts = 0, split_pieces = 0, shape_errors = 0, resolve_bursts = 0, sample_bursts = 0;
+  uint64_t crossing_loads = 0, loads = 0;
+  uint64_t b_count = 0, b_errors = 0, last_b_cycle = 0;
+  uint64_t aw_count = 0;
+  std::map<std::tuple<int, int, int>, int> seen;  // surface, row, chunk: bursts
+  // every store burst of the run in copy order, and how far the block has got
+  std::vector<ExpectedBurst> expected;
+  std::vector<std::pair<size_t, size_t>> pass_ranges;  // per model pass, into expected
+  std::vector<bool> pass_first;
+  size_t next = 0;
+  uint64_t b_base = 0;  // responses before the first expected burst
+  bool order_broken = false;
+  uint64_t early_loads = 0;
+  std::function<void(const WriteBurst&, int surface)> on_burst;  // at the address handshake
+  std::function<void(const WriteBurst&, int beat, int surface)> on_beat;
+
+  int surface_of(uint64_t byte) const {
+    for (size_t i = 0; i < surfaces.size(); ++i) {
+      const StoreSurface& s = surfaces[i];
+      if (byte < s.base || byte >= s.end()) continue;
+      if ((byte - s.base) % s.pitch < (uint64_t)s.width * s.unit) return (int)i;
+    }
+    return -1;
+  }
+
+  // every byte of tile (tx, ty) of a resolve surface strobed by a burst
+  bool tile_done(int surface, int tile_size, int tx, int ty) const {
+    const StoreSurface& s = surfaces[(size_t)surface];
+    const std::vector<uint8_t>& f = strobed_[(size_t)surface];
+    const int row = s.width * s.unit;
+    for (int y = ty * tile_size; y < std::min(s.height, (ty + 1) * tile_size); ++y)
+      for (int x = tx * tile_size * s.unit; x < std::min(row, (tx + 1) * tile_size * s.unit); ++x)
+        if (!f[(size_t)y * row + x]) return false;
+    return true;
+  }
+
+  bool tile_begun(int surface, int tile_size, int tx, int ty) const {
+    const StoreSurface& s = surfaces[(size_t)surface];
+    const std::vector<uint8_t>& f = strobed_[(size_t)surface];
+    const int row = s.width * s.unit;
+    for (int y = ty * tile_size; y < std::min(s.height, (ty + 1) * tile_size); ++y)
+      for (int x = tx * tile_size * s.unit; x < std::min(row, (tx + 1) * tile_size * s.unit); ++x)
+        if (f[(size_t)y * row + x]) return true;
+    return false;
+  }
+
+  // a resolve or depth store surface strobed in full, counted in bytes
+  bool surface_done(int surface) const {
+    const StoreSurface& s = surfaces[(size_t)surface];
+    return filled_[(size_t)surface] == (uint64_t)s.width * s.unit * s.height;
+  }
+
+  void add(const StoreSurface& s) {
+    surfaces.push_back(s);
+    const bool whole = s.resolve || s.name == "depth store";
+    strobed_.push_back(std::vector<uint8_t>(whole ? (size_t)s.width * s.unit * s.height : 0, 0));
+    filled_.push_back(0);
+  }
+
+  void reset() override {
+    b_count = b_base = 0;
+    pending_.clear();
+    beats_.clear();
+    collect_ = WriteBurst();
+  }
+
+  void sample() override {
+    if (top_->m_be_awvalid && top_->m_be_awready) {
+      WriteBurst w;
+      w.id = top_->m_be_awid;
+      w.addr = top_->m_be_awaddr;
+      w.len = (int)top_->m_be_awlen + 1;
+      w.cycle = env_.cycle;
+      ++aw_count;
+      if (!id_seen_) {
+        id_seen_ = true;
+        id_ = w.id;
+        if (w.id != 4) error(strf("store bursts on ID %u, expected ID 4", w.id));
+      } else if (w.id != id_) {
+        error(strf("write burst at 0x%08llx on ID %u, the stores before it on ID %u", (unsigned long long)w.addr, w.id,
+                   id_));
+      }
+      pending_.push_back(w);
+      check_order(w);
+      if (on_burst) on_burst(w, surface_of(w.addr));
+    }
+    if (top_->m_be_wvalid && top_->m_be_wready) beats_.push_back((uint32_t)top_->m_be_wstrb);
+    while (!pending_.empty() && !beats_.empty()) {
+      WriteBurst& w = pending_.front();
+      w.strobes.push_back(beats_.front());
+      beats_.pop_front();
+      if (on_beat) on_beat(w, (int)w.strobes.size() - 1, surface_of(w.addr));
+      if ((int)w.strobes.size() == w.len) {
+        check(w);
+        pending_.pop_front();
+      }
+    }
+    if (top_->m_be_bvalid && top_->m_be_bready) {
+      ++b_count;
+      last_b_cycle = env_.cycle;
+      if (top_->m_be_bresp) ++b_errors;
+    }
+    if (top_->m_be_arvalid && top_->m_be_arready && ((top_->m_be_arid >> 2) & 3u) == 1u) {
+      ++loads;
+      const uint64_t a = top_->m_be_araddr;
+      check_load(a);
+      for (size_t i = 0; i < surfaces.size(); ++i) {
+        const StoreSurface& s = surfaces[i];
+        if (s.resolve || a < s.base || a >= s.end()) continue;
+        const uint64_t off = (a - s.base) % s.pitch;
+        const int y = (int)((a - s.base) / s.pitch), c = (int)(off / ((uint64_t)s.chunk * s.unit));
+        if (c < s.chunks() && s.crosses(y, c)) ++crossing_loads;
+        break;
+      }
+    }
+  }
+
+  std::string describe(const ExpectedBurst& e) const {
+    const StoreSurface& x = surfaces[(size_t)e.surface];
+    return strf("%s of pass %d tile %d,%d pixel row %d at 0x%08llx, %d beats", x.name.c_str(), e.pass, e.tx, e.ty, e.y,
+                (unsigned long long)e.addr, e.len);
+  }
+
+  // the bursts still to come end a tile: the next one, if any, starts a tile
+  bool at_tile_boundary() const { return next >= expected.size() || expected[next].tile_start; }
+
+  // a write burst has its address and not yet all its beats
+  bool burst_open() const { return !pending_.empty(); }
+
+  std::string summary() const {
+    return strf("%llu write bursts (%llu resolve, %llu sample), %llu pieces of rows split at 4 KB, %llu shape errors, "
+                "%llu loads (%llu of rows that cross 4 KB), %llu write responses (%llu errors)",
+                (unsigned long long)bursts, (unsigned long long)resolve_bursts, (unsigned long long)sample_bursts,
+                (unsigned long long)split_pieces, (unsigned long long)shape_errors, (unsigned long long)loads,
+                (unsigned long long)crossing_loads, (unsigned long long)b_count, (unsigned long long)b_errors);
+  }
+
+ private:
+  void error(const std::string& msg) {
+    if (++shape_errors <= 12) env_.error(msg);
+    else if (shape_errors == 13) env_.error("store monitor: further shape errors not printed");
+  }
+
+  void check_order(const WriteBurst& w) {
+    if (order_broken || expected.empty()) return;
+    if (next < expected.size() && expected[next].addr == w.addr && expected[next].len == w.len) {
+      ++next;
+      return;
+    }
+    order_broken = true;
+    env_.error(strf("store burst %zu at 0x%08llx of %d beats out of copy order: expected %s", next,
+                    (unsigned long long)w.addr, w.len,
+                    next < expected.size() ? describe(expected[next]).c_str() : "no further store burst"));
+  }
+
+  // a load of a frame's scratch surface belongs to the first later pass of
+  // the frame whose stores are not all out, and every store burst of the
+  // passes before it must have its response
+  void check_load(uint64_t a) {
+    if (order_broken || expected.empty()) return;
+    const int si = surface_of(a);
+    if (si < 0) return;
+    for (size_t p = 0; p < pass_ranges.size(); ++p) {
+      const auto& r = pass_ranges[p];
+      if (pass_first[p] || r.first == r.second || next >= r.second ||
+          surfaces[(size_t)expected[r.first].surface].frame != surfaces[(size_t)si].frame)
+        continue;
+      if (b_count - b_base < r.first && ++early_loads <= 4)
+        env_.error(strf("load at 0x%08llx issued with %llu of the %zu store bursts before its pass answered",
+                        (unsigned long long)a, (unsigned long long)(b_count - b_base), r.first));
+      return;
+    }
+  }
+
+  void check(const WriteBurst& w) {
+    ++bursts;
+    uint64_t first = ~0ULL;
+    for (int i = 0; i < w.len && first == ~0ULL; ++i)
+      for (int b = 0; b < 32; ++b)
+        if ((w.strobes[(size_t)i] >> b) & 1u) {
+          first = w.addr + 32ULL * i + b;
+          break;
+        }
+    if (first == ~0ULL) {
+      error(strf("write burst at 0x%08llx of %d beats with no byte strobed", (unsigned long long)w.addr, w.len));
+      return;
+    }
+    const int si = surface_of(first);
+    if (si < 0) {
+      error(strf("write burst at 0x%08llx of %d beats outside every surface of the frames", (unsigned long long)w.addr,
+                 w.len));
+      return;
+    }
+    const StoreSurface& s = surfaces[(size_t)si];
+    (s.resolve ? resolve_bursts : sample_bursts) += 1;
+    std::vector<uint8_t>& f = strobed_[(size_t)si];
+    if (!f.empty()) {
+      for (int i = 0; i < w.len; ++i)
+        for (int b = 0; b < 32; ++b) {
+          const uint64_t byte = w.addr + 32ULL * i + b;
+          if (!((w.strobes[(size_t)i] >> b) & 1u) || byte < s.base || byte >= s.end()) continue;
+          const uint64_t x = (byte - s.base) % s.pitch, y = (byte - s.base) / s.pitch;
+          if (x >= (uint64_t)s.width * s.unit) continue;
+          uint8_t& mark = f[(size_t)y * s.width * s.unit + x];
+          if (!mark) ++filled_[(size_t)si];
+          mark = 1;
+        }
+    }
+    const uint64_t off = first - s.base;
+    const int y = (int)(off / s.pitch), c = (int)(off % s.pitch / ((uint64_t)s.chunk * s.unit));
+    const auto pieces = s.pieces(y, c);
+    bool shape = false;
+    for (const auto& p : pieces) shape = shape || (p.first == w.addr && p.second == w.len);
+    uint64_t lo, hi;
+    s.range(y, c, &lo, &hi);
+    if (!shape) {
+      error(strf("%s frame %d row %d %s %d: burst at 0x%08llx of %d beats, expected %s", s.name.c_str(), s.frame, y,
+                 s.resolve ? "tile" : "block", c, (unsigned long long)w.addr, w.len,
+                 pieces.size() == 1 ? strf("one burst at 0x%08llx of %d beats", (unsigned long long)pieces[0].first,
+                                           pieces[0].second)
+                                          .c_str()
+                                    : strf("%zu bursts split at 4 KB from 0x%08llx", pieces.size(),
+                                           (unsigned long long)pieces[0].first)
+                                          .c_str()));
+      return;
+    }
+    for (int i = 0; i < w.len; ++i) {
+      uint32_t want = 0;
+      for (int b = 0; b < 32; ++b) {
+        const uint64_t byte = w.addr + 32ULL * i + b;
+        if (byte >= lo && byte < hi) want |= 1u << b;
+      }
+      if (w.strobes[(size_t)i] != want) {
+        error(strf("%s frame %d row %d %s %d: beat %d of the burst at 0x%08llx strobes 0x%08x, expected 0x%08x",
+                   s.name.c_str(), s.frame, y, s.resolve ? "tile" : "block", c, i, (unsigned long long)w.addr,
+                   w.strobes[(size_t)i], want));
+        return;
+      }
+    }
+    if (pieces.size() > 1) ++split_pieces;
+    // scratch rows are stored once per pass, so only resolve and depth
+    // store rows count towards a whole store
+    if (s.resolve || s.name == "depth store") {
+      int& n = seen[std::make_tuple(si, y, c)];
+      if (++n > (int)pieces.size())
+        error(strf("%s frame %d row %d tile %d: burst at 0x%08llx is one more than the %zu the row needs",
+                   s.name.c_str(), s.frame, y, c, (unsigned long long)w.addr, pieces.size()));
+    }
+  }
+
+  Vchd_top* top_;
+  std::deque<WriteBurst> pending_;
+  std::deque<uint32_t> beats_;
+  WriteBurst collect_;
+  bool id_seen_ = false;
+  uint32_t id_ = 0;
+  std::vector<std::vector<uint8_t>> strobed_;
+  std::vector<uint64_t> filled_;
+};
+
+// holds write responses of the back-end master back: in random spans, or
+// wholly while forced
+class ResponseHold : public Component {
+ public:
+  ResponseHold(Env& env, AxiSlave& slave) : Component(env, "response hold"), slave_(slave) {}
+
+  bool random = false;
+  bool forced = false;
+  int hold_min = 200, hold_max = 1500, free_min = 20, free_max = 300;
+  double p_bvalid = 0.7;
+  uint64_t held_cycles = 0;
+
+  void drive() override {
+    if (random && env_.cycle >= switch_at_) {
+      holding_ = !holding_;
+      switch_at_ = env_.cycle + (uint64_t)(holding_ ? env_.rng.range(hold_min, hold_max) : env_.rng.range(free_min, free_max));
+    }
+    const bool hold = forced || (random && holding_);
+    if (hold) ++held_cycles;
+    slave_.cfg.p_bvalid = hold ? 0.0 : p_bvalid;
+  }
+
+ private:
+  AxiSlave& slave_;
+  bool holding_ = false;
+  uint64_t switch_at_ = 0;
+};
+
+class StoreBench {
+ public:
+  StoreBench(int argc, char** argv) : env(argc, argv) {
+    build.tile_size = (int)env.args.num("tile_size", 32);
+    build.pass_prims = (int)env.args.num("pass_prims", 2048);
+    build.samples = (int)env.args.num("samples", 4);
+    build.quads_per_clock = (int)env.args.num("quads_per_clock", 2);
+
+    context = new VerilatedContext;
+    context->commandArgs(argc, argv);
+    top = new Vchd_top(context, "top");
+    env.clk = Sig(top->clk);
+    env.rst_n = Sig(top->rst_n);
+    env.eval = [this] { top->eval(); };
+
+    AxiBinding fb, bb;
+    CHD_BIND_AXI(fb, top, m_fe_);
+    CHD_BIND_AXI(bb, top, m_be_);
+    fe_axi = new AxiSlave(env, "fe master", mem, fb);
+    be_axi = new AxiSlave(env, "be master", mem, bb);
+    AxilBinding lb;
+    CHD_BIND_AXIL(lb, top, s_axil_);
+    regs = new AxilDriver(env, "registers", lb);
+    StreamBinding sb;
+    CHD_BIND_STREAM(sb, top, vs_);
+    stream = new StreamDriver(env, "vertex stream", sb);
+    ShaderBinding shb;
+    CHD_BIND_SHADER(shb, top, build.quads_per_clock);
+    shader = new ShaderModel(env, "shader", shb);
+    probe = new FaultProbe(env, *regs, Sig(top->irq), Sig());
+    monitor = new StoreMonitor(env, top);
+    hold = new ResponseHold(env, *be_axi);
+
+    const int latency = (int)env.args.num("latency", 100);
+    const double p = env.args.real("ready", 0.7);
+    for (AxiSlave* s : {fe_axi, be_axi}) {
+      s->cfg.read_latency = latency;
+      s->cfg.write_latency = latency;
+      s->randomize(p, p);
+    }
+    hold->p_bvalid = p;
+    const uint32_t region = build.region_bytes();
+    for (uint32_t base : {kPassBase0, kPassBase1}) {
+      fe_axi->allow_writes(base, base + build.fine_offset(), "records", 32);
+      fe_axi->allow_writes(base + build.fine_offset(), base + region, "fine segments", 8);
+    }
+    stream->p_valid = env.args.real("stream", 0.8);
+    shader->p_req_ready = env.args.real("shader_ready", 0.9);
+    shader->p_rsp_valid = env.args.real("shader_valid", 0.9);
+    regs->p_valid = 0.7;
+    regs->p_ready = 0.8;
+    env.watchdog_cycles = 200000;
+    new_model();
+  }
+
+  ~StoreBench() {
+    top->final();
+    delete top;
+    delete context;
+  }
+
+  void new_model() {
+    model.reset(new md::Model(build));
+    model->set_keep_requests(false);
+    md::Registers r;
+    r.ring_base = kRingBase;
+    r.ring_size = ring_size;
+    r.pass_base[0] = kPassBase0;
+    r.pass_base[1] = kPassBase1;
+    r.bin_win_base = kBinWinBase;
+    r.bin_win_limit = kBinWinLimit;
+    r.rt_win_base = rt_win_base;
+    r.rt_win_limit = rt_win_limit;
+    r.context = kContext;
+    model->set_registers(r);
+    frame_base = (int)monitor->surfaces.size();
+  }
+
+  TargetSetup target_for(int frame, int width, int height, int format) const {
+    TargetSetup t;
+    t.width = width;
+    t.height = height;
+    t.format = format;
+    const uint32_t base = kSurfaceBase + (uint32_t)frame * kFrameStride;
+    t.color_base = base;
+    t.depth_base = base + 0x02000000;
+    t.scratch_color_base = base + 0x04000000;
+    t.scratch_depth_base = base + 0x06000000;
+    return t;
+  }
+
+  void program() {
+    const std::pair<uint32_t, uint32_t> writes[] = {
+        {reg::kControl, 0},          {reg::kRingBase, kRingBase},        {reg::kRingSize, ring_size},
+        {reg::kRingHead, ring_head}, {reg::kRingTail, ring_head},        {reg::kPassBase0, kPassBase0},
+        {reg::kPassBase1, kPassBase1}, {reg::kBinWinBase, kBinWinBase},  {reg::kBinWinLimit, kBinWinLimit},
+        {reg::kRtWinBase, rt_win_base}, {reg::kRtWinLimit, rt_win_limit}, {reg::kContext, kContext},
+        {reg::kWatchdog, 0},         {reg::kIrqEnable, irq_enable},      {reg::kControl, 1}};
+    int last = 0;
+    for (const auto& w : writes) last = regs->write(w.first, w.second);
+    env.run_until([&] { return regs->done(last); }, 50000, "register setup");
+    ring_tail = ring_head;
+  }
+
+  void add_rows(uint32_t base, uint32_t pitch, uint32_t row_bytes, int rows, int granule, const char* name) {
+    if (!windows_added.insert(std::make_tuple(base, pitch, row_bytes, (uint32_t)rows)).second) return;
+    for (int y = 0; y < rows; ++y) {
+      const uint64_t lo = base + (uint64_t)y * pitch;
+      be_axi->allow_writes(lo, lo + row_bytes, name, granule);
+    }
+  }
+
+  // every surface a frame may write, as write windows and as monitor surfaces
+  void add_frame(int frame, const md::RtState& rt) {
+    const int w = rt.width(), h = rt.height(), bytes = rt.pixel_bytes(), s = build.samples;
+    const uint32_t sc = rt.sample_pitch(build, bytes), sd = rt.sample_pitch(build, 4);
+    add_rows(rt.color_base(), rt.color_pitch(), (uint32_t)(w * bytes), h, bytes, "colour");
+    add_rows(rt.scratch_color_base(), sc, (uint32_t)(w * s * bytes), h, bytes, "scratch colour");
+    add_rows(rt.scratch_depth_base(), sd, (uint32_t)(w * s * 4), h, 4, "scratch depth");
+    if (rt.depth_store()) add_rows(rt.depth_base(), sd, (uint32_t)(w * s * 4), h, 4, "depth");
+    auto surface = [&](const char* name, bool resolve, uint32_t base, uint32_t pitch, int unit) {
+      StoreSurface x;
+      x.name = name;
+      x.frame = frame;
+      x.resolve = resolve;
+      x.base = base;
+      x.pitch = pitch;
+      x.width = w;
+      x.height = h;
+      x.unit = unit;
+      x.chunk = resolve ? build.tile_size : 8;
+      monitor->add(x);
+    };
+    surface("colour", true, rt.color_base(), rt.color_pitch(), bytes);
+    surface("scratch colour", false, rt.scratch_color_base(), sc, s * bytes);
+    surface("scratch depth", false, rt.scratch_depth_base(), sd, s * 4);
+    if (rt.depth_store()) surface("depth store", false, rt.depth_base(), sd, s * 4);
+  }
+
+  // every store burst of the model's passes in copy order: tiles in walk
+  // order, the 8x8 blocks of a tile in raster order, the rows of a block from
+  // the top, each row's colour burst ahead of its depth burst, and the
+  // resolve burst of a tile row with the last block of its block row
+  void expect_stores() {
+    std::vector<ExpectedBurst>& out = monitor->expected;
+    out.clear();
+    monitor->pass_ranges.clear();
+    monitor->pass_first.clear();
+    monitor->next = 0;
+    monitor->b_base = monitor->b_count;
+    monitor->order_broken = false;
+    const int ts = build.tile_size;
+    for (size_t pi = 0; pi < model->passes().size(); ++pi) {
+      const md::Pass& pass = model->passes()[pi];
+      const md::Frame& f = model->frames()[(size_t)pass.frame];
+      const size_t begin = out.size();
+      monitor->pass_first.push_back(pass.first);
+      if (!f.ended) {
+        monitor->pass_ranges.push_back({begin, begin});
+        continue;
+      }
+      int color = -1, depth = -1;
+      for (size_t i = (size_t)frame_base; i < monitor->surfaces.size(); ++i) {
+        const StoreSurface& x = monitor->surfaces[i];
+        if (x.frame != f.index) continue;
+        if (pass.last ? x.resolve : x.name == "scratch colour") color = (int)i;
+        if (pass.last ? x.name == "depth store" : x.name == "scratch depth") depth = (int)i;
+      }
+      const int width = f.rt.width(), height = f.rt.height();
+      const int tiles_x = (width + ts - 1) / ts, tiles_y = (height + ts - 1) / ts;
+      auto add = [&](int surface, int y, int c, int tx, int ty, bool& start) {
+        for (const auto& piece : monitor->surfaces[(size_t)surface].pieces(y, c)) {
+          ExpectedBurst e;
+          e.addr = piece.first;
+          e.len = piece.second;
+          e.surface = surface;
+          e.pass = (int)pi;
+          e.tx = tx;
+          e.ty = ty;
+          e.y = y;
+          e.tile_start = start;
+          start = false;
+          out.push_back(e);
+        }
+      };
+      for (int by = 0; by < (tiles_y + 1) / 2; ++by)
+        for (int bx = 0; bx < (tiles_x + 3) / 4; ++bx)
+          for (int k = 0; k < 8; ++k) {
+            const int tx = bx * 4 + k % 4, ty = by * 2 + k / 4;
+            if (tx >= tiles_x || ty >= tiles_y) continue;
+            bool start = true;
+            for (int row = 0; row < ts / 8; ++row) {
+              const int y0 = ty * ts + row * 8;
+              if (y0 >= height) break;
+              const int last_block = (std::min(width, (tx + 1) * ts) - 1 - tx * ts) / 8;
+              for (int block = 0; block <= last_block; ++block) {
+                const int x0 = tx * ts + block * 8;
+                for (int y = y0; y < std::min(height, y0 + 8); ++y) {
+                  if (!pass.last) add(color, y, x0 / 8, tx, ty, start);
+                  else if (block == last_block) add(color, y, tx, tx, ty, start);
+                  if (depth >= 0) add(depth, y, x0 / 8, tx, ty, start);
+                }
+              }
+            }
+          }
+      monitor->pass_ranges.push_back({begin, out.size()});
+    }
+  }
+
+  // monitor surface index of a frame's colour surface
+  int color_surface(int frame) const {
+    for (size_t i = (size_t)frame_base; i < monitor->surfaces.size(); ++i)
+      if (monitor->surfaces[i].frame == frame && monitor->surfaces[i].resolve) return (int)i;
+    return -1;
+  }
+
+  void submit(const Scene& scene, size_t skip_beats = 0) {
+    model->run(scene.dwords, ring_tail, scene.beats);
+    model->render();
+    frames_expected = (int)model->frame_count();
+    for (const auto& f : model->frames()) add_frame(f.index, f.rt);
+    expect_stores();
+    feed_scene(env, *stream, *regs, mem, scene, kRingBase, ring_size, ring_tail, 500, skip_beats);
+  }
+
+  bool wait_done(uint64_t max_cycles, uint32_t frames_before = 0) {
+    const uint64_t start = env.cycle;
+    uint32_t frames = 0, status = 0, irq = 0;
+    while (!env.stopped()) {
+      env.ticks(200);
+      if (!stream->pending() && !shader->answerable_count()) {
+        status = regs->read_now(reg::kStatus);
+        frames = regs->read_now(reg::kFrameCount) - frames_before;
+        irq = regs->read_now(reg::kIrqStatus);
+        if ((status & reg::kStatusIdle) && frames >= (uint32_t)frames_expected && (irq & reg::kIrqRingEmpty)) {
+          env.ticks(20);
+          return true;
+        }
+        if (status & reg::kStatusFault) {
+          env.error(strf("unexpected fault: code 0x%x addr 0x%x", regs->read_now(reg::kFaultCode),
+                         regs->read_now(reg::kFaultAddr)));
+          env.stop();
+          return false;
+        }
+      }
+      if (env.cycle - start > max_cycles) break;
+    }
+    if (!env.stopped()) {
+      env.error(strf("not done after %llu cycles: FRAME_COUNT %u of %d, STATUS 0x%x, IRQ_STATUS 0x%x; outstanding: %s",
+                     (unsigned long long)max_cycles, frames, frames_expected, status, irq, env.outstanding().c_str()));
+      env.stop();
+    }
+    return false;
+  }
+
+  bool check_surface(const md::Surface& s, int bytes, const std::string& name, int frame,
+                     const std::set<std::pair<int, int>>& exempt = {}) {
+    if (!s.valid) return true;
+    uint64_t bad = 0;
+    int shown = 0;
+    s.for_each_byte([&](uint32_t addr, uint8_t want) {
+      const uint8_t got = mem.read8(addr);
+      if (got == want) return;
+      const uint32_t off = addr - s.base;
+      const int px = (int)((off % s.pitch) / (uint32_t)bytes), py = (int)(off / s.pitch);
+      if (exempt.count({px, py})) return;
+      ++bad;
+      if (shown++ < 6)
+        env.error(strf("frame %d %s: pixel %d,%d byte %u seen 0x%02x, expected 0x%02x (addr 0x%08x)", frame,
+                       name.c_str(), px, py, (off % s.pitch) % (uint32_t)bytes, got, want, addr));
+    });
+    if (bad > 6) env.error(strf("frame %d %s: %llu bytes differ in all", frame, name.c_str(), (unsigned long long)bad));
+    return bad == 0;
+  }
+
+  // every surface of every frame against the model, then counters and status
+  void check_all(uint32_t frames_before = 0) {
+    if (env.stopped()) return;
+    for (const auto& f : model->frames()) {
+      const int sample_bytes = f.rt.pixel_bytes();
+      check_surface(f.color, sample_bytes, "colour", f.index);
+      check_surface(f.depth, 4, "depth store", f.index);
+      check_surface(f.scratch_color, sample_bytes, "scratch colour", f.index);
+      check_surface(f.scratch_depth, 4, "scratch depth", f.index);
+    }
+    const uint32_t frames = regs->read_now(reg::kFrameCount) - frames_before;
+    if (frames != model->frame_count()) env.error(strf("FRAME_COUNT grew by %u, expected %u", frames, model->frame_count()));
+    const uint32_t fs = regs->read_now(reg::kFaultStatus);
+    if (fs != 0) env.error(strf("FAULT_STATUS 0x%x: code 0x%x addr 0x%x", fs, regs->read_now(reg::kFaultCode),
+                                regs->read_now(reg::kFaultAddr)));
+    const md::Counters& c = model->counters();
+    const uint32_t prims = regs->read_now(reg::kCntPrims) - counts_before[0];
+    const uint32_t passes = regs->read_now(reg::kCntPasses) - counts_before[1];
+    if (prims != c.prims || passes != c.passes)
+      env.error(strf("CNT_PRIMS grew by %u and CNT_PASSES by %u, the model counts %u and %u", prims, passes, c.prims,
+                     c.passes));
+    env.info("store monitor: " + monitor->summary());
+    if (!monitor->order_broken && monitor->next != monitor->expected.size())
+      env.error(strf("%zu of %zu store bursts issued", monitor->next, monitor->expected.size()));
+    if (monitor->shape_errors)
+      env.error(strf("%llu write bursts of wrong shape", (unsigned long long)monitor->shape_errors));
+  }
+
+  void snapshot_counts() {
+    counts_before[0] = regs->read_now(reg::kCntPrims);
+    counts_before[1] = regs->read_now(reg::kCntPasses);
+  }
+
+  struct Record {
+    uint32_t status = 0, code = 0, pass = 0, context = 0, prim = 0, addr = 0;
+    std::string text() const {
+      return strf("code %u pass %u context 0x%x prim 0x%x addr 0x%08x", code, pass, context, prim, addr);
+    }
+  };
+
+  Record read_record() {
+    Record r;
+    r.status = regs->read_now(reg::kFaultStatus);
+    const uint32_t code = regs->read_now(reg::kFaultCode);
+    r.code = code & 0xff;
+    r.pass = (code >> 8) & 0xff;
+    r.context = regs->read_now(reg::kFaultContext);
+    r.prim = regs->read_now(reg::kFaultPrim);
+    r.addr = regs->read_now(reg::kFaultAddr);
+    return r;
+  }
+
+  // every record held, oldest first, popped from the log
+  std::vector<Record> drain_records() {
+    std::vector<Record> v;
+    for (int i = 0; i < 9 && !env.stopped(); ++i) {
+      const Record r = read_record();
+      if ((r.status & 0xf) == 0) break;
+      v.push_back(r);
+      regs->write_now(reg::kFaultPop, 0);
+    }
+    return v;
+  }
+
+  // the end of an abort after a fault at cycle start: the interrupt within
+  // 2,000 cycles, STATUS fault and idle, and nothing outstanding on memory
+  bool await_abort(uint64_t start, const std::string& what) {
+    const uint64_t spent = env.cycle - start;
+    if (!env.run_until([&] { return top->irq != 0; }, spent < 2000 ? 2000 - spent : 1,
+                       what + ": fault interrupt within 2,000 cycles of the fault"))
+      return false;
+    env.figure("abort_cycles", strf("%llu", (unsigned long long)(env.cycle - start)));
+    const uint32_t status = regs->read_now(reg::kStatus);
+    if ((status & (reg::kStatusFault | reg::kStatusIdle)) != (reg::kStatusFault | reg::kStatusIdle) ||
+        (status & reg::kStatusBusy))
+      env.error(strf("%s: STATUS 0x%x after the abort, expected fault and idle", what.c_str(), status));
+    for (AxiSlave* s : {fe_axi, be_axi})
+      if (!s->quiet())
+        env.error(strf("%s: %s has bursts outstanding with the block idle: %s", what.c_str(), s->name().c_str(),
+                       s->outstanding().c_str()));
+    return true;
+  }
+
+  // software drains its source, drops the records and clears the fault,
+  // then a small frame from the reset state must match the model
+  void restart(const std::string& what) {
+    Rng& rng = env.scene_rng;
+    env.run_until([&] { return stream->pending() == 0; }, 200000, "stream drain during the fault");
+    drain_records();
+    regs->write_now(reg::kControl, 2);
+    regs->write_now(reg::kIrqStatus, 7);
+    env.ticks(20);
+    const uint32_t status = regs->read_now(reg::kStatus);
+    if (status != reg::kStatusIdle) env.error(strf("%s: STATUS 0x%x after the fault clear, expected idle", what.c_str(), status));
+    be_axi->error_rules.clear();
+    fe_axi->error_rules.clear();
+    shader->mislabel_count = 0;
+    shader->mislabel_filter = nullptr;
+    hold->forced = false;
+    hold->random = false;
+    monitor->on_burst = nullptr;
+    monitor->on_beat = nullptr;
+    const uint32_t frames_before = regs->read_now(reg::kFrameCount);
+    snapshot_counts();
+    Scene s;
+    TargetSetup t = target_for(7, 120, 90, (int)rng.range(0, 2));
+    t.depth_store = true;
+    s.set_state(0, t.words());
+    for (int i = 0; i < 4; ++i) {
+      s.set_word(1, (uint32_t)rng.range(1, 7) | 8u | 16u);
+      small_triangles(s, rng, t, 30, 0, 0, t.width, t.height, 30.0);
+    }
+    s.end_frame();
+    ring_head = (uint32_t)rng.range(0, 1000) * 4;
+    irq_enable = 7;
+    rt_win_base = kSurfaceBase;
+    rt_win_limit = 0xf0000000u;
+    new_model();
+    program();
+    submit(s);
+    if (wait_done(2000000, frames_before)) check_all(frames_before);
+  }
+
+  static void small_triangles(Scene& s, Rng& rng, const TargetSetup& t, int n, double x0, double y0, double x1,
+                              double y1, double size) {
+    std::vector<md::Beat> list;
+    for (int i = 0; i < n; ++i) {
+      const double cx = rng.uniform(x0, x1), cy = rng.uniform(y0, y1), r = rng.uniform(1.0, size);
+      const double z = rng.uniform(0.05, 0.95);
+      list.push_back(pixel_vertex(cx - r, cy - r * rng.uniform(0.2, 1.0), z, t));
+      list.push_back(pixel_vertex(cx + r, cy - r * rng.uniform(0.0, 1.0), rng.uniform(0.05, 0.95), t));
+      list.push_back(pixel_vertex(cx + r * rng.uniform(-1.0, 1.0), cy + r, z, t));
+    }
+    s.draw(kTriList, list);
+  }
+
+  Env env;
+  VerilatedContext* context = nullptr;
+  Vchd_top* top = nullptr;
+  Memory mem;
+  AxiSlave* fe_axi = nullptr;
+  AxiSlave* be_axi = nullptr;
+  AxilDriver* regs = nullptr;
+  StreamDriver* stream = nullptr;
+  ShaderModel* shader = nullptr;
+  FaultProbe* probe = nullptr;
+  StoreMonitor* monitor = nullptr;
+  ResponseHold* hold = nullptr;
+  md::Build build;
+  std::unique_ptr<md::Model> model;
+  std::set<std::tuple<uint32_t, uint32_t, uint32_t, uint32_t>> windows_added;
+  uint32_t ring_size = 0x10000;
+  uint32_t ring_head = 0;
+  uint32_t ring_tail = 0;
+  uint32_t rt_win_base = kSurfaceBase;
+  uint32_t rt_win_limit = 0xf0000000u;
+  uint32_t irq_enable = 7;
+  uint32_t counts_before[2] = {0, 0};
+  int frames_expected = 0;
+  int frame_base = 0;
+};
+
+// ------------------------------------------------------------ scene pieces
+
+// depth function, blending on a third of the draws
+void draw_state(Scene& s, Rng& rng) {
+  const uint32_t depth = (uint32_t)rng.range(1, 7) | 8u | (rng.chance(0.8) ? 16u : 0u);
+  s.set_state(1, {depth, 0u, 0u, rng.chance(0.3) ? kBlendOver : 0xfu << 23});
+}
+
+// full-target layers, opaque and blended, so every block holds quads of
+// several primitives
+void layers(Scene& s, Rng& rng, const TargetSetup& t, int count) {
+  for (int i = 0; i < count; ++i) {
+    draw_state(s, rng);
+    const double z = rng.uniform(0.1, 0.9), w = t.width, h = t.height;
+    s.draw(kTriList, {pixel_vertex(-1, -1, z, t), pixel_vertex(w + 1, -1, z, t), pixel_vertex(-1, h + 1, z, t),
+                      pixel_vertex(w + 1, -1, z, t), pixel_vertex(w + 1, h + 1, z, t), pixel_vertex(-1, h + 1, z, t)});
+  }
+}
+
+// a frame whose first pass is full and whose last holds the rest
+void two_pass_frame(StoreBench& b, Scene& s, const TargetSetup& t, int prims) {
+  Rng& rng = b.env.scene_rng;
+  s.set_state(0, t.words());
+  for (int made = 0; made < prims;) {
+    draw_state(s, rng);
+    const int n = std::min(prims - made, (int)rng.range(20, 200));
+    StoreBench::small_triangles(s, rng, t, n, 0, 0, t.width, t.height, 12.0);
+    made += n;
+  }
+  layers(s, rng, t, 2);
+  s.end_frame();
+}
+
+// the tile of a write burst, by its first byte
+std::pair<int, int> tile_of(const StoreBench& b, const WriteBurst& w, int surface) {
+  const StoreSurface& x = b.monitor->surfaces[(size_t)surface];
+  const int ts = b.build.tile_size;
+  const uint64_t off = w.addr - x.base;
+  return {(int)((off % x.pitch) / ((uint64_t)ts * x.unit)), (int)(off / x.pitch) / ts};
+}
+
+int passes_of_frame(StoreBench& b, int frame) {
+  return frame < (int)b.model->frames().size() ? (int)b.model->frames()[(size_t)frame].passes.size() : 0;
+}
+
+// ------------------------------------------------------------------ tests
+
+// the harness AXI monitor fails a burst that crosses 4 KB: a slave of its
+// own, driven from plain signals, takes one burst that ends on the boundary
+// and one that crosses it
+int test_monitor_4k(StoreBench& b) {
+  char* argv[] = {(char*)"monitor", (char*)"+test=monitor self-check"};
+  Env env(2, argv);
+  CData clk = 0, rst_n = 0, awvalid = 0, awready = 0, awsize = 5, awburst = 1, awlen = 0;
+  CData wvalid = 0, wready = 0, wlast = 0, bvalid = 0, bready = 0, bresp = 0, awid = 4, bid = 0;
+  CData arvalid = 0, arready = 0, arid = 0, arlen = 0, arsize = 5, arburst = 1, rvalid = 0, rready = 0, rid = 0;
+  CData rresp = 0, rlast = 0;
+  IData awaddr = 0, araddr = 0, wstrb = 0;
+  VlWide<8> wdata, rdata;
+  for (int i = 0; i < 8; ++i) wdata[i] = rdata[i] = 0;
+  env.clk = Sig(clk);
+  env.rst_n = Sig(rst_n);
+  env.eval = [] {};
+  Memory mem;
+  AxiBinding a;
+  a.awvalid = Sig(awvalid), a.awready = Sig(awready), a.awid = Sig(awid), a.awaddr = Sig(awaddr);
+  a.awlen = Sig(awlen), a.awsize = Sig(awsize), a.awburst = Sig(awburst);
+  a.wvalid = Sig(wvalid), a.wready = Sig(wready), a.wdata = Sig(wdata), a.wstrb = Sig(wstrb), a.wlast = Sig(wlast);
+  a.bvalid = Sig(bvalid), a.bready = Sig(bready), a.bid = Sig(bid), a.bresp = Sig(bresp);
+  a.arvalid = Sig(arvalid), a.arready = Sig(arready), a.arid = Sig(arid), a.araddr = Sig(araddr);
+  a.arlen = Sig(arlen), a.arsize = Sig(arsize), a.arburst = Sig(arburst);
+  a.rvalid = Sig(rvalid), a.rready = Sig(rready), a.rid = Sig(rid), a.rdata = Sig(rdata), a.rresp = Sig(rresp);
+  a.rlast = Sig(rlast);
+  AxiSlave slave(env, "slave", mem, a);
+  slave.allow_writes(0, 0x100000, "all");
+  env.reset(2);
+  bready = rready = 1;
+  auto burst = [&](bool write, uint32_t addr, int beats) {
+    const uint64_t before = slave.violations;
+    // the slave is always ready, so each clock takes one transfer
+    (write ? awaddr : araddr) = addr;
+    (write ? awlen : arlen) = (CData)(beats - 1);
+    (write ? awvalid : arvalid) = 1;
+    env.tick();
+    (write ? awvalid : arvalid) = 0;
+    if (write) {
+      wvalid = 1;
+      wstrb = 0xffffffffu;
+      for (int beat = 0; beat < beats; ++beat) {
+        wlast = beat == beats - 1;
+        env.tick();
+      }
+      wvalid = 0;
+      wlast = 0;
+    }
+    env.ticks(300);
+    return slave.violations - before;
+  };
+  const uint64_t inside_w = burst(true, 0x1f80, 4), crossing_w = burst(true, 0x2fa0, 4);
+  const uint64_t inside_r = burst(false, 0x3f00, 8), crossing_r = burst(false, 0x4fe0, 2);
+  b.env.info(strf("monitor self-check: breaches for a write ending on 4 KB %llu, a crossing write %llu, a read "
+                  "ending on 4 KB %llu, a crossing read %llu (the crossing ones are expected above)",
+                  (unsigned long long)inside_w, (unsigned long long)crossing_w, (unsigned long long)inside_r,
+                  (unsigned long long)crossing_r));
+  if (inside_w || inside_r) b.env.error("the AXI monitor fails a burst that ends on a 4 KB boundary");
+  if (!crossing_w || !crossing_r) b.env.error("the AXI monitor passes a burst that crosses a 4 KB boundary");
+  return b.env.finish();
+}
+
+// R3-2: a one-tile target with 3,000 triangles, so the first pass stores
+// samples and the last loads them, with write responses held back in long
+// spans; at the end every write response is held once the last resolve
+// burst is out, and frame done must wait for them
+int test_held_responses(StoreBench& b) {
+  Rng& rng = b.env.scene_rng;
+  const int format = (int)b.env.args.num("format", 0);
+  const int ts = b.build.tile_size;
+  TargetSetup t = b.target_for(0, ts, ts, format);
+  t.depth_store = true;
+  Scene s;
+  two_pass_frame(b, s, t, (int)b.env.args.num("prims", 3000));
+  b.irq_enable = reg::kIrqFrameDone;
+  b.hold->random = true;
+  b.hold->hold_min = (int)b.env.args.num("hold_min", 200);
+  b.hold->hold_max = (int)b.env.args.num("hold_max", 1500);
+  b.program();
+  b.snapshot_counts();
+  b.submit(s);
+  if (passes_of_frame(b, 0) != 2) b.env.error(strf("test scene: %d passes, expected 2", passes_of_frame(b, 0)));
+  const int color = b.color_surface(0);
+
+  // hold every response once the last resolve burst is out
+  if (!b.env.run_until([&] { return b.monitor->surface_done(color); }, 20000000, "the last resolve burst"))
+    return b.env.finish();
+  b.hold->random = false;
+  b.hold->forced = true;
+  const uint64_t held_from = b.env.cycle;
+  const uint64_t responses = b.monitor->b_count;
+  const int hold_end = (int)b.env.args.num("end_hold", 3000);
+  while (!b.env.stopped() && b.env.cycle - held_from < (uint64_t)hold_end) {
+    b.env.ticks(100);
+    const uint32_t frames = b.regs->read_now(reg::kFrameCount);
+    const uint32_t irq_status = b.regs->read_now(reg::kIrqStatus);
+    if (b.top->irq || frames || (irq_status & reg::kIrqFrameDone)) {
+      b.env.error(strf("frame done %llu cycles into a hold of every write response (irq %d, FRAME_COUNT %u, "
+                       "IRQ_STATUS 0x%x, %d write bursts without a response)",
+                       (unsigned long long)(b.env.cycle - held_from), (int)b.top->irq, frames, irq_status,
+                       b.be_axi->outstanding_writes()));
+      break;
+    }
+  }
+  if (b.monitor->b_count != responses) b.env.error("a write response was taken while every response was held");
+  const int waiting = b.be_axi->outstanding_writes();
+  b.env.info(strf("%d write bursts waiting for their response after %d held cycles", waiting, hold_end));
+  if (waiting == 0) b.env.error("test scene: no write response left to hold at the end of the frame");
+  b.hold->forced = false;
+  if (!b.env.run_until([&] { return b.top->irq != 0; }, 200000, "frame done after the responses")) return b.env.finish();
+  const uint64_t done = b.env.cycle;
+  if (b.monitor->last_b_cycle >= done || b.be_axi->outstanding_writes())
+    b.env.error(strf("frame done at cycle %llu, the last write response at cycle %llu, %d still outstanding",
+                     (unsigned long long)done, (unsigned long long)b.monitor->last_b_cycle,
+                     b.be_axi->outstanding_writes()));
+  b.env.figure("frame_done_after_last_response", strf("%llu cycles", (unsigned long long)(done - b.monitor->last_b_cycle)));
+  b.env.figure("responses_held", strf("%llu cycles", (unsigned long long)b.hold->held_cycles));
+  if (b.wait_done(2000000)) b.check_all();
+  const uint64_t late = b.monitor->b_count;
+  b.env.ticks(500);
+  if (b.monitor->b_count != late) b.env.error("write responses after frame done");
+  return b.env.finish();
+}
+
+// R3-3: a 1000x600 target whose colour pitch and surface bases put tile rows
+// and sample rows across 4 KB boundaries, over two passes, so stores and
+// loads of both kinds meet the boundary
+int test_boundary(StoreBench& b) {
+  const int format = (int)b.env.args.num("format", 0);
+  const int width = (int)b.env.args.num("width", 1000), height = (int)b.env.args.num("height", 600);
+  TargetSetup t = b.target_for(0, width, height, format);
+  t.depth_store = true;
+  // 64 bytes short of a 4 KB boundary
+  const uint32_t skew = 4096 - 64;
+  t.color_base += skew;
+  t.depth_base += skew;
+  t.scratch_color_base += skew;
+  t.scratch_depth_base += skew;
+  b.mem.fill_random(t.color_base, (size_t)t.pitch() * height, b.env.scene_rng);
+  Scene s;
+  two_pass_frame(b, s, t, (int)b.env.args.num("prims", 2300));
+  b.program();
+  b.snapshot_counts();
+  b.submit(s);
+  if (passes_of_frame(b, 0) != 2) b.env.error(strf("test scene: %d passes, expected 2", passes_of_frame(b, 0)));
+  int crossing[4] = {0, 0, 0, 0};
+  for (size_t i = (size_t)b.frame_base; i < b.monitor->surfaces.size(); ++i) {
+    const StoreSurface& x = b.monitor->surfaces[i];
+    for (int y = 0; y < x.height; ++y)
+      for (int c = 0; c < x.chunks(); ++c) crossing[i - (size_t)b.frame_base] += x.crosses(y, c) ? 1 : 0;
+  }
+  b.env.info(strf("rows across 4 KB: colour %d, scratch colour %d, scratch depth %d, depth store %d", crossing[0],
+                  crossing[1], crossing[2], crossing[3]));
+  if (b.wait_done(60000000)) b.check_all();
+  b.env.figure("split_pieces", strf("%llu", (unsigned long long)b.monitor->split_pieces));
+  b.env.figure("crossing_loads", strf("%llu of %llu loads", (unsigned long long)b.monitor->crossing_loads,
+                                      (unsigned long long)b.monitor->loads));
+  if (!b.env.stopped() && (!crossing[0] || !crossing[1] || !crossing[2] || !b.monitor->crossing_loads))
+    b.env.error("test scene: a store or load kind never meets a 4 KB boundary");
+  return b.env.finish();
+}
+
+// R3-5 at 16-pixel tiles, and any build: two-pass frames of RGBA16F with
+// the depth store, responses held back in spans, compared with the model
+int test_two_pass(StoreBench& b) {
+  Rng& rng = b.env.scene_rng;
+  Scene s;
+  const int frames = (int)b.env.args.num("frames", 2);
+  for (int f = 0; f < frames; ++f) {
+    TargetSetup t = b.target_for(f, (int)rng.range(40, 140), (int)rng.range(30, 100), (int)b.env.args.num("format", 2));
+    t.depth_store = true;
+    two_pass_frame(b, s, t, b.build.pass_prims + (int)rng.range(50, 400));
+  }
+  b.hold->random = b.env.args.has("hold");
+  b.hold->hold_max = 800;
+  b.program();
+  b.snapshot_counts();
+  b.submit(s);
+  for (int f = 0; f < frames; ++f)
+    if (passes_of_frame(b, f) != 2) b.env.error(strf("test scene: frame %d has %d passes, expected 2", f, passes_of_frame(b, f)));
+  if (b.wait_done(40000000)) b.check_all();
+  return b.env.finish();
+}
+
+// prefilled colour and depth store surfaces, kept to tell written tiles
+struct OldBytes {
+  std::map<int, std::vector<uint8_t>> color, depth;
+};
+
+std::vector<uint8_t> surface_bytes(const Memory& mem, const md::Surface& s) {
+  std::vector<uint8_t> v(s.data.size());
+  for (int row = 0; row < s.rows; ++row)
+    for (uint32_t i = 0; i < s.row_bytes; ++i) v[(size_t)row * s.row_bytes + i] = mem.read8(s.base + (uint64_t)row * s.pitch + i);
+  return v;
+}
+
+OldBytes prefill(StoreBench& b) {
+  OldBytes old;
+  for (const auto& f : b.model->frames()) {
+    for (const md::Surface* s : {&f.color, &f.depth}) {
+      if (!s->valid) continue;
+      for (int y = 0; y < s->rows; ++y) b.mem.fill_random(s->base + (uint64_t)y * s->pitch, s->row_bytes, b.env.rng);
+    }
+    old.color[f.index] = surface_bytes(b.mem, f.color);
+    if (f.depth.valid) old.depth[f.index] = surface_bytes(b.mem, f.depth);
+  }
+  return old;
+}
+
+// each tile of a render-target surface holds the model's bytes or its old
+// bytes; pixels in exempt may differ from both. Returns the tiles written.
+int whole_tiles(StoreBench& b, const md::Surface& s, int width, const std::vector<uint8_t>& old, const char* name,
+                const std::set<std::pair<int, int>>& exempt, std::set<std::pair<int, int>>* written) {
+  if (!s.valid) return 0;
+  const std::vector<uint8_t> now = surface_bytes(b.mem, s);
+  const int ts = b.build.tile_size, tiles_x = (width + ts - 1) / ts, tiles_y = (s.rows + ts - 1) / ts;
+  const uint32_t pixel = s.row_bytes / (uint32_t)width;
+  int count = 0, half = 0;
+  for (int ty = 0; ty < tiles_y; ++ty) {
+    for (int tx = 0; tx < tiles_x; ++tx) {
+      int model_bytes = 0, old_bytes = 0, other = 0;
+      bool all_model = true, all_old = true;
+      for (int y = ty * ts; y < std::min(s.rows, (ty + 1) * ts); ++y) {
+        for (uint32_t x = (uint32_t)(tx * ts) * pixel; x < std::min((uint32_t)((tx + 1) * ts) * pixel, s.row_bytes); ++x) {
+          if (exempt.count({(int)(x / pixel), y})) continue;
+          const size_t i = (size_t)y * s.row_bytes + x;
+          all_model = all_model && now[i] == s.data[i];
+          all_old = all_old && now[i] == old[i];
+          model_bytes += now[i] == s.data[i] ? 1 : 0;
+          old_bytes += now[i] == old[i] && now[i] != s.data[i] ? 1 : 0;
+          other += now[i] != old[i] && now[i] != s.data[i] ? 1 : 0;
+        }
+      }
+      if (!all_old) {
+        ++count;
+        if (written) written->insert({tx, ty});
+      }
+      if (!all_model && !all_old && half++ < 4)
+        b.env.error(strf("%s tile %d,%d half-written by the abort: %d bytes as the model, %d as before, %d neither", name,
+                         tx, ty, model_bytes, old_bytes, other));
+    }
+  }
+  return count;
+}
+
+// a one-pass frame of layers over a few tiles, to abort while it stores
+Scene layered_frame(StoreBench& b, TargetSetup& t, int format) {
+  Rng& rng = b.env.scene_rng;
+  t = b.target_for(0, (int)b.env.args.num("width", 128), (int)b.env.args.num("height", 64), format);
+  t.depth_store = b.env.args.num("depth_store", 1) != 0;
+  Scene s;
+  s.set_state(0, t.words());
+  for (int i = 0; i < (int)b.env.args.num("layers", 8); ++i) {
+    layers(s, rng, t, 1);
+    draw_state(s, rng);
+    StoreBench::small_triangles(s, rng, t, 60, 0, 0, t.width, t.height, 10.0);
+  }
+  s.end_frame();
+  return s;
+}
+
+// the render-target surfaces after an abort: whole tiles only, and every
+// resolve row of a started tile issued in full
+void check_after_abort(StoreBench& b, const OldBytes& old, const std::set<std::pair<int, int>>& exempt,
+                       bool last_pass = true) {
+  StoreMonitor& m = *b.monitor;
+  if (last_pass && !m.order_broken && !m.at_tile_boundary() && m.next > 0)
+    b.env.error("a started resolve store stopped short: the next burst in copy order would have been " +
+                m.describe(m.expected[m.next]));
+  b.env.info(strf("%zu of %zu store bursts of the frame issued in copy order", m.next, m.expected.size()));
+  for (const auto& f : b.model->frames()) {
+    std::set<std::pair<int, int>> written;
+    const int color = whole_tiles(b, f.color, f.rt.width(), old.color.at(f.index), "colour surface", exempt, &written);
+    int depth = 0;
+    if (f.depth.valid) depth = whole_tiles(b, f.depth, f.rt.width(), old.depth.at(f.index), "depth store surface", {}, nullptr);
+    const int surface = b.color_surface(f.index);
+    int started = 0;
+    const StoreSurface& cs = b.monitor->surfaces[(size_t)surface];
+    for (int ty = 0; ty * b.build.tile_size < cs.height; ++ty) {
+      for (int tx = 0; tx < cs.chunks(); ++tx) {
+        if (!b.monitor->tile_begun(surface, b.build.tile_size, tx, ty)) continue;
+        ++started;
+        if (!b.monitor->tile_done(surface, b.build.tile_size, tx, ty))
+          b.env.error(strf("frame %d tile %d,%d: resolve store started but not every row burst issued", f.index, tx, ty));
+      }
+    }
+    b.env.info(strf("frame %d: %d resolve stores started, %d colour and %d depth store tiles written", f.index, started,
+                    color, depth));
+  }
+}
+
+// the first wb write bursts are failed to the memory, but their beats
+// are applied before the whole-tile checks, which ask whether every burst of
+// a started tile was issued
+void keep_failed_beats(StoreBench& b, std::vector<AxiWriteEvent>* failed) {
+  b.be_axi->on_write = [failed](const AxiWriteEvent& ev) {
+    if (ev.resp) failed->push_back(ev);
+  };
+}
+
+void apply_failed_beats(StoreBench& b, const std::vector<AxiWriteEvent>& failed) {
+  for (const AxiWriteEvent& ev : failed)
+    for (int i = 0; i < 32; ++i)
+      if ((ev.strb >> i) & 1u) b.mem.write8(ev.addr + (uint64_t)i, (uint8_t)(ev.data[i / 4] >> (8 * (i % 4))));
+}
+
+// R3-4: in the last pass of a frame, a fault once the first resolve store
+// has begun, then a shader response with a wrong tag in place of an
+// outstanding quad of that tile; order's time limit must retire it, the
+// block be idle within 2,000 cycles and the tile stored whole
+int test_abort_lost(StoreBench& b) {
+  TargetSetup t;
+  const Scene s = layered_frame(b, t, (int)b.env.args.num("format", 2));
+  b.irq_enable = reg::kIrqFault;
+  b.shader->latency_min = 128;
+  b.shader->latency_max = 256;
+  b.be_axi->cfg.p_wready = 0.75;
+  b.program();
+  b.new_model();
+  b.model->run(s.dwords, b.ring_tail, s.beats);
+  b.model->render();
+  const OldBytes old = prefill(b);
+  b.new_model();
+  const int ts = b.build.tile_size;
+  int started_x = -1, started_y = -1;
+  uint64_t first_burst = 0;
+  b.monitor->on_burst = [&](const WriteBurst& w, int surface) {
+    if (first_burst || surface < 0 || !b.monitor->surfaces[(size_t)surface].resolve) return;
+    first_burst = b.env.cycle;
+    const std::pair<int, int> key = tile_of(b, w, surface);
+    started_x = key.first;
+    started_y = key.second;
+    // the abort: a response whose tag is not outstanding
+    b.shader->mislabel_skip = 0;
+    b.shader->mislabel_count = 1;
+  };
+  b.submit(s);
+  if (!b.env.run_until([&] { return first_burst != 0; }, 8000000, "the first resolve burst")) return b.env.finish();
+  if (!b.env.run_until([&] { return !b.shader->mislabel_events.empty(); }, 1000, "the first wrong tag"))
+    return b.env.finish();
+  const uint64_t fault = b.shader->mislabel_events.front().first;
+  const uint32_t first_tag = b.shader->mislabel_events.front().second;
+  // then a wrong tag in place of a quad of the started tile
+  b.shader->mislabel_replaces = true;
+  b.shader->mislabel_filter = [&](const ShaderRequest& r) {
+    return (int)r.x / ts == started_x && (int)r.y / ts == started_y;
+  };
+  b.shader->mislabel_count = 1;
+  b.shader->mislabel_skip = 0;
+  b.env.info(strf("first resolve burst of tile %d,%d at cycle %llu, wrong tag %u at cycle %llu", started_x, started_y,
+                  (unsigned long long)first_burst, first_tag, (unsigned long long)fault));
+  b.env.run_until([&] { return b.shader->mislabel_events.size() > 1 || b.env.cycle > fault + 200; }, 1000,
+                  "a wrong tag in place of a quad of the started tile");
+  std::set<std::pair<int, int>> exempt;
+  uint32_t replaced = 0xffffffffu;
+  if (b.shader->mislabel_events.size() > 1) {
+    replaced = b.shader->lost_tags.empty() ? replaced : b.shader->lost_tags.front();
+    for (const ShaderRequest& q : b.shader->log)
+      if (q.tag == replaced)
+        for (int p = 0; p < 4; ++p) exempt.insert({(int)q.x + (p & 1), (int)q.y + (p >> 1)});
+    b.env.info(strf("wrong tag %u in place of tag %u at cycle %llu", b.shader->mislabel_events[1].second, replaced,
+                    (unsigned long long)b.shader->mislabel_events[1].first));
+  } else {
+    b.env.error("test scene: no quad of the started tile was at the shader after the abort began");
+  }
+  // other quads still unanswered when the time limit ends may be retired first
+  b.env.run_until([&] { return b.env.cycle >= fault + 250; }, 1000, "the shader time limit");
+  const int stragglers = b.shader->answerable_count();
+  if (!b.await_abort(fault, "wrong tags after the first resolve burst")) return b.env.finish();
+
+  // the records: the wrong tag that started the abort, the one in place of
+  // the quad, and the time limit once with the tag of the first quad
+  // retired without a response
+  const std::vector<StoreBench::Record> records = b.drain_records();
+  std::string seen;
+  for (const auto& r : records) seen += " (" + r.text() + ")";
+  b.env.info("records:" + seen);
+  if (records.size() != 3 || records[0].code != 9 || records[0].addr != first_tag || records[1].code != 9 ||
+      records[1].addr != b.shader->mislabel_events.back().second || records[2].code != 11 ||
+      (records[2].addr != replaced && !stragglers))
+    b.env.error(strf("records:%s; expected code 9 tag %u, code 9 tag %u, code 11 tag %u", seen.c_str(), first_tag,
+                     b.shader->mislabel_events.back().second, replaced));
+  for (const auto& r : records)
+    if (r.context != kContext || r.prim != kNoPrim || r.pass != 0)
+      b.env.error("record " + r.text() + ": expected pass 0, CONTEXT and no primitive");
+  b.env.ticks(300);
+  check_after_abort(b, old, exempt);
+  b.restart("wrong tags after the first resolve burst");
+  return b.env.finish();
+}
+
+// an abort while a resolve store is under way: with at=copy a fault from
+// the shader some clocks after the first burst of a tile, while its later
+// blocks are copied; with at=burst one at the second beat of a row burst.
+// The fault is a wrong shader tag, a read error of pfetch, or with
+// source=store an error response to the burst itself
+int test_abort_store(StoreBench& b) {
+  Rng& rng = b.env.scene_rng;
+  const std::string at = b.env.args.str("at", "copy");
+  const std::string source = b.env.args.str("source", "shader");
+  const bool scratch = b.env.args.str("where", "resolve") == "scratch";
+  TargetSetup t;
+  Scene s;
+  if (scratch) {
+    t = b.target_for(0, 128, 64, (int)b.env.args.num("format", 2));
+    t.depth_store = true;
+    two_pass_frame(b, s, t, b.build.pass_prims + 200);
+  } else {
+    s = layered_frame(b, t, (int)b.env.args.num("format", 2));
+  }
+  const int tile = (int)b.env.args.num("tile", rng.range(0, 3));
+  const int delay = at == "copy" ? (int)b.env.args.num("delay", rng.range(0, 24)) : 0;
+  b.irq_enable = reg::kIrqFault;
+  b.be_axi->cfg.p_wready = 0.75;
+  b.shader->latency_min = 128;
+  b.shader->latency_max = 256;
+  b.program();
+  b.model->run(s.dwords, b.ring_tail, s.beats);
+  b.model->render();
+  const OldBytes old = prefill(b);
+  b.new_model();
+  std::vector<AxiWriteEvent> failed;
+  keep_failed_beats(b, &failed);
+  uint64_t armed = 0, trigger = 0;
+  bool open_at_fault = false;
+  int tiles_begun = 0;
+  std::set<std::pair<int, int>> tiles;
+  auto fire = [&] {
+    trigger = b.env.cycle;
+    if (source == "shader") {
+      b.shader->mislabel_skip = 0;
+      b.shader->mislabel_count = 1;
+    } else if (source == "read") {
+      AxiErrorRule rule;
+      rule.requester = 0;
+      rule.writes = false;
+      rule.resp = 2;
+      b.be_axi->error_rules.push_back(rule);
+    }
+  };
+  b.monitor->on_burst = [&](const WriteBurst& w, int surface) {
+    if (armed || surface < 0) return;
+    const StoreSurface& x = b.monitor->surfaces[(size_t)surface];
+    if (x.resolve == scratch || (scratch && x.name != "scratch colour")) return;
+    if (!tiles.insert(tile_of(b, w, surface)).second) return;
+    if (tiles_begun++ < tile) return;
+    armed = b.env.cycle;
+    if (source == "store") {
+      AxiErrorRule rule;
+      rule.requester = 1;
+      rule.reads = false;
+      rule.lo = w.addr;
+      rule.hi = w.addr + 32;
+      rule.resp = 2;
+      b.be_axi->error_rules.push_back(rule);
+    }
+  };
+  if (at == "burst") {
+    b.monitor->on_beat = [&](const WriteBurst& w, int beat, int surface) {
+      if (!armed || trigger || beat != 0 || w.len < 2 || surface < 0) return;
+      fire();
+    };
+  }
+  b.submit(s);
+  if (scratch && passes_of_frame(b, 0) != 2) b.env.error("test scene: the frame does not span two passes");
+  if (!b.env.run_until([&] { return armed != 0; }, 8000000, "the first burst of the chosen tile")) return b.env.finish();
+  if (at == "copy") {
+    b.env.ticks((uint64_t)delay);
+    if (source != "store") fire();
+  }
+  if (source != "store" && !b.env.run_until([&] { return trigger != 0; }, 4000, "a row burst of two beats or more"))
+    return b.env.finish();
+  uint64_t fault = 0;
+  uint32_t addr = 0, prim = kNoPrim;
+  uint32_t code = 8;
+  if (source == "shader") {
+    if (!b.env.run_until([&] {
+          open_at_fault = b.monitor->burst_open();
+          return !b.shader->mislabel_events.empty();
+        }, 1000, "the wrong tag"))
+      return b.env.finish();
+    fault = b.shader->mislabel_events.front().first;
+    if (at == "burst" && !open_at_fault) b.env.error("test scene: no write burst open when the wrong tag was taken");
+    addr = b.shader->mislabel_events.front().second;
+    code = 9;
+  } else {
+    if (!b.env.run_until([&] { return !b.be_axi->error_events.empty(); }, 4000, "the error response")) return b.env.finish();
+    fault = b.be_axi->error_events.front().cycle;
+    addr = (uint32_t)b.be_axi->error_events.front().addr;
+    // a setup-record read names its primitive
+    for (uint32_t base : {kPassBase0, kPassBase1})
+      if (addr >= base && addr < base + b.build.state_offset()) prim = (addr - base) / 64;
+  }
+  const std::string what = strf("%s fault %s at tile %d of the %s store", source.c_str(),
+                                at == "copy" ? strf("%d clocks after the first burst", delay).c_str() : "in a row burst",
+                                tile, scratch ? "scratch" : "resolve");
+  b.env.info(strf("%s: armed at cycle %llu, fault at cycle %llu", what.c_str(), (unsigned long long)armed,
+                  (unsigned long long)fault));
+  if (!b.await_abort(fault, what)) return b.env.finish();
+  const StoreBench::Record r = b.read_record();
+  if ((r.status & 0xf) < 1 || r.code != code || r.addr != addr || r.prim != prim || r.context != kContext ||
+      r.pass != 0)
+    b.env.error(strf("%s: record %s, expected code %u pass 0 prim 0x%x addr 0x%08x", what.c_str(), r.text().c_str(),
+                     code, prim, addr));
+  b.env.ticks(300);
+  apply_failed_beats(b, failed);
+  b.be_axi->on_write = nullptr;
+  check_after_abort(b, old, {}, !scratch);
+  if (scratch && b.regs->read_now(reg::kFrameCount) != 0) b.env.error("FRAME_COUNT advanced by an aborted frame");
+  b.restart(what);
+  return b.env.finish();
+}
+
+// a render-target window that ends 32 bytes short of the colour surface,
+// so the last tile fails its check while the tile ahead of it stores
+int test_window_row(StoreBench& b) {
+  TargetSetup t;
+  const Scene s = layered_frame(b, t, (int)b.env.args.num("format", 2));
+  const int ts = b.build.tile_size;
+  const int tiles_x = (t.width + ts - 1) / ts, tiles_y = (t.height + ts - 1) / ts;
+  if (tiles_x > 4 || tiles_y > 2) b.env.error("test scene: the target must fit in one block of tiles");
+  // the depth store lies below the colour surface, so only the last colour row reaches the cut
+  t.depth_base = t.color_base - 0x01000000;
+  Scene scene;
+  scene.set_state(0, t.words());
+  for (size_t i = 1; i < s.packet_ends.size(); ++i) {
+    const std::vector<uint32_t> p(s.dwords.begin() + (long)s.packet_ends[i - 1], s.dwords.begin() + (long)s.packet_ends[i]);
+    scene.packet(p);
+  }
+  scene.beats = s.beats;
+  // the model renders every tile, and the block gets the short window
+  b.rt_win_base = kSurfaceBase - 0x01000000;
+  b.new_model();
+  b.irq_enable = reg::kIrqFault;
+  b.be_axi->cfg.p_wready = 0.75;
+  b.rt_win_base = t.depth_base;
+  b.rt_win_limit = t.color_base + t.pitch() * (uint32_t)(t.height - 1) + (uint32_t)(t.width * t.bytes()) - 32;
+  b.program();
+  b.rt_win_base = kSurfaceBase - 0x01000000;
+  b.rt_win_limit = 0xf0000000u;
+  b.model->run(scene.dwords, b.ring_tail, scene.beats);
+  b.model->render();
+  const OldBytes old = prefill(b);
+  b.new_model();
+  const uint32_t window_addr =
+      t.color_base + (uint32_t)(t.height - 1) * t.pitch() + (uint32_t)((tiles_x - 1) * ts * t.bytes());
+  // write bursts in flight when the fault is logged
+  uint64_t last_aw = 0;
+  b.monitor->on_burst = [&](const WriteBurst&, int) { last_aw = b.env.cycle; };
+  b.probe->arm();
+  b.submit(scene);
+  if (!b.env.run_until([&] { return b.probe->logged_by != 0; }, 8000000, "the window fault")) return b.env.finish();
+  const uint64_t fault = b.probe->clear_before;
+  b.env.info(strf("window fault logged between cycles %llu and %llu, last write address at cycle %llu, %d write "
+                  "bursts outstanding",
+                  (unsigned long long)b.probe->clear_before, (unsigned long long)b.probe->logged_by,
+                  (unsigned long long)last_aw, b.be_axi->outstanding_writes()));
+  b.env.figure("writes_outstanding_at_fault", strf("%d", b.be_axi->outstanding_writes()));
+  if (!b.await_abort(fault, "render-target window")) return b.env.finish();
+  const StoreBench::Record r = b.read_record();
+  if (r.code != 6 || r.addr != window_addr || r.prim != kNoPrim || r.pass != 0 || r.context != kContext)
+    b.env.error(strf("record %s, expected code 6 pass 0 prim 0x%x addr 0x%08x", r.text().c_str(), kNoPrim, window_addr));
+  b.env.ticks(300);
+  check_after_abort(b, old, {});
+  for (const auto& f : b.model->frames()) {
+    const int surface = b.color_surface(f.index);
+    if (b.monitor->tile_begun(surface, ts, tiles_x - 1, tiles_y - 1))
+      b.env.error("the tile that failed its window check was stored");
+  }
+  b.restart("render-target window");
+  return b.env.finish();
+}
+
+// reset in the middle of a resolve row burst, a register read and a stream
+// beat in the first cycle after it, then a frame that must match the model
+int test_reset_store(StoreBench& b) {
+  Rng& rng = b.env.scene_rng;
+  TargetSetup t;
+  const Scene s = layered_frame(b, t, 2);
+  b.program();
+  b.snapshot_counts();
+  bool mid = false;
+  const int skip = (int)rng.range(0, 20);
+  int bursts = 0;
+  b.monitor->on_beat = [&](const WriteBurst& w, int beat, int surface) {
+    if (surface >= 0 && b.monitor->surfaces[(size_t)surface].resolve && beat == 0 && w.len >= 2 && bursts++ >= skip)
+      mid = true;
+  };
+  b.submit(s);
+  if (!b.env.run_until([&] { return mid; }, 8000000, "a resolve row burst")) return b.env.finish();
+  b.monitor->on_beat = nullptr;
+  b.env.info(strf("reset in a row burst, %d write bursts outstanding", b.be_axi->outstanding_writes()));
+
+  Scene s2;
+  TargetSetup t2 = b.target_for(1, 100, 70, 0);
+  t2.depth_store = true;
+  s2.set_state(0, t2.words());
+  for (int i = 0; i < 3; ++i) {
+    draw_state(s2, rng);
+    StoreBench::small_triangles(s2, rng, t2, 40, 0, 0, t2.width, t2.height, 20.0);
+  }
+  s2.end_frame();
+
+  b.env.assert_reset();
+  b.stream->flush();
+  b.env.ticks(6);
+  b.regs->present_during_reset(true);
+  const int id_read = b.regs->read(reg::kId);
+  b.stream->present_in_reset = true;
+  StreamBeat early{};
+  early.xyzw[0] = s2.beats[0].x;
+  early.xyzw[1] = s2.beats[0].y;
+  early.xyzw[2] = s2.beats[0].z;
+  early.xyzw[3] = s2.beats[0].w;
+  early.restart = s2.beats[0].restart;
+  early.last = s2.beats[0].last;
+  b.stream->push(early);
+  b.env.ticks(2);
+  b.env.release_reset();
+  b.env.run_until([&] { return b.regs->done(id_read); }, 1000, "the first register read after reset");
+  b.regs->present_during_reset(false);
+  b.stream->present_in_reset = false;
+  if (b.regs->data(id_read) != reg::kIdValue)
+    b.env.error(strf("ID read in the first cycle after reset: 0x%08x", b.regs->data(id_read)));
+  const uint32_t status = b.regs->read_now(reg::kStatus);
+  if (status != reg::kStatusIdle) b.env.error(strf("STATUS after reset 0x%x, expected 0x2", status));
+  if (b.regs->read_now(reg::kFrameCount) != 0) b.env.error("FRAME_COUNT not cleared by reset");
+  b.snapshot_counts();
+  b.ring_head = 0;
+  b.new_model();
+  b.program();
+  b.submit(s2, 1);
+  if (b.wait_done(8000000)) b.check_all();
+  return b.env.finish();
+}
+
+// a fault raised by the block, with what its record must hold
+struct Raised {
+  uint64_t cycle;
+  uint32_t code, addr, prim;
+  bool logged = false;
+};
+
+// write errors of wb, fine-read errors of pfetch and wrong shader tags
+// within a few clocks of each other, more than the log holds: every record
+// is one of them, in the order raised where they lie apart, and the held
+// and lost counts add up to every fault raised
+int test_many_faults(StoreBench& b) {
+  Rng& rng = b.env.scene_rng;
+  const int span = (int)b.env.args.num("span", 40);
+  TargetSetup t = b.target_for(0, 192, 128, (int)b.env.args.num("format", 0));
+  t.depth_store = true;
+  Scene s;
+  s.set_state(0, t.words());
+  for (int i = 0; i < 3; ++i) {
+    layers(s, rng, t, 1);
+    draw_state(s, rng);
+    StoreBench::small_triangles(s, rng, t, 400, 0, 0, t.width, t.height, 6.0);
+  }
+  s.end_frame();
+  const int latency = (int)b.env.args.num("latency", 100);
+  b.irq_enable = reg::kIrqFault;
+  b.program();
+  b.model->run(s.dwords, b.ring_tail, s.beats);
+  b.model->render();
+  const OldBytes old = prefill(b);
+  b.new_model();
+  std::vector<AxiWriteEvent> failed;
+  keep_failed_beats(b, &failed);
+  const int tile = (int)b.env.args.num("tile", 1);
+  int begun = 0;
+  uint64_t armed = 0;
+  // errors on the writes and fine reads issued over span clocks, so their
+  // responses come back together one latency later, and wrong tags then
+  std::set<std::pair<int, int>> tiles;
+  b.monitor->on_burst = [&](const WriteBurst& w, int surface) {
+    if (armed || surface < 0 || !b.monitor->surfaces[(size_t)surface].resolve) return;
+    if (!tiles.insert(tile_of(b, w, surface)).second || begun++ < tile) return;
+    armed = b.env.cycle;
+    for (bool write : {false, true}) {
+      AxiErrorRule rule;
+      rule.requester = write ? 1 : 0;
+      rule.reads = !write;
+      rule.writes = write;
+      if (!write) {
+        rule.lo = kPassBase0 + b.build.fine_offset();
+        rule.hi = kPassBase0 + b.build.region_bytes();
+      }
+      rule.count = -1;
+      rule.resp = write ? 2 : 3;
+      b.be_axi->error_rules.push_back(rule);
+    }
+  };
+  b.submit(s);
+  if (!b.env.run_until([&] { return armed != 0; }, 8000000, "the resolve store of the chosen tile")) return b.env.finish();
+  b.env.ticks((uint64_t)span);
+  b.be_axi->error_rules.clear();
+  b.env.ticks((uint64_t)std::max(0, latency - span - 4));
+  b.shader->mislabel_skip = 0;
+  b.shader->mislabel_count = (int)b.env.args.num("tags", 4);
+  b.env.ticks(3000);
+  b.shader->mislabel_count = 0;
+  if (!b.top->irq) {
+    b.env.error("no fault interrupt 3,000 cycles after the errors were armed");
+    return b.env.finish();
+  }
+
+  std::vector<Raised> raised;
+  for (const AxiErrorEvent& ev : b.be_axi->error_events)
+    raised.push_back({ev.cycle, 8u, (uint32_t)ev.addr, kNoPrim});
+  for (const auto& m : b.shader->mislabel_events) raised.push_back({m.first, 9u, m.second, kNoPrim});
+  std::sort(raised.begin(), raised.end(), [](const Raised& x, const Raised& y) { return x.cycle < y.cycle; });
+  int writes = 0, reads = 0;
+  for (const AxiErrorEvent& ev : b.be_axi->error_events) (ev.write ? writes : reads) += 1;
+  const uint64_t first = raised.empty() ? b.env.cycle : raised.front().cycle;
+  const uint64_t last = raised.empty() ? b.env.cycle : raised.back().cycle;
+  b.env.figure("faults_raised", strf("%d write errors, %d fine-read errors, %zu wrong tags over %llu cycles", writes,
+                                     reads, b.shader->mislabel_events.size(), (unsigned long long)(last - first)));
+  const StoreBench::Record head = b.read_record();
+  const int held = (int)(head.status & 0xf), lost = (int)((head.status >> 8) & 0xff);
+  const std::vector<StoreBench::Record> records = b.drain_records();
+  int time_limit = 0;
+  std::vector<size_t> order;
+  for (size_t i = 0; i < records.size(); ++i) {
+    const StoreBench::Record& r = records[i];
+    if (r.context != kContext || r.pass != 0) b.env.error(strf("record %zu: %s, expected pass 0 and CONTEXT", i, r.text().c_str()));
+    if (r.code == 11) {
+      ++time_limit;
+      continue;
+    }
+    bool found = false;
+    for (size_t k = 0; k < raised.size() && !found; ++k) {
+      Raised& x = raised[k];
+      if (x.logged || x.code != r.code || x.addr != r.addr || x.prim != r.prim) continue;
+      x.logged = found = true;
+      order.push_back(k);
+    }
+    if (!found) b.env.error(strf("record %zu: %s is none of the faults raised, or one of them twice", i, r.text().c_str()));
+  }
+  // the log keeps the order raised; faults a few clocks apart may pass
+  // each other on the way from their units
+  for (size_t i = 1; i < order.size(); ++i) {
+    const Raised& x = raised[order[i - 1]];
+    const Raised& y = raised[order[i]];
+    if (x.cycle > y.cycle + 8)
+      b.env.error(strf("record %zu (code %u, raised at cycle %llu) logged after one raised at cycle %llu", i, y.code,
+                       (unsigned long long)y.cycle, (unsigned long long)x.cycle));
+  }
+  b.env.figure("records_held_lost", strf("%d, %d (%d time-limit records)", held, lost, time_limit));
+  const int total = (int)raised.size();
+  if (total <= 8) b.env.error(strf("test scene: %d faults raised, not more than the log holds", total));
+  if (held != 8 && total >= 8) b.env.error(strf("%d records held of %d faults raised", held, total));
+  if (held + lost != total + time_limit && held + lost != total + 1)
+    b.env.error(strf("%d faults raised and %d time-limit records held, but FAULT_STATUS holds %d and counts %d lost",
+                     total, time_limit, held, lost));
+  if (time_limit > 1) b.env.error("the time-limit fault logged more than once in one abort");
+  apply_failed_beats(b, failed);
+  b.be_axi->on_write = nullptr;
+  check_after_abort(b, old, {});
+  b.restart("faults from three sources");
+  return b.env.finish();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  StoreBench bench(argc, argv);
+  Env& env = bench.env;
+  env.info(strf("chd_top store test %s seed %llu build tile %d prims %d samples %d lanes %d", env.test.c_str(),
+                (unsigned long long)env.seed, bench.build.tile_size, bench.build.pass_prims, bench.build.samples,
+                bench.build.quads_per_clock));
+  if (env.test == "monitor_4k") return test_monitor_4k(bench);
+  env.reset(10);
+  if (env.test == "held_responses") return test_held_responses(bench);
+  if (env.test == "boundary") return test_boundary(bench);
+  if (env.test == "two_pass") return test_two_pass(bench);
+  if (env.test == "abort_lost") return test_abort_lost(bench);
+  if (env.test == "abort_store") return test_abort_store(bench);
+  if (env.test == "window_row") return test_window_row(bench);
+  if (env.test == "reset_store") return test_reset_store(bench);
+  if (env.test == "many_faults") return test_many_faults(bench);
+  env.error("unknown test '" + env.test + "'");
+  return env.finish();
+}
