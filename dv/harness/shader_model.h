@@ -73,6 +73,12 @@ class ShaderModel : public Component {
   uint64_t requests = 0, responses = 0, covered_pixels = 0;
   uint64_t first_request = 0, last_request = 0;
   int outstanding_count() const { return (int)outstanding_.size(); }
+  // outstanding quads that will be answered and pass the filter
+  int answerable_count(const std::function<bool(const ShaderRequest&)>& filter) const {
+    int n = 0;
+    for (const auto& kv : outstanding_) n += !kv.second.lost && filter(kv.second.req) ? 1 : 0;
+    return n;
+  }
   // outstanding quads that will be answered (lost ones excluded)
   int answerable_count() const {
     int n = 0;

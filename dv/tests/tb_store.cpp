@@ -102,6 +102,7 @@ class StoreMonitor : public Component {
   std::vector<StoreSurface> surfaces;
   uint64_t bursts = 0, split_pieces = 0, shape_errors = 0, resolve_bursts = 0, sample_bursts = 0;
   uint64_t crossing_loads = 0, loads = 0;
+  uint64_t last_fetch_cycle = 0;  // latest read of pfetch
   uint64_t b_count = 0, b_errors = 0, last_b_cycle = 0;
   uint64_t aw_count = 0;
   std::map<std::tuple<int, int, int>, int> seen;  // surface, row, chunk: bursts
@@ -202,6 +203,7 @@ class StoreMonitor : public Component {
       last_b_cycle = env_.cycle;
       if (top_->m_be_bresp) ++b_errors;
     }
+    if (top_->m_be_arvalid && top_->m_be_arready && ((top_->m_be_arid >> 2) & 3u) == 0u) last_fetch_cycle = env_.cycle;
     if (top_->m_be_arvalid && top_->m_be_arready && ((top_->m_be_arid >> 2) & 3u) == 1u) {
       ++loads;
       const uint64_t a = top_->m_be_araddr;
@@ -961,6 +963,8 @@ int test_held_responses(StoreBench& b) {
     return b.env.finish();
   b.hold->random = false;
   b.hold->forced = true;
+  // a response already presented completes before the hold takes effect
+  b.env.ticks(4);
   const uint64_t held_from = b.env.cycle;
   const uint64_t responses = b.monitor->b_count;
   const int hold_end = (int)b.env.args.num("end_hold", 3000);
@@ -1198,30 +1202,34 @@ int test_abort_lost(StoreBench& b) {
   const int ts = b.build.tile_size;
   int started_x = -1, started_y = -1;
   uint64_t first_burst = 0;
+  auto in_tile = [&](const ShaderRequest& r) { return (int)r.x / ts == started_x && (int)r.y / ts == started_y; };
+  // a burst of a tile, colour or depth, while quads of that tile are still at the shader
   b.monitor->on_burst = [&](const WriteBurst& w, int surface) {
-    if (first_burst || surface < 0 || !b.monitor->surfaces[(size_t)surface].resolve) return;
-    first_burst = b.env.cycle;
+    if (first_burst || surface < 0) return;
+    const StoreSurface& x = b.monitor->surfaces[(size_t)surface];
+    if (!x.resolve && x.name != "depth store") return;
     const std::pair<int, int> key = tile_of(b, w, surface);
     started_x = key.first;
     started_y = key.second;
+    if (b.shader->answerable_count(in_tile) < 4) return;
+    first_burst = b.env.cycle;
     // the abort: a response whose tag is not outstanding
     b.shader->mislabel_skip = 0;
     b.shader->mislabel_count = 1;
   };
   b.submit(s);
-  if (!b.env.run_until([&] { return first_burst != 0; }, 8000000, "the first resolve burst")) return b.env.finish();
+  if (!b.env.run_until([&] { return first_burst != 0; }, 8000000, "a store burst of a tile with quads at the shader"))
+    return b.env.finish();
   if (!b.env.run_until([&] { return !b.shader->mislabel_events.empty(); }, 1000, "the first wrong tag"))
     return b.env.finish();
   const uint64_t fault = b.shader->mislabel_events.front().first;
   const uint32_t first_tag = b.shader->mislabel_events.front().second;
   // then a wrong tag in place of a quad of the started tile
   b.shader->mislabel_replaces = true;
-  b.shader->mislabel_filter = [&](const ShaderRequest& r) {
-    return (int)r.x / ts == started_x && (int)r.y / ts == started_y;
-  };
+  b.shader->mislabel_filter = in_tile;
   b.shader->mislabel_count = 1;
   b.shader->mislabel_skip = 0;
-  b.env.info(strf("first resolve burst of tile %d,%d at cycle %llu, wrong tag %u at cycle %llu", started_x, started_y,
+  b.env.info(strf("store burst of tile %d,%d at cycle %llu, wrong tag %u at cycle %llu", started_x, started_y,
                   (unsigned long long)first_burst, first_tag, (unsigned long long)fault));
   b.env.run_until([&] { return b.shader->mislabel_events.size() > 1 || b.env.cycle > fault + 200; }, 1000,
                   "a wrong tag in place of a quad of the started tile");
@@ -1541,24 +1549,26 @@ int test_many_faults(StoreBench& b) {
   b.new_model();
   std::vector<AxiWriteEvent> failed;
   keep_failed_beats(b, &failed);
-  const int tile = (int)b.env.args.num("tile", 1);
-  int begun = 0;
+  const int tile = (int)b.env.args.num("tile", 0);
   uint64_t armed = 0;
   // errors on the writes and fine reads issued over span clocks, so their
   // responses come back together one latency later, and wrong tags then
   std::set<std::pair<int, int>> tiles;
   b.monitor->on_burst = [&](const WriteBurst& w, int surface) {
     if (armed || surface < 0 || !b.monitor->surfaces[(size_t)surface].resolve) return;
-    if (!tiles.insert(tile_of(b, w, surface)).second || begun++ < tile) return;
+    tiles.insert(tile_of(b, w, surface));
+    if ((int)tiles.size() <= tile || b.shader->outstanding_count() < 16 || b.env.cycle > b.monitor->last_fetch_cycle + 8)
+      return;
     armed = b.env.cycle;
-    for (bool write : {false, true}) {
+    for (uint32_t base : {0u, kPassBase0, kPassBase1}) {
+      const bool write = base == 0;
       AxiErrorRule rule;
       rule.requester = write ? 1 : 0;
       rule.reads = !write;
       rule.writes = write;
       if (!write) {
-        rule.lo = kPassBase0 + b.build.fine_offset();
-        rule.hi = kPassBase0 + b.build.region_bytes();
+        rule.lo = base + b.build.fine_offset();
+        rule.hi = base + b.build.region_bytes();
       }
       rule.count = -1;
       rule.resp = write ? 2 : 3;
@@ -1567,6 +1577,9 @@ int test_many_faults(StoreBench& b) {
   };
   b.submit(s);
   if (!b.env.run_until([&] { return armed != 0; }, 8000000, "the resolve store of the chosen tile")) return b.env.finish();
+  b.env.info(strf("errors armed at cycle %llu with %d quads at the shader, %llu of %llu stream beats taken",
+                  (unsigned long long)armed, b.shader->outstanding_count(), (unsigned long long)b.stream->accepted(),
+                  (unsigned long long)s.beats.size()));
   b.env.ticks((uint64_t)span);
   b.be_axi->error_rules.clear();
   b.env.ticks((uint64_t)std::max(0, latency - span - 4));
@@ -1623,6 +1636,8 @@ int test_many_faults(StoreBench& b) {
   b.env.figure("records_held_lost", strf("%d, %d (%d time-limit records)", held, lost, time_limit));
   const int total = (int)raised.size();
   if (total <= 8) b.env.error(strf("test scene: %d faults raised, not more than the log holds", total));
+  if (!writes || !reads || b.shader->mislabel_events.empty())
+    b.env.error("test scene: a write error, a fine-read error and a wrong tag are not all among the faults");
   if (held != 8 && total >= 8) b.env.error(strf("%d records held of %d faults raised", held, total));
   if (held + lost != total + time_limit && held + lost != total + 1)
     b.env.error(strf("%d faults raised and %d time-limit records held, but FAULT_STATUS holds %d and counts %d lost",
