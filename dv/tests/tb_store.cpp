@@ -1,6 +1,4 @@
 #include <algorithm>
-#include <cstdio>
-#include <cstdlib>
 #include <deque>
 #include <functional>
 #include <map>
@@ -104,7 +102,6 @@ class StoreMonitor : public Component {
   uint64_t crossing_loads = 0, loads = 0;
   uint64_t last_fetch_cycle = 0;  // latest read of pfetch
   uint64_t b_count = 0, b_errors = 0, last_b_cycle = 0;
-  uint64_t aw_count = 0;
   std::map<std::tuple<int, int, int>, int> seen;  // surface, row, chunk: bursts
   // every store burst of the run in copy order, and how far the block has got
   std::vector<ExpectedBurst> expected;
@@ -113,7 +110,7 @@ class StoreMonitor : public Component {
   size_t next = 0;
   uint64_t b_base = 0;  // responses before the first expected burst
   bool order_broken = false;
-  uint64_t early_loads = 0;
+  uint64_t early_loads = 0, loads_checked = 0;
   std::function<void(const WriteBurst&, int surface)> on_burst;  // at the address handshake
   std::function<void(const WriteBurst&, int beat, int surface)> on_beat;
 
@@ -164,7 +161,6 @@ class StoreMonitor : public Component {
     b_count = b_base = 0;
     pending_.clear();
     beats_.clear();
-    collect_ = WriteBurst();
   }
 
   void sample() override {
@@ -174,7 +170,6 @@ class StoreMonitor : public Component {
       w.addr = top_->m_be_awaddr;
       w.len = (int)top_->m_be_awlen + 1;
       w.cycle = env_.cycle;
-      ++aw_count;
       if (!id_seen_) {
         id_seen_ = true;
         id_ = w.id;
@@ -233,10 +228,12 @@ class StoreMonitor : public Component {
 
   std::string summary() const {
     return strf("%llu write bursts (%llu resolve, %llu sample), %llu pieces of rows split at 4 KB, %llu shape errors, "
-                "%llu loads (%llu of rows that cross 4 KB), %llu write responses (%llu errors)",
+                "%llu loads (%llu of rows that cross 4 KB, %llu checked against the previous pass's responses), %llu "
+                "write responses (%llu errors)",
                 (unsigned long long)bursts, (unsigned long long)resolve_bursts, (unsigned long long)sample_bursts,
                 (unsigned long long)split_pieces, (unsigned long long)shape_errors, (unsigned long long)loads,
-                (unsigned long long)crossing_loads, (unsigned long long)b_count, (unsigned long long)b_errors);
+                (unsigned long long)crossing_loads, (unsigned long long)loads_checked, (unsigned long long)b_count,
+                (unsigned long long)b_errors);
   }
 
  private:
@@ -269,6 +266,7 @@ class StoreMonitor : public Component {
       if (pass_first[p] || r.first == r.second || next >= r.second ||
           surfaces[(size_t)expected[r.first].surface].frame != surfaces[(size_t)si].frame)
         continue;
+      ++loads_checked;
       if (b_count - b_base < r.first && ++early_loads <= 4)
         env_.error(strf("load at 0x%08llx issued with %llu of the %zu store bursts before its pass answered",
                         (unsigned long long)a, (unsigned long long)(b_count - b_base), r.first));
@@ -355,7 +353,6 @@ class StoreMonitor : public Component {
   Vchd_top* top_;
   std::deque<WriteBurst> pending_;
   std::deque<uint32_t> beats_;
-  WriteBurst collect_;
   bool id_seen_ = false;
   uint32_t id_ = 0;
   std::vector<std::vector<uint8_t>> strobed_;
@@ -847,7 +844,7 @@ void layers(Scene& s, Rng& rng, const TargetSetup& t, int count) {
 }
 
 // a frame whose first pass is full and whose last holds the rest
-void two_pass_frame(StoreBench& b, Scene& s, const TargetSetup& t, int prims) {
+void two_pass_frame(StoreBench& b, Scene& s, const TargetSetup& t, int prims, int layer_count = 2) {
   Rng& rng = b.env.scene_rng;
   s.set_state(0, t.words());
   for (int made = 0; made < prims;) {
@@ -856,7 +853,7 @@ void two_pass_frame(StoreBench& b, Scene& s, const TargetSetup& t, int prims) {
     StoreBench::small_triangles(s, rng, t, n, 0, 0, t.width, t.height, 12.0);
     made += n;
   }
-  layers(s, rng, t, 2);
+  layers(s, rng, t, layer_count);
   s.end_frame();
 }
 
@@ -1007,7 +1004,7 @@ int test_boundary(StoreBench& b) {
   const int format = (int)b.env.args.num("format", 0);
   const int width = (int)b.env.args.num("width", 1000), height = (int)b.env.args.num("height", 600);
   TargetSetup t = b.target_for(0, width, height, format);
-  t.depth_store = true;
+  t.depth_store = b.env.args.num("depth_store", 1) != 0;
   // 64 bytes short of a 4 KB boundary
   const uint32_t skew = 4096 - 64;
   t.color_base += skew;
@@ -1016,7 +1013,7 @@ int test_boundary(StoreBench& b) {
   t.scratch_depth_base += skew;
   b.mem.fill_random(t.color_base, (size_t)t.pitch() * height, b.env.scene_rng);
   Scene s;
-  two_pass_frame(b, s, t, (int)b.env.args.num("prims", 2300));
+  two_pass_frame(b, s, t, (int)b.env.args.num("prims", 2300), (int)b.env.args.num("layers", 0));
   b.program();
   b.snapshot_counts();
   b.submit(s);
@@ -1033,7 +1030,8 @@ int test_boundary(StoreBench& b) {
   b.env.figure("split_pieces", strf("%llu", (unsigned long long)b.monitor->split_pieces));
   b.env.figure("crossing_loads", strf("%llu of %llu loads", (unsigned long long)b.monitor->crossing_loads,
                                       (unsigned long long)b.monitor->loads));
-  if (!b.env.stopped() && (!crossing[0] || !crossing[1] || !crossing[2] || !b.monitor->crossing_loads))
+  if (!b.env.stopped() && (!crossing[0] || !crossing[1] || !crossing[2] || (t.depth_store && !crossing[3]) ||
+                           !b.monitor->crossing_loads))
     b.env.error("test scene: a store or load kind never meets a 4 KB boundary");
   return b.env.finish();
 }
