@@ -72,14 +72,16 @@ struct StoreSurface {
   bool crosses(int y, int c) const { return pieces(y, c).size() > 1; }
 };
 
-// a store burst in copy order: the tile, pixel row and surface it belongs to
-struct ExpectedBurst {
-  uint64_t addr = 0;
-  int len = 0;
-  int surface = 0;
+// the store of one tile in one pass: its 8x8 blocks inside the target and
+// the surfaces its bursts go to
+struct TileStore {
   int pass = 0;  // index in the model's pass list
-  int tx = 0, ty = 0, y = 0;
-  bool tile_start = false;
+  int tx = 0, ty = 0;
+  bool last = false;  // the resolve pass
+  int color = -1;     // scratch colour, or the colour surface in the last pass
+  int depth = -1;     // scratch depth, or the depth store
+  std::vector<std::pair<int, int>> blocks;  // block row and column in the tile
+  size_t bursts = 0;
 };
 
 struct WriteBurst {
@@ -100,15 +102,20 @@ class StoreMonitor : public Component {
   std::vector<StoreSurface> surfaces;
   uint64_t bursts = 0, split_pieces = 0, shape_errors = 0, resolve_bursts = 0, sample_bursts = 0;
   uint64_t crossing_loads = 0, loads = 0;
-  uint64_t last_fetch_cycle = 0;  // latest read of pfetch
+  uint64_t last_fetch_cycle = 0;  // latest read of pfetch that the filter takes
+  std::function<bool(uint64_t)> fetch_filter;
   uint64_t b_count = 0, b_errors = 0, last_b_cycle = 0;
   std::map<std::tuple<int, int, int>, int> seen;  // surface, row, chunk: bursts
-  // every store burst of the run in copy order, and how far the block has got
-  std::vector<ExpectedBurst> expected;
-  std::vector<std::pair<size_t, size_t>> pass_ranges;  // per model pass, into expected
+  // every tile store of the run in copy order, and how far the block has got
+  int tile_size = 32;
+  std::vector<TileStore> tiles;
+  std::vector<std::pair<size_t, size_t>> pass_ranges;  // store bursts before and up to the end of each pass
   std::vector<bool> pass_first;
-  size_t next = 0;
-  uint64_t b_base = 0;  // responses before the first expected burst
+  std::vector<int> pass_frame;
+  size_t tile = 0;   // tile being stored
+  size_t next = 0;   // store bursts matched so far
+  size_t total = 0;  // store bursts of every tile
+  uint64_t b_base = 0;  // responses before the first store burst
   bool order_broken = false;
   uint64_t early_loads = 0, loads_checked = 0;
   std::function<void(const WriteBurst&, int surface)> on_burst;  // at the address handshake
@@ -198,7 +205,9 @@ class StoreMonitor : public Component {
       last_b_cycle = env_.cycle;
       if (top_->m_be_bresp) ++b_errors;
     }
-    if (top_->m_be_arvalid && top_->m_be_arready && ((top_->m_be_arid >> 2) & 3u) == 0u) last_fetch_cycle = env_.cycle;
+    if (top_->m_be_arvalid && top_->m_be_arready && ((top_->m_be_arid >> 2) & 3u) == 0u &&
+        (!fetch_filter || fetch_filter(top_->m_be_araddr)))
+      last_fetch_cycle = env_.cycle;
     if (top_->m_be_arvalid && top_->m_be_arready && ((top_->m_be_arid >> 2) & 3u) == 1u) {
       ++loads;
       const uint64_t a = top_->m_be_araddr;
@@ -214,14 +223,66 @@ class StoreMonitor : public Component {
     }
   }
 
-  std::string describe(const ExpectedBurst& e) const {
-    const StoreSurface& x = surfaces[(size_t)e.surface];
-    return strf("%s of pass %d tile %d,%d pixel row %d at 0x%08llx, %d beats", x.name.c_str(), e.pass, e.tx, e.ty, e.y,
-                (unsigned long long)e.addr, e.len);
+  void begin_tiles() {
+    tiles.clear();
+    pass_ranges.clear();
+    pass_first.clear();
+    pass_frame.clear();
+    tile = next = total = 0;
+    block_ = -1;
+    copied_.clear();
+    b_base = b_count;
+    order_broken = false;
   }
 
-  // the bursts still to come end a tile: the next one, if any, starts a tile
-  bool at_tile_boundary() const { return next >= expected.size() || expected[next].tile_start; }
+  // the bursts of block b of a tile, in the order the block is copied: its
+  // pixel rows from the top, each row's colour burst ahead of its depth burst;
+  // with_resolve when the block is the last of its block row to be copied
+  std::vector<std::pair<uint64_t, int>> block_bursts(const TileStore& t, size_t b, bool with_resolve) const {
+    std::vector<std::pair<uint64_t, int>> v;
+    const StoreSurface& c = surfaces[(size_t)t.color];
+    const int y0 = t.ty * tile_size + t.blocks[b].first * 8;
+    const int column = (t.tx * tile_size) / 8 + t.blocks[b].second;
+    for (int y = y0; y < std::min(c.height, y0 + 8); ++y) {
+      std::vector<std::pair<uint64_t, int>> row;
+      if (!t.last) row = c.pieces(y, column);
+      else if (with_resolve) row = c.pieces(y, t.tx);
+      if (t.depth >= 0) {
+        const auto d = surfaces[(size_t)t.depth].pieces(y, column);
+        row.insert(row.end(), d.begin(), d.end());
+      }
+      v.insert(v.end(), row.begin(), row.end());
+    }
+    return v;
+  }
+
+  // blocks of the tile's block row still to be copied
+  int left_in_row(const TileStore& t, int row) const {
+    int n = 0;
+    for (size_t b = 0; b < t.blocks.size(); ++b) n += t.blocks[b].first == row && !copied_[b] ? 1 : 0;
+    return n;
+  }
+
+  std::string tile_text(const TileStore& t) const {
+    return strf("pass %d tile %d,%d (%s)", t.pass, t.tx, t.ty, t.last ? "resolve" : "samples");
+  }
+
+  // no tile stopped within its bursts
+  bool at_tile_boundary() const {
+    if (block_ >= 0) return false;
+    for (bool c : copied_)
+      if (c) return false;
+    return true;
+  }
+
+  std::string where() const {
+    if (tile >= tiles.size()) return "after the last store";
+    std::string s = tile_text(tiles[tile]);
+    if (block_ >= 0)
+      s += strf(", block %d,%d, burst %zu of %zu next at 0x%08llx", tiles[tile].blocks[(size_t)block_].second,
+                tiles[tile].blocks[(size_t)block_].first, pos_ + 1, list_.size(), (unsigned long long)list_[pos_].first);
+    return s;
+  }
 
   // a write burst has its address and not yet all its beats
   bool burst_open() const { return !pending_.empty(); }
@@ -242,29 +303,67 @@ class StoreMonitor : public Component {
     else if (shape_errors == 13) env_.error("store monitor: further shape errors not printed");
   }
 
+  // tiles leave in copy order, every burst of a tile ahead of the next
+  // tile's; the blocks of a tile in any order, each as block_bursts gives
   void check_order(const WriteBurst& w) {
-    if (order_broken || expected.empty()) return;
-    if (next < expected.size() && expected[next].addr == w.addr && expected[next].len == w.len) {
-      ++next;
+    if (order_broken || tiles.empty()) return;
+    if (tile >= tiles.size()) {
+      order_broken = true;
+      env_.error(strf("store burst at 0x%08llx of %d beats after every tile store of the run", (unsigned long long)w.addr,
+                      w.len));
       return;
     }
-    order_broken = true;
-    env_.error(strf("store burst %zu at 0x%08llx of %d beats out of copy order: expected %s", next,
-                    (unsigned long long)w.addr, w.len,
-                    next < expected.size() ? describe(expected[next]).c_str() : "no further store burst"));
+    const TileStore& t = tiles[tile];
+    if (copied_.size() != t.blocks.size()) copied_.assign(t.blocks.size(), false);
+    if (block_ < 0) {
+      for (size_t b = 0; b < t.blocks.size() && block_ < 0; ++b) {
+        if (copied_[b]) continue;
+        const bool resolve = t.last && (t.depth < 0 || left_in_row(t, t.blocks[b].first) == 1);
+        const auto v = block_bursts(t, b, resolve);
+        if (v.empty() || v[0].first != w.addr || v[0].second != w.len) continue;
+        block_ = (int)b;
+        list_ = v;
+        pos_ = 0;
+        // without a depth store the other blocks of a resolved row give no burst
+        if (t.last && t.depth < 0)
+          for (size_t k = 0; k < t.blocks.size(); ++k) copied_[k] = copied_[k] || t.blocks[k].first == t.blocks[b].first;
+        copied_[b] = true;
+      }
+      if (block_ < 0) {
+        order_broken = true;
+        env_.error(strf("store burst at 0x%08llx of %d beats out of copy order: it starts no block of %s still to be "
+                        "copied",
+                        (unsigned long long)w.addr, w.len, where().c_str()));
+        return;
+      }
+    } else if (list_[pos_].first != w.addr || list_[pos_].second != w.len) {
+      order_broken = true;
+      env_.error(strf("store burst at 0x%08llx of %d beats out of copy order: expected %s", (unsigned long long)w.addr,
+                      w.len, where().c_str()));
+      return;
+    }
+    ++next;
+    if (++pos_ < list_.size()) return;
+    block_ = -1;
+    bool done = true;
+    for (size_t b = 0; b < t.blocks.size(); ++b) done = done && (copied_[b] || (t.last && t.depth < 0));
+    if (t.last && t.depth < 0)
+      for (size_t b = 0; b < t.blocks.size(); ++b) done = done && left_in_row(t, t.blocks[b].first) == 0;
+    if (!done) return;
+    ++tile;
+    copied_.clear();
   }
 
   // a load of a frame's scratch surface belongs to the first later pass of
   // the frame whose stores are not all out, and every store burst of the
   // passes before it must have its response
   void check_load(uint64_t a) {
-    if (order_broken || expected.empty()) return;
+    if (order_broken || tiles.empty()) return;
     const int si = surface_of(a);
     if (si < 0) return;
     for (size_t p = 0; p < pass_ranges.size(); ++p) {
       const auto& r = pass_ranges[p];
-      if (pass_first[p] || r.first == r.second || next >= r.second ||
-          surfaces[(size_t)expected[r.first].surface].frame != surfaces[(size_t)si].frame)
+      if (pass_first[p] || r.first == r.second || next >= r.second || pass_frame[p] != surfaces[(size_t)si].frame)
         continue;
       ++loads_checked;
       if (b_count - b_base < r.first && ++early_loads <= 4)
@@ -357,6 +456,10 @@ class StoreMonitor : public Component {
   uint32_t id_ = 0;
   std::vector<std::vector<uint8_t>> strobed_;
   std::vector<uint64_t> filled_;
+  std::vector<bool> copied_;  // blocks of the current tile
+  int block_ = -1;            // block being copied
+  std::vector<std::pair<uint64_t, int>> list_;
+  size_t pos_ = 0;
 };
 
 // holds write responses of the back-end master back: in random spans, or
@@ -526,73 +629,55 @@ class StoreBench {
     if (rt.depth_store()) surface("depth store", false, rt.depth_base(), sd, s * 4);
   }
 
-  // every store burst of the model's passes in copy order: tiles in walk
-  // order, the 8x8 blocks of a tile in raster order, the rows of a block from
-  // the top, each row's colour burst ahead of its depth burst, and the
-  // resolve burst of a tile row with the last block of its block row
+  // the tile stores of the model's passes in copy order: tiles in walk order,
+  // each with its blocks inside the render target
   void expect_stores() {
-    std::vector<ExpectedBurst>& out = monitor->expected;
-    out.clear();
-    monitor->pass_ranges.clear();
-    monitor->pass_first.clear();
-    monitor->next = 0;
-    monitor->b_base = monitor->b_count;
-    monitor->order_broken = false;
+    StoreMonitor& m = *monitor;
+    m.begin_tiles();
+    m.tile_size = build.tile_size;
     const int ts = build.tile_size;
     for (size_t pi = 0; pi < model->passes().size(); ++pi) {
       const md::Pass& pass = model->passes()[pi];
       const md::Frame& f = model->frames()[(size_t)pass.frame];
-      const size_t begin = out.size();
-      monitor->pass_first.push_back(pass.first);
+      const size_t begin = m.total;
+      m.pass_first.push_back(pass.first);
+      m.pass_frame.push_back(f.index);
       if (!f.ended) {
-        monitor->pass_ranges.push_back({begin, begin});
+        m.pass_ranges.push_back({begin, begin});
         continue;
       }
       int color = -1, depth = -1;
-      for (size_t i = (size_t)frame_base; i < monitor->surfaces.size(); ++i) {
-        const StoreSurface& x = monitor->surfaces[i];
+      for (size_t i = (size_t)frame_base; i < m.surfaces.size(); ++i) {
+        const StoreSurface& x = m.surfaces[i];
         if (x.frame != f.index) continue;
         if (pass.last ? x.resolve : x.name == "scratch colour") color = (int)i;
         if (pass.last ? x.name == "depth store" : x.name == "scratch depth") depth = (int)i;
       }
       const int width = f.rt.width(), height = f.rt.height();
       const int tiles_x = (width + ts - 1) / ts, tiles_y = (height + ts - 1) / ts;
-      auto add = [&](int surface, int y, int c, int tx, int ty, bool& start) {
-        for (const auto& piece : monitor->surfaces[(size_t)surface].pieces(y, c)) {
-          ExpectedBurst e;
-          e.addr = piece.first;
-          e.len = piece.second;
-          e.surface = surface;
-          e.pass = (int)pi;
-          e.tx = tx;
-          e.ty = ty;
-          e.y = y;
-          e.tile_start = start;
-          start = false;
-          out.push_back(e);
-        }
-      };
       for (int by = 0; by < (tiles_y + 1) / 2; ++by)
         for (int bx = 0; bx < (tiles_x + 3) / 4; ++bx)
           for (int k = 0; k < 8; ++k) {
-            const int tx = bx * 4 + k % 4, ty = by * 2 + k / 4;
-            if (tx >= tiles_x || ty >= tiles_y) continue;
-            bool start = true;
-            for (int row = 0; row < ts / 8; ++row) {
-              const int y0 = ty * ts + row * 8;
-              if (y0 >= height) break;
-              const int last_block = (std::min(width, (tx + 1) * ts) - 1 - tx * ts) / 8;
-              for (int block = 0; block <= last_block; ++block) {
-                const int x0 = tx * ts + block * 8;
-                for (int y = y0; y < std::min(height, y0 + 8); ++y) {
-                  if (!pass.last) add(color, y, x0 / 8, tx, ty, start);
-                  else if (block == last_block) add(color, y, tx, tx, ty, start);
-                  if (depth >= 0) add(depth, y, x0 / 8, tx, ty, start);
-                }
-              }
+            TileStore t;
+            t.pass = (int)pi;
+            t.tx = bx * 4 + k % 4;
+            t.ty = by * 2 + k / 4;
+            if (t.tx >= tiles_x || t.ty >= tiles_y) continue;
+            t.last = pass.last;
+            t.color = color;
+            t.depth = depth;
+            for (int row = 0; row < ts / 8; ++row)
+              for (int column = 0; column < ts / 8; ++column)
+                if (t.tx * ts + column * 8 < width && t.ty * ts + row * 8 < height) t.blocks.push_back({row, column});
+            // raster order gives the count, which is the same in any block order
+            for (size_t b = 0; b < t.blocks.size(); ++b) {
+              const bool resolve = b + 1 == t.blocks.size() || t.blocks[b + 1].first != t.blocks[b].first;
+              t.bursts += m.block_bursts(t, b, resolve).size();
             }
+            m.total += t.bursts;
+            m.tiles.push_back(t);
           }
-      monitor->pass_ranges.push_back({begin, out.size()});
+      m.pass_ranges.push_back({begin, m.total});
     }
   }
 
@@ -684,8 +769,9 @@ class StoreBench {
       env.error(strf("CNT_PRIMS grew by %u and CNT_PASSES by %u, the model counts %u and %u", prims, passes, c.prims,
                      c.passes));
     env.info("store monitor: " + monitor->summary());
-    if (!monitor->order_broken && monitor->next != monitor->expected.size())
-      env.error(strf("%zu of %zu store bursts issued", monitor->next, monitor->expected.size()));
+    if (!monitor->order_broken && monitor->next != monitor->total)
+      env.error(strf("%zu of %zu store bursts issued, stopped at %s", monitor->next, monitor->total,
+                     monitor->where().c_str()));
     if (monitor->shape_errors)
       env.error(strf("%llu write bursts of wrong shape", (unsigned long long)monitor->shape_errors));
   }
@@ -1140,10 +1226,9 @@ Scene layered_frame(StoreBench& b, TargetSetup& t, int format) {
 void check_after_abort(StoreBench& b, const OldBytes& old, const std::set<std::pair<int, int>>& exempt,
                        bool last_pass = true) {
   StoreMonitor& m = *b.monitor;
-  if (last_pass && !m.order_broken && !m.at_tile_boundary() && m.next > 0)
-    b.env.error("a started resolve store stopped short: the next burst in copy order would have been " +
-                m.describe(m.expected[m.next]));
-  b.env.info(strf("%zu of %zu store bursts of the frame issued in copy order", m.next, m.expected.size()));
+  if (last_pass && !m.order_broken && !m.at_tile_boundary())
+    b.env.error("a started resolve store stopped short at " + m.where());
+  b.env.info(strf("%zu of %zu store bursts of the frame issued in copy order", m.next, m.total));
   for (const auto& f : b.model->frames()) {
     std::set<std::pair<int, int>> written;
     const int color = whole_tiles(b, f.color, f.rt.width(), old.color.at(f.index), "colour surface", exempt, &written);
@@ -1573,14 +1658,20 @@ int test_many_faults(StoreBench& b) {
       b.be_axi->error_rules.push_back(rule);
     }
   };
+  const uint32_t fine_lo = b.build.fine_offset(), fine_hi = b.build.region_bytes();
+  b.monitor->fetch_filter = [=](uint64_t a) {
+    return (a >= kPassBase0 + fine_lo && a < kPassBase0 + fine_hi) || (a >= kPassBase1 + fine_lo && a < kPassBase1 + fine_hi);
+  };
   b.submit(s);
   if (!b.env.run_until([&] { return armed != 0; }, 8000000, "the resolve store of the chosen tile")) return b.env.finish();
   b.env.info(strf("errors armed at cycle %llu with %d quads at the shader, %llu of %llu stream beats taken",
                   (unsigned long long)armed, b.shader->outstanding_count(), (unsigned long long)b.stream->accepted(),
                   (unsigned long long)s.beats.size()));
+  // writes err for span clocks, fine reads until just before the first error returns
   b.env.ticks((uint64_t)span);
-  b.be_axi->error_rules.clear();
+  b.be_axi->error_rules.erase(b.be_axi->error_rules.begin());
   b.env.ticks((uint64_t)std::max(0, latency - span - 4));
+  b.be_axi->error_rules.clear();
   b.shader->mislabel_skip = 0;
   b.shader->mislabel_count = (int)b.env.args.num("tags", 4);
   b.env.ticks(3000);
