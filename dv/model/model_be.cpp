@@ -390,10 +390,7 @@ void Model::render_frame(Frame& frame) {
             for (int y = y0; y <= y1; ++y) {
               uint64_t lo = uint64_t(base) + uint64_t(y) * pitch + uint64_t(x0) * pixel_bytes;
               uint64_t hi = uint64_t(base) + uint64_t(y) * pitch + uint64_t(x1 + 1) * pixel_bytes;
-              if (lo < regs_.rt_win_base)
-                failing.push_back(uint32_t(lo));
-              else if (hi > regs_.rt_win_limit)
-                failing.push_back(uint32_t(std::max<uint64_t>(lo, regs_.rt_win_limit)));
+              if (lo < regs_.rt_win_base || hi > regs_.rt_win_limit) failing.push_back(uint32_t(lo));
             }
           };
           if (!pass.first) {

@@ -910,8 +910,6 @@ class StoreBench {
   int frame_base = 0;
 };
 
-// ------------------------------------------------------------ scene pieces
-
 // depth function, blending on a third of the draws
 void draw_state(Scene& s, Rng& rng) {
   const uint32_t depth = (uint32_t)rng.range(1, 7) | 8u | (rng.chance(0.8) ? 16u : 0u);
@@ -954,8 +952,6 @@ std::pair<int, int> tile_of(const StoreBench& b, const WriteBurst& w, int surfac
 int passes_of_frame(StoreBench& b, int frame) {
   return frame < (int)b.model->frames().size() ? (int)b.model->frames()[(size_t)frame].passes.size() : 0;
 }
-
-// ------------------------------------------------------------------ tests
 
 // the harness AXI monitor fails a burst that crosses 4 KB: a slave of its
 // own, driven from plain signals, takes one burst that ends on the boundary
@@ -1019,10 +1015,10 @@ int test_monitor_4k(StoreBench& b) {
   return b.env.finish();
 }
 
-// R3-2: a one-tile target with 3,000 triangles, so the first pass stores
-// samples and the last loads them, with write responses held back in long
-// spans; at the end every write response is held once the last resolve
-// burst is out, and frame done must wait for them
+// a one-tile target with 3,000 triangles, so the first pass stores samples
+// and the last loads them, with write responses held back in long spans; at
+// the end every response is held once the last resolve burst is out, and
+// frame done must wait for them
 int test_held_responses(StoreBench& b) {
   Rng& rng = b.env.scene_rng;
   const int format = (int)b.env.args.num("format", 0);
@@ -1083,7 +1079,7 @@ int test_held_responses(StoreBench& b) {
   return b.env.finish();
 }
 
-// R3-3: a 1000x600 target whose colour pitch and surface bases put tile rows
+// a 1000x600 target whose colour pitch and surface bases put tile rows
 // and sample rows across 4 KB boundaries, over two passes, so stores and
 // loads of both kinds meet the boundary
 int test_boundary(StoreBench& b) {
@@ -1122,8 +1118,8 @@ int test_boundary(StoreBench& b) {
   return b.env.finish();
 }
 
-// R3-5 at 16-pixel tiles, and any build: two-pass frames of RGBA16F with
-// the depth store, responses held back in spans, compared with the model
+// two-pass frames of RGBA16F with the depth store, at any tile size, with
+// responses held back in spans
 int test_two_pass(StoreBench& b) {
   Rng& rng = b.env.scene_rng;
   Scene s;
@@ -1250,9 +1246,9 @@ void check_after_abort(StoreBench& b, const OldBytes& old, const std::set<std::p
   }
 }
 
-// the first wb write bursts are failed to the memory, but their beats
-// are applied before the whole-tile checks, which ask whether every burst of
-// a started tile was issued
+// a burst answered with an error leaves memory as it was, so its beats are
+// kept and applied before the whole-tile checks, which ask whether every
+// burst of a started tile was issued
 void keep_failed_beats(StoreBench& b, std::vector<AxiWriteEvent>* failed) {
   b.be_axi->on_write = [failed](const AxiWriteEvent& ev) {
     if (ev.resp) failed->push_back(ev);
@@ -1265,10 +1261,10 @@ void apply_failed_beats(StoreBench& b, const std::vector<AxiWriteEvent>& failed)
       if ((ev.strb >> i) & 1u) b.mem.write8(ev.addr + (uint64_t)i, (uint8_t)(ev.data[i / 4] >> (8 * (i % 4))));
 }
 
-// R3-4: in the last pass of a frame, a fault once the first resolve store
-// has begun, then a shader response with a wrong tag in place of an
-// outstanding quad of that tile; order's time limit must retire it, the
-// block be idle within 2,000 cycles and the tile stored whole
+// in the last pass of a frame, a wrong shader tag once a tile's store has
+// begun while quads of that tile are at the shader, then a wrong tag in
+// place of one of those quads; order's time limit must retire it, the block
+// be idle within 2,000 cycles and the tile stored whole
 int test_abort_lost(StoreBench& b) {
   TargetSetup t;
   const Scene s = layered_frame(b, t, (int)b.env.args.num("format", 2));
@@ -1356,7 +1352,7 @@ int test_abort_lost(StoreBench& b) {
 
 // an abort while a resolve store is under way: with at=copy a fault from
 // the shader some clocks after the first burst of a tile, while its later
-// blocks are copied; with at=burst one at the second beat of a row burst.
+// blocks are copied; with at=burst one after the first beat of a row burst.
 // The fault is a wrong shader tag, a read error of pfetch, or with
 // source=store an error response to the burst itself
 int test_abort_store(StoreBench& b) {
@@ -1484,7 +1480,7 @@ int test_window_row(StoreBench& b) {
   const int ts = b.build.tile_size;
   const int tiles_x = (t.width + ts - 1) / ts, tiles_y = (t.height + ts - 1) / ts;
   if (tiles_x > 4 || tiles_y > 2) b.env.error("test scene: the target must fit in one block of tiles");
-  // the depth store lies below the colour surface, so only the last colour row reaches the cut
+  // the depth store lies below the colour surface, so only colour rows reach the cut
   t.depth_base = t.color_base - 0x01000000;
   Scene scene;
   scene.set_state(0, t.words());
@@ -1509,6 +1505,30 @@ int test_window_row(StoreBench& b) {
   b.new_model();
   const uint32_t window_addr =
       t.color_base + (uint32_t)(t.height - 1) * t.pitch() + (uint32_t)((tiles_x - 1) * ts * t.bytes());
+  // the model under the short window names the same address
+  {
+    md::Model narrow(b.build);
+    md::Registers r;
+    r.ring_size = b.ring_size;
+    r.pass_base[0] = kPassBase0;
+    r.pass_base[1] = kPassBase1;
+    r.bin_win_base = kBinWinBase;
+    r.bin_win_limit = kBinWinLimit;
+    r.rt_win_base = t.depth_base;
+    r.rt_win_limit = t.color_base + t.pitch() * (uint32_t)(t.height - 1) + (uint32_t)(t.width * t.bytes()) - 32;
+    r.context = kContext;
+    narrow.set_registers(r);
+    narrow.set_keep_requests(false);
+    narrow.run(scene.dwords, b.ring_tail, scene.beats);
+    narrow.render();
+    if (narrow.faults().empty() || narrow.faults()[0].code != 6 || narrow.faults()[0].addr != window_addr)
+      b.env.error(strf("the model under the short window gives %s, expected code 6 at 0x%08x",
+                       narrow.faults().empty() ? "no fault"
+                                               : strf("code %u at 0x%08x", narrow.faults()[0].code,
+                                                      narrow.faults()[0].addr)
+                                                     .c_str(),
+                       window_addr));
+  }
   // write bursts in flight when the fault is logged
   uint64_t last_aw = 0;
   b.monitor->on_burst = [&](const WriteBurst&, int) { last_aw = b.env.cycle; };
