@@ -140,10 +140,10 @@ Test plan
        among write-response errors), every fault held or counted lost
      - ``fault_top_wb_pair_*``
    * - tile stores against the burst rules of the specification: every
-       write burst's shape, strobes and 4 KB split, one write ID, the whole
-       run's store bursts in copy order, no load before the previous pass's
-       stores are answered; the harness's AXI monitor is itself checked to
-       fail a burst across 4 KB
+       write burst's shape, strobes and 4 KB split, one write ID, tiles in
+       copy order with each block's bursts in row order, no load before the
+       previous pass's stores are answered; the harness's AXI monitor is
+       itself checked to fail a burst across 4 KB
      - ``store_*`` (``dv/tests/tb_store.cpp``), ``store_monitor_4k``
    * - a one-tile target of 3,000 triangles over two passes with write
        responses held back, frame done checked against the last response
