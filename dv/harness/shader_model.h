@@ -59,6 +59,11 @@ class ShaderModel : public Component {
   // tag that is not outstanding, or never answer count requests
   int mislabel_skip = 0, mislabel_count = 0;
   int lose_skip = 0, lose_count = 0;
+  // a mislabelled response takes the place of its quad's own response, which
+  // is then never sent; only quads that pass the filter, when one is set, are
+  // mislabelled
+  bool mislabel_replaces = false;
+  std::function<bool(const ShaderRequest&)> mislabel_filter;
 
   // latency of a request in cycles; the default draws from [latency_min, latency_max]
   std::function<int(const ShaderRequest&)> latency_fn;
@@ -68,6 +73,12 @@ class ShaderModel : public Component {
   uint64_t requests = 0, responses = 0, covered_pixels = 0;
   uint64_t first_request = 0, last_request = 0;
   int outstanding_count() const { return (int)outstanding_.size(); }
+  // outstanding quads that will be answered and pass the filter
+  int answerable_count(const std::function<bool(const ShaderRequest&)>& filter) const {
+    int n = 0;
+    for (const auto& kv : outstanding_) n += !kv.second.lost && filter(kv.second.req) ? 1 : 0;
+    return n;
+  }
   // outstanding quads that will be answered (lost ones excluded)
   int answerable_count() const {
     int n = 0;
@@ -94,6 +105,7 @@ class ShaderModel : public Component {
   struct Slot {
     bool valid = false;
     uint32_t tag = 0;
+    uint32_t own_tag = 0;
     bool mislabel = false;
     ShaderOutput out{};
   };
