@@ -280,16 +280,19 @@ inline void random_clipped_triangle(Rng& rng, int width, int height, model::Beat
   }
 }
 
-// a draw of any topology with restarts, in which about clip_share of the
-// vertices need the clipper; POINT_SIZE is drawn anew for points and lines
-inline void random_mixed_draw(Scene& s, Rng& rng, const TargetSetup& t, int vertices, double clip_share) {
+// beats of a draw of any topology with restarts, in which about clip_share
+// of the vertices need the clipper; POINT_SIZE is drawn anew for points and
+// lines. Returns the topology.
+inline int random_mixed_beats(Scene& s, Rng& rng, const TargetSetup& t, int vertices, double clip_share,
+                              std::vector<model::Beat>* out) {
   const int topology = (int)rng.range(0, 5);
   if (topology >= kPointList) {
     const uint32_t size = (uint32_t)rng.range(0x100, rng.chance(0.8) ? 0x800 : 0x4000);
     const uint32_t width = rng.chance(0.2) ? 0u : (uint32_t)rng.range(0x100, rng.chance(0.8) ? 0x600 : 0x4000);
     s.set_word(7, size | (width << 16));
   }
-  std::vector<model::Beat> beats;
+  std::vector<model::Beat>& beats = *out;
+  beats.clear();
   double cx = rng.uniform(0, t.width), cy = rng.uniform(0, t.height);
   const double spread = rng.uniform(3.0, 120.0);
   for (int i = 0; i < vertices; ++i) {
@@ -315,6 +318,29 @@ inline void random_mixed_draw(Scene& s, Rng& rng, const TargetSetup& t, int vert
                         : clip_vertex(px, py, rng.uniform(0.05, 0.95), rng.uniform(0.5, 3.0), t.width, t.height));
   }
   if (beats.empty() || beats.back().restart) beats.push_back(clip_vertex(cx, cy, 0.5, 1.0, t.width, t.height));
+  return topology;
+}
+
+// beats of one draw of the random geometry scenes: three draws in ten are
+// triangle lists in which every triangle needs the clipper, the others any
+// topology with 12% of the vertices clipped. Returns the topology.
+inline int random_geometry_beats(Scene& s, Rng& rng, const TargetSetup& t, int vertices,
+                                 std::vector<model::Beat>* out) {
+  if (rng.chance(0.3)) {
+    out->clear();
+    for (int i = 0; i < vertices / 3 + 1; ++i) {
+      model::Beat tri[3];
+      random_clipped_triangle(rng, t.width, t.height, tri);
+      out->insert(out->end(), tri, tri + 3);
+    }
+    return kTriList;
+  }
+  return random_mixed_beats(s, rng, t, vertices, 0.12, out);
+}
+
+inline void random_geometry_draw(Scene& s, Rng& rng, const TargetSetup& t, int vertices) {
+  std::vector<model::Beat> beats;
+  const int topology = random_geometry_beats(s, rng, t, vertices, &beats);
   s.draw(topology, beats);
 }
 

@@ -799,17 +799,7 @@ int test_geom_mix(FeBench& b) {
       if (rng.chance(0.15)) s.set_word(0, (uint32_t)rng.range(0, 2) | (rng.chance(0.5) ? 4u : 0u));
       if (rng.chance(0.3)) s.set_word(1, (uint32_t)rng.range(0, 7) | ((uint32_t)rng.range(0, 3) << 3));
       const int n = (int)rng.range(3, 90);
-      if (rng.chance(0.3)) {
-        std::vector<md::Beat> list;
-        for (int i = 0; i < n / 3 + 1; ++i) {
-          md::Beat tri[3];
-          random_clipped_triangle(rng, t.width, t.height, tri);
-          list.insert(list.end(), tri, tri + 3);
-        }
-        s.draw(kTriList, list);
-      } else {
-        random_mixed_draw(s, rng, t, n, 0.12);
-      }
+      random_geometry_draw(s, rng, t, n);
       made += n;
     }
     s.end_frame();

@@ -773,17 +773,7 @@ int test_random(GeomBench& b) {
     while (made < vertices) {
       random_draw_state(s, rng);
       const int n = (int)rng.range(3, 60);
-      if (rng.chance(0.3)) {
-        std::vector<md::Beat> list;
-        for (int i = 0; i < n / 3 + 1; ++i) {
-          md::Beat tri[3];
-          random_clipped_triangle(rng, t.width, t.height, tri);
-          list.insert(list.end(), tri, tri + 3);
-        }
-        s.draw(kTriList, list);
-      } else {
-        random_mixed_draw(s, rng, t, n, 0.12);
-      }
+      random_geometry_draw(s, rng, t, n);
       made += n;
     }
     s.end_frame();
