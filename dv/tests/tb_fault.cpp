@@ -3044,7 +3044,7 @@ uint32_t valid_word(Rng& rng, int word, const TargetSetup& t) {
     case 7: return (uint32_t)rng.range(0x100, 0x4000);
     default: {
       const std::vector<uint32_t> w = t.words();
-      if (word >= 8 && word <= 11 && rng.chance(0.2)) {
+      if (word >= 8 && word <= 11 && rng.chance(0.1)) {
         const uint32_t specials[] = {0x00000001u, 0x80000000u, 0x7f7fffffu, 0xc1200000u, 0x3a800000u, 0};
         return specials[rng.range(0, 5)];
       }
@@ -3061,6 +3061,8 @@ uint32_t special_float(Rng& rng) {
   return v[rng.range(0, (int64_t)(sizeof(v) / sizeof(v[0])) - 1)];
 }
 
+const double kWildVertices = 0.05;
+
 md::Beat fuzz_vertex(Rng& rng, const TargetSetup& t) {
   md::Beat b;
   if (rng.chance(0.85)) {
@@ -3074,30 +3076,6 @@ md::Beat fuzz_vertex(Rng& rng, const TargetSetup& t) {
     for (int i = 0; i < n; ++i) *c[rng.range(0, 3)] = special_float(rng);
   }
   return b;
-}
-
-// draws near each other, so that triangles are small and mostly valid
-std::vector<md::Beat> fuzz_beats(Rng& rng, const TargetSetup& t, int count) {
-  std::vector<md::Beat> v;
-  double cx = rng.uniform(0, t.width), cy = rng.uniform(0, t.height);
-  const double size = rng.chance(0.1) ? rng.uniform(100, 2000) : rng.uniform(2, 80);
-  for (int i = 0; i < count; ++i) {
-    if (rng.chance(0.03)) {
-      v.push_back(restart_beat());
-      continue;
-    }
-    if (rng.chance(0.9)) {
-      const double px = cx + rng.uniform(-size, size), py = cy + rng.uniform(-size, size);
-      v.push_back(clip_vertex(px, py, rng.uniform(0.02, 0.98), rng.uniform(0.6, 2.5), t.width, t.height));
-      if (rng.chance(0.2)) {
-        cx = rng.uniform(0, t.width);
-        cy = rng.uniform(0, t.height);
-      }
-    } else {
-      v.push_back(fuzz_vertex(rng, t));
-    }
-  }
-  return v;
 }
 
 struct FuzzStream {
@@ -3145,10 +3123,13 @@ FuzzStream make_stream(uint64_t seed, int index, bool top_level) {
   for (int i = 0; i < packets && !truncated; ++i) {
     const double r = rng.uniform();
     if (r < 0.45) {
-      const double tr = rng.uniform();
-      const int topology = tr < 0.5 ? 0 : tr < 0.7 ? 1 : tr < 0.85 ? 2 : (int)rng.range(3, 5);
-      const int count = (int)rng.range(1, 60);
-      std::vector<md::Beat> beats = fuzz_beats(rng, t, count);
+      // the random geometry scenes' draws, with a few vertices anywhere or
+      // holding NaN, infinity, denormal or extreme values
+      std::vector<md::Beat> beats;
+      const int topology = random_geometry_beats(s, rng, t, (int)rng.range(1, 60), &beats);
+      for (auto& x : beats)
+        if (!x.restart && rng.chance(kWildVertices)) x = fuzz_vertex(rng, t);
+      const int count = (int)beats.size();
       for (auto& x : beats) x.last = false;
       beats.back().last = true;
       if (rng.chance(0.035) && count > 1) {
@@ -3574,6 +3555,177 @@ int test_fuzz(FaultBench& b) {
   return b.env.finish();
 }
 
+// assembled primitives of a scene by topology and by the planes that send
+// them to the clipper, classified with the model's vertex transform under the
+// state words set so far. A stream is followed up to the first packet or draw
+// that would fault.
+struct GeometryShare {
+  uint64_t prims = 0;
+  uint64_t points = 0;
+  uint64_t lines = 0;
+  uint64_t bad = 0;
+  uint64_t culled = 0;
+  uint64_t clipped = 0;
+  uint64_t near = 0;
+  uint64_t far = 0;
+  uint64_t w_plane = 0;
+  uint64_t guard = 0;
+  int scenes = 0;
+  int cut = 0;
+
+  void primitive(int topology, const std::vector<md::Model::VertexResult>& corners) {
+    const bool small = topology >= kPointList;
+    const int32_t narrow_lo = -(1 << 20) + (1 << 14), narrow_hi = (1 << 20) - (1 << 14) - 1;
+    bool any_bad = false, outside = false;
+    uint32_t all = 0x7f, any = 0;
+    for (const auto& v : corners) {
+      any_bad = any_bad || v.bad;
+      all &= v.outcode;
+      any |= v.outcode;
+      const bool narrow = v.screen.x < narrow_lo || v.screen.x > narrow_hi || v.screen.y < narrow_lo ||
+                          v.screen.y > narrow_hi;
+      outside = outside || (v.outside_guard && !(v.outcode & 64)) || (small && narrow);
+    }
+    ++prims;
+    points += topology == kPointList;
+    lines += topology == kLineList || topology == kLineStrip;
+    if (any_bad) {
+      ++bad;
+    } else if (all) {
+      ++culled;
+    } else if ((any & (16 | 32 | 64)) || outside) {
+      ++clipped;
+      near += (any & 16) != 0;
+      far += (any & 32) != 0;
+      w_plane += (any & 64) != 0;
+      guard += outside;
+    }
+  }
+
+  void add(const md::Build& build, const Scene& s) {
+    ++scenes;
+    md::Model m(build);
+    size_t start = 0, beat = 0;
+    for (const size_t end : s.packet_ends) {
+      const std::vector<uint32_t> p(s.dwords.begin() + (ptrdiff_t)start, s.dwords.begin() + (ptrdiff_t)end);
+      const uint32_t offset = (uint32_t)start * 4;
+      start = end;
+      const uint32_t op = p[0] & 0xffu;
+      if ((op == 0 && (p[0] >> 24) == 0) || p[0] == 0x03u) continue;
+      if (op == 1) {
+        if (m.run(p, offset, {})) continue;
+        ++cut;
+        return;
+      }
+      const int topology = (int)((p[0] >> 8) & 0xffu);
+      if (op != 2 || p.size() != 2 || (p[0] >> 16) != 0 || topology > kLineStrip || p[1] == 0 ||
+          beat + p[1] > s.beats.size()) {
+        ++cut;
+        return;
+      }
+      const size_t last = beat + p[1] - 1;
+      std::vector<md::Model::VertexResult> v;
+      for (; beat <= last; ++beat) {
+        const md::Beat& x = s.beats[beat];
+        if (x.last != (beat == last)) {
+          ++cut;
+          return;
+        }
+        if (x.restart) {
+          v.clear();
+          continue;
+        }
+        v.push_back(m.transform(x));
+        const size_t n = v.size();
+        if ((topology == kTriList && n % 3 == 0) || ((topology == kTriStrip || topology == kTriFan) && n >= 3))
+          primitive(topology, {topology == kTriFan ? v[0] : v[n - 3], v[n - 2], v[n - 1]});
+        else if (topology == kPointList)
+          primitive(topology, {v[n - 1]});
+        else if ((topology == kLineList && n % 2 == 0) || (topology == kLineStrip && n >= 2))
+          primitive(topology, {v[n - 2], v[n - 1]});
+      }
+    }
+  }
+
+  static std::string share(uint64_t part, uint64_t whole) {
+    return strf("%.1f%%", whole ? 100.0 * (double)part / (double)whole : 0.0);
+  }
+  std::string text() const {
+    return strf("%llu primitives: %s points, %s lines, %s to the clipper (near %s, far %s, w plane %s, guard band "
+                "%s), %s NaN or infinite, %s culled",
+                (unsigned long long)prims, share(points, prims).c_str(), share(lines, prims).c_str(),
+                share(clipped, prims).c_str(), share(near, prims).c_str(), share(far, prims).c_str(),
+                share(w_plane, prims).c_str(), share(guard, prims).c_str(), share(bad, prims).c_str(),
+                share(culled, prims).c_str());
+  }
+};
+
+// the fuzzed streams of the fuzz tests of this bench's level against scenes
+// made as the random geometry tests make them (geom_random at the top level,
+// fe_geom_mix on the front end). Each share of points, lines and clipped
+// primitives must lie within a fifth of the geometry scenes' share.
+int test_share(FaultBench& b) {
+  const bool top = CHD_FAULT_TOP != 0;
+  GeometryShare fuzz, geometry;
+  const std::string seeds = b.env.args.str("seeds", top ? "10001-12000,15001-15200,16001-16200" : "1-2000,5001-5300");
+  int index = 0;
+  for (size_t at = 0; at < seeds.size();) {
+    size_t comma = seeds.find(',', at);
+    if (comma == std::string::npos) comma = seeds.size();
+    const std::string range = seeds.substr(at, comma - at);
+    at = comma + 1;
+    const size_t dash = range.find('-');
+    const uint64_t lo = std::strtoull(range.c_str(), nullptr, 10);
+    const uint64_t hi = dash == std::string::npos ? lo : std::strtoull(range.c_str() + dash + 1, nullptr, 10);
+    if (lo == 0 || hi < lo) {
+      b.env.error("bad +seeds range '" + range + "'");
+      return b.env.finish();
+    }
+    for (uint64_t seed = lo; seed <= hi; ++seed) fuzz.add(b.build, make_stream(seed, index++, top).scene);
+  }
+
+  Rng& rng = b.env.scene_rng;
+  const int scenes = (int)b.env.args.num("scenes", 200);
+  for (int i = 0; i < scenes; ++i) {
+    TargetSetup t;
+    if (top) {
+      t.width = (int)rng.range(40, 256);
+      t.height = (int)rng.range(30, 200);
+    } else if (i % 3 == 1) {
+      t.width = (int)rng.range(200, 2048);
+      t.height = (int)rng.range(200, 2048);
+    }
+    Scene s;
+    s.set_state(0, t.words());
+    for (int made = 0; made < 450;) {
+      const int n = (int)rng.range(3, top ? 60 : 90);
+      random_geometry_draw(s, rng, t, n);
+      made += n;
+    }
+    s.end_frame();
+    geometry.add(b.build, s);
+  }
+
+  b.env.figure("share_fuzz", strf("%d streams (%d followed to a fault), %s", fuzz.scenes, fuzz.cut,
+                                   fuzz.text().c_str()));
+  b.env.figure("share_geometry", strf("%d scenes (%d cut short), %s", geometry.scenes, geometry.cut,
+                                       geometry.text().c_str()));
+  if (geometry.cut) b.env.error("a geometry scene holds a packet that faults");
+  const std::tuple<const char*, uint64_t, uint64_t> shares[] = {
+      {"points", fuzz.points, geometry.points},   {"lines", fuzz.lines, geometry.lines},
+      {"clipped", fuzz.clipped, geometry.clipped}, {"near", fuzz.near, geometry.near},
+      {"far", fuzz.far, geometry.far},            {"w plane", fuzz.w_plane, geometry.w_plane},
+      {"guard band", fuzz.guard, geometry.guard}};
+  for (const auto& x : shares) {
+    const double mine = (double)std::get<1>(x) / (double)std::max<uint64_t>(fuzz.prims, 1);
+    const double theirs = (double)std::get<2>(x) / (double)std::max<uint64_t>(geometry.prims, 1);
+    if (!(mine >= 0.8 * theirs && mine <= 1.25 * theirs) || theirs == 0.0)
+      b.env.error(strf("%s: %.2f%% of the fuzzed primitives against %.2f%% of the geometry scenes'", std::get<0>(x),
+                       100.0 * mine, 100.0 * theirs));
+  }
+  return b.env.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -3585,6 +3737,7 @@ int main(int argc, char** argv) {
   env.reset(10);
   if (env.test == "regs") return test_regs(bench);
   if (env.test == "fuzz") return test_fuzz(bench);
+  if (env.test == "share") return test_share(bench);
   bench.program();
   if (env.test == "frames") return test_frames(bench);
   if (env.test == "illegal_opcode") return test_illegal_opcode(bench);
