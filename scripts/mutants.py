@@ -177,16 +177,22 @@ def draw(args):
     taken = {(row[2], row[5]) for row in rows}
     pool = [c for c in candidates() if (c[0], c[3].strip()) not in taken]
     tests = dict(pair.split("=", 1) for pair in args.test)
+    # the kinds are drawn so that the table ends half control, half data
+    control = sum(1 for row in rows if row[4] == "control")
+    wanted = {"control": min(args.count, max(0, (len(rows) + args.count + 1) // 2 - control))}
+    wanted["data"] = args.count - wanted["control"]
     picked = []
     for kind in ("control", "data"):
         group = [c for c in pool if c[2] == kind]
-        picked += shuffled(group, args.seed + kind, args.count // 2)
+        picked += shuffled(group, args.seed + kind, wanted[kind])
     os.makedirs(os.path.dirname(os.path.abspath(args.table)), exist_ok=True)
     new_table = not os.path.exists(args.table)
     with open(args.table, "a") as handle:
         if new_table:
             handle.write(HEADER)
-        for index, (rel, number, kind, text) in enumerate(picked, len(rows) + 1):
+        # ids of rows that left the table are not given again
+        first = max([int(row[0]) for row in rows if row[0].isdigit()] + [0]) + 1
+        for index, (rel, number, kind, text) in enumerate(picked, first):
             unit = unit_of(rel)
             mutated = mutate(text, index)
             with open(os.path.join(ROOT, rel)) as source:
