@@ -9,13 +9,14 @@ through scripts/run_tests.py. A test failure (check, assertion or cycle
 watchdog) kills the mutant. A build error, a wall-clock time-out, a line that
 is not found or a test that fails without the mutant does not.
 
-A row's line is found by its old text in its file. Where that text occurs more
-than once, the row's last column holds the nearest line above it that occurs
-once, and the row's line is the first one with the old text after it. A row
-whose text is not found exactly once fails. A row whose test is "waived" is
-not run; its reason is given in doc/verification.rst. A row whose test is
-"eqy:CONFIG" is not simulated: eqy compares the tree (gold) with the mutated
-copy (gate), and the row passes only when eqy proves every partition.
+A row's line is found by its old text in its file, as written or else with
+runs of white space taken as one space. Where that text occurs more than once,
+the row's last column holds the nearest line above it that occurs once, and
+the row's line is the first one with the old text after it. A row whose text
+is not found exactly once fails. A row whose test is "waived" is not run; its
+reason is given in doc/verification.rst. A row whose test is "eqy:CONFIG" is
+not simulated: eqy compares the tree (gold) with the mutated copy (gate), and
+the row passes only when eqy proves every partition.
 """
 import argparse
 import os
@@ -139,21 +140,32 @@ def read_table(path):
     return rows
 
 
+def squeeze(text):
+    return " ".join(text.split())
+
+
 def locate(lines, row):
-    """Index of the row's line in lines, or None and the reason."""
+    """Index of the row's line in lines, or None and the reason. The text is
+    compared as written first, and then with runs of white space as one space,
+    so that a line that was only realigned is still found."""
     old, anchor = row[5], row[8]
-    found = [index for index, text in enumerate(lines) if text.strip() == old]
-    if anchor == "-":
-        if len(found) != 1:
-            return None, "old text found %d times in %s" % (len(found), row[2])
-        return found[0], ""
-    anchors = [index for index, text in enumerate(lines) if text.strip() == anchor]
-    if len(anchors) != 1:
-        return None, "anchor line found %d times in %s" % (len(anchors), row[2])
-    after = [index for index in found if index > anchors[0]]
-    if not after:
-        return None, "old text not found after its anchor line in %s" % row[2]
-    return after[0], ""
+    problem = ""
+    for same in (lambda a, b: a.strip() == b, lambda a, b: squeeze(a) == squeeze(b)):
+        found = [index for index, text in enumerate(lines) if same(text, old)]
+        if anchor == "-":
+            if len(found) == 1:
+                return found[0], ""
+            problem = problem or "old text found %d times in %s" % (len(found), row[2])
+            continue
+        anchors = [index for index, text in enumerate(lines) if same(text, anchor)]
+        if len(anchors) != 1:
+            problem = problem or "anchor line found %d times in %s" % (len(anchors), row[2])
+            continue
+        after = [index for index in found if index > anchors[0]]
+        if after:
+            return after[0], ""
+        problem = problem or "old text not found after its anchor line in %s" % row[2]
+    return None, problem
 
 
 def anchor_of(lines, number):
@@ -379,7 +391,11 @@ def run(args):
                 index, problem = locate(lines, row)
                 if index is None:
                     return "LOST", problem, 0.0
-                lines[index] = lines[index].replace(row[5], row[6], 1)
+                line = lines[index]
+                if row[5] in line:
+                    lines[index] = line.replace(row[5], row[6], 1)
+                else:
+                    lines[index] = line[:len(line) - len(line.lstrip())] + squeeze(row[6])
                 with open(path, "w") as handle:
                     handle.write("\n".join(lines))
             if test.startswith(EQY):
