@@ -143,8 +143,10 @@ Test plan
        refused while fetching is enabled
      - ``fe_fault_mask_write``, ``fe_fault_record_write``,
        ``fe_fault_ring_read``, ``fe_regs``
-   * - 2,000 fuzzed command and vertex streams
-     - ``fault_fe_fuzz_1`` to ``_10``, ``fault_top_fuzz_*``
+   * - 2,000 fuzzed command and vertex streams, with the random geometry
+       scenes' share of clipped primitives, points and lines
+     - ``fault_fe_fuzz_1`` to ``_10``, ``fault_top_fuzz_*``,
+       ``fault_fe_geometry_share``, ``fault_top_geometry_share``
    * - triangles through the near plane, the far plane, behind the eye, at w
        close to zero and past the guard band, in lists, strips and fans with
        restarts
@@ -163,6 +165,18 @@ Test plan
    * - binner and back-end rates
      - ``fe_binner_rate``, ``top_rate_rgba8``, ``top_rate_rgba16f``,
        ``top_q1_rate``
+
+The fuzzed streams mix valid and broken packets, state words in and out of
+range, bus errors and register accesses. Their draws are made by the
+generator of the random geometry scenes (``random_geometry_beats`` in
+``dv/harness/scene.h``), and one vertex in twenty is then replaced by one
+anywhere around the target or one holding a NaN, an infinity, a denormal or
+an extreme value. ``fault_fe_geometry_share`` and ``fault_top_geometry_share``
+classify each primitive of the fuzz tests' streams, up to the first packet
+that faults, and of 200 geometry scenes with the model's vertex transform.
+They fail when the fuzzed share of points, of lines, of primitives sent to
+the clipper, or of those cut by the near, far, w or guard-band planes is off
+the geometry scenes' share by more than a fifth.
 
 Unit benches cover the units that are hardest to reach from the ports:
 the FP32 and FP16 blocks (``fp``, ``hp``, exhaustive over FP16 inputs),
