@@ -11,16 +11,24 @@ module chd_wb_store_checker #(
     input logic [3:0] tag_valid,
     input logic [3:0] response,
     input logic row_start,
-    input logic alloc_next,
-    input logic [1:0] allocated,
-    input logic [1:0] full,
+    input logic [1:0] alloc_next,
+    input logic [3:0] allocated,
+    input logic [3:0] full,
     input logic drop,
     input logic emit,
-    input logic beat_valid,
-    input logic beat_ready,
-    input logic beat_first,
-    input logic [1:0] done_now,
-    input logic done_wait
+    input logic stall,
+    input logic unit_start,
+    input logic need_chunk,
+    input logic use_table,
+    input logic push,
+    input logic tile_row,
+    input logic need_pair,
+    input logic [31:0] chunk_free,
+    input logic [4:0] chunk_now,
+    input logic [31:0] chunk_release,
+    input logic [5:0] chunk_credit,
+    input logic [3:0] done_now,
+    input logic [3:0] done_held
 );
   /* verilator lint_on UNUSEDPARAM */
 
@@ -34,17 +42,35 @@ module chd_wb_store_checker #(
   a_full_allocated :
   assert property (@(posedge clk) disable iff (!rst_n) (full & ~allocated) == 0);
 
-  // bursts are dropped only in an abort and only at their start
+  // rows are dropped only in an abort and only at their start
   a_drop_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) drop |-> fe_abort && beat_first);
-  a_emit :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> beat_valid && beat_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) drop |-> fe_abort && unit_start);
+  a_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> !stall);
 
-  // a finished block held back a cycle meets no other
-  a_done_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) done_wait |-> done_now == 0);
+  // a chunk is taken only while free and returned only while taken
+  a_chunk_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) emit && need_chunk |-> chunk_free[chunk_now] &&
+    (!need_pair || (!chunk_now[0] && chunk_free[chunk_now+1])));
+  a_chunk_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) (chunk_release & chunk_free) == 0);
+  a_table_chunk :
+  assert property (@(posedge clk) disable iff (!rst_n) emit && unit_start && use_table |->
+    !chunk_free[chunk_now]);
+  // the credit never counts more chunks than are free
+  a_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_credit <= 6'($countones(chunk_free)));
+    c_chunk_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) stall);
+  c_table_push :
+  cover property (@(posedge clk) disable iff (!rst_n) push && use_table);
+
+  // a finished block waiting for its report is reported before its staging
+  // buffer finishes another
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (done_now & done_held) == 0);
   c_done_both :
-  cover property (@(posedge clk) disable iff (!rst_n) done_now == 2'b11);
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(done_now) > 1);
 
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) drop);
