@@ -22,9 +22,6 @@ module chd_rast_quad (
     prim_gx3,
     prim_gy,
     prim_gy3,
-    prim_so,
-    prim_pc,
-    prim_do,
     prim_rarea,
     prim_box,
     prim_clip,
@@ -78,8 +75,8 @@ module chd_rast_quad (
   localparam SLOT_W = (LANES > 1) ? 1 : 2;
   localparam LAST_STAGE = 9;
   localparam TAIL_STAGES = LAST_STAGE - 4;
-  localparam LANE_TAIL_W = QUAD_COVERAGE_W + QUAD_DEPTHS_W + CENTERS + 2 * QUAD_COORD_W;
-  localparam COMMON_TAIL_W = 2 + PRIM_ID_W + SR_USED_W + 64 + 1 + 1;
+  localparam LANE_TAIL_W = QUAD_COVERAGE_W + QUAD_DEPTHS_W + 2 * QUAD_COORD_W;
+  localparam COMMON_TAIL_W = 2 + PRIM_ID_W + SR_USED_W + 64 + 1;
 
   input wire clk;
   input wire rst_n;
@@ -108,9 +105,6 @@ module chd_rast_quad (
   input wire [GX3_W-1:0] prim_gx3;
   input wire [GX_W-1:0] prim_gy;
   input wire [GX3_W-1:0] prim_gy3;
-  input wire [3*POINTS*SO_W-1:0] prim_so;
-  input wire [CENTERS*SO_W-1:0] prim_pc;
-  input wire [POINTS*DO_W-1:0] prim_do;
   input wire [FP32_W-1:0] prim_rarea;
   input wire [BOX_W-1:0] prim_box;
   input wire [2*CLIP_W-1:0] prim_clip;
@@ -245,9 +239,6 @@ module chd_rast_quad (
   reg [3*EDGE_ACC_W-1:0] qx_s1[0:LANES-1];
   reg [DEPTH_ACC_W-1:0] d_row_s1;
   reg [DEPTH_ACC_W-1:0] gqx_s1[0:LANES-1];
-  reg [3*POINTS*SO_W-1:0] so_s1;
-  reg [CENTERS*SO_W-1:0] pc_s1;
-  reg [POINTS*DO_W-1:0] do_s1;
   reg [2*CLIP_W-1:0] clip_s1;
   reg [FP32_W-1:0] rarea_s1;
   reg [PRIM_ID_W-1:0] id_s1;
@@ -279,9 +270,6 @@ module chd_rast_quad (
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         gqx_s1[lane] <= depth_step(lane_col[2*lane+:2], prim_gx, prim_gx3);
       end
-      so_s1          <= prim_so;
-      pc_s1          <= prim_pc;
-      do_s1          <= prim_do;
       clip_s1        <= prim_clip;
       rarea_s1       <= prim_rarea;
       id_s1          <= prim_id;
@@ -290,6 +278,32 @@ module chd_rast_quad (
       late_s1        <= prim_late;
     end
   end
+
+  // point, centre and depth offsets of the primitive, ready with stage 2
+  wire [3*POINTS*SO_W-1:0] so_s2;
+  wire [ CENTERS*SO_W-1:0] pc_s2;
+  wire [  POINTS*DO_W-1:0] do_s2;
+
+  chd_rast_offsets #(
+      .TILE_SIZE      (TILE_SIZE),
+      .PASS_PRIMS     (PASS_PRIMS),
+      .SAMPLES        (SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) u_offsets (
+      .clk     (clk),
+      .en      (en),
+      .prim_a  (prim_a),
+      .prim_a3 (prim_a3),
+      .prim_b  (prim_b),
+      .prim_b3 (prim_b3),
+      .prim_gx (prim_gx),
+      .prim_gx3(prim_gx3),
+      .prim_gy (prim_gy),
+      .prim_gy3(prim_gy3),
+      .out_so  (so_s2),
+      .out_pc  (pc_s2),
+      .out_do  (do_s2)
+  );
 
   // stage 2: quad origins
   reg [1:0] kind_s2;
@@ -301,9 +315,6 @@ module chd_rast_quad (
   reg [2*LANES-1:0] col_s2;
   reg [3*EDGE_ACC_W-1:0] nq_s2[0:LANES-1];
   reg [DEPTH_ACC_W-1:0] dq_s2[0:LANES-1];
-  reg [3*POINTS*SO_W-1:0] so_s2;
-  reg [CENTERS*SO_W-1:0] pc_s2;
-  reg [POINTS*DO_W-1:0] do_s2;
   reg [2*CLIP_W-1:0] clip_s2;
   reg [FP32_W-1:0] rarea_s2;
   reg [PRIM_ID_W-1:0] id_s2;
@@ -329,9 +340,6 @@ module chd_rast_quad (
         end
         dq_s2[lane_1] <= d_row_s1 + gqx_s1[lane_1];
       end
-      so_s2          <= so_s1;
-      pc_s2          <= pc_s1;
-      do_s2          <= do_s1;
       clip_s2        <= clip_s1;
       rarea_s2       <= rarea_s1;
       id_s2          <= id_s1;
@@ -444,10 +452,9 @@ module chd_rast_quad (
     end
   end
 
-  // stage 4: coverage, clamped depths, zero edge values
+  // stage 4: coverage and clamped depths
   wire [LANES*QUAD_COVERAGE_W-1:0] coverage_next;
-  wire [LANES*QUAD_DEPTHS_W-1:0] depth_next;
-  wire [LANES*CENTERS-1:0] zero_next;
+  wire [  LANES*QUAD_DEPTHS_W-1:0] depth_next;
 
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_cover
@@ -472,64 +479,34 @@ module chd_rast_quad (
           assign depth_next[l*QUAD_DEPTHS_W+DEPTH_W*k+:DEPTH_W] = {DEPTH_W{1'b0}};
         end
       end
-      for (k = 0; k < CENTERS; k = k + 1) begin : g_zero
-        assign zero_next[l*CENTERS+k] =
-            (center_s3[(l*CENTERS+k)*EDGE_ACC_W+:EDGE_ACC_W] == {EDGE_ACC_W{1'b0}});
-      end
     end
   endgenerate
 
   reg [LANES*QUAD_COVERAGE_W-1:0] coverage_s4;
-  reg [LANES*QUAD_DEPTHS_W-1:0] depth_s4;
-  reg [LANES*CENTERS-1:0] zero_s4;
+  reg [  LANES*QUAD_DEPTHS_W-1:0] depth_s4;
 
   always @(posedge clk) begin
     if (en) begin
       coverage_s4 <= coverage_next;
       depth_s4    <= depth_next;
-      zero_s4     <= zero_next;
     end
   end
 
-  // stages 4 to 9: barycentrics, fmul(i2f(N), |rarea|) with the sign of a zero fixed after
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the face sign goes round the multiplier
-  wire [FP32_W-1:0] rarea_s6;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [FP32_W-1:0] center_f_s6[0:LANES*CENTERS-1];
-  wire [FP32_W-1:0] bary_s9[0:LANES*CENTERS-1];
+  // stages 4 to 9: barycentrics
+  wire [LANES*QUAD_BARY_W-1:0] bary_s9;
 
-  chd_rast_delay #(
-      .WIDTH(FP32_W),
-      .DEPTH(FP_I2F_LATENCY)
-  ) u_rarea_s6 (
-      .clk(clk),
-      .en (en),
-      .in (rarea_s3),
-      .out(rarea_s6)
+  chd_rast_bary #(
+      .TILE_SIZE      (TILE_SIZE),
+      .PASS_PRIMS     (PASS_PRIMS),
+      .SAMPLES        (SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) u_bary (
+      .clk      (clk),
+      .en       (en),
+      .in_center(center_s3),
+      .in_rarea (rarea_s3),
+      .out_bary (bary_s9)
   );
-
-  genvar c;
-  generate
-    for (c = 0; c < LANES * CENTERS; c = c + 1) begin : g_center
-      chd_fp_i2f #(
-          .IN_W(EDGE_ACC_W)
-      ) u_i2f (
-          .clk  (clk),
-          .en   (en),
-          .value(center_s3[c*EDGE_ACC_W+:EDGE_ACC_W]),
-          .y    (center_f_s6[c])
-      );
-
-      chd_fp_mul u_mul (
-          .clk(clk),
-          .en (en),
-          .a  (center_f_s6[c]),
-          .b  ({1'b0, rarea_s6[FP32_W-2:0]}),
-          .y  (bary_s9[c])
-      );
-    end
-  endgenerate
 
   // fields carried to the last stage
   wire [LANES*LANE_TAIL_W-1:0] lane_tail_s9;
@@ -540,7 +517,6 @@ module chd_rast_quad (
   reg [SR_USED_W-1:0] state_s4;
   reg [63:0] blend_const_s4;
   reg late_s4;
-  reg negative_s4;
   reg [2*LANES*QUAD_COORD_W-1:0] position_s4;
 
   always @(posedge clk) begin
@@ -550,7 +526,6 @@ module chd_rast_quad (
       state_s4       <= state_s3;
       blend_const_s4 <= blend_const_s3;
       late_s4        <= late_s3;
-      negative_s4    <= rarea_s3[FP32_W-1];
       position_s4    <= position_s3;
     end
   end
@@ -560,7 +535,6 @@ module chd_rast_quad (
       assign lane_tail_s4[l*LANE_TAIL_W+:LANE_TAIL_W] = {
         coverage_s4[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W],
         depth_s4[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W],
-        zero_s4[l*CENTERS+:CENTERS],
         position_s4[2*l*QUAD_COORD_W+:2*QUAD_COORD_W]
       };
     end
@@ -572,7 +546,7 @@ module chd_rast_quad (
   ) u_tail (
       .clk(clk),
       .en (en),
-      .in ({lane_tail_s4, kind_s4, id_s4, state_s4, blend_const_s4, late_s4, negative_s4}),
+      .in ({lane_tail_s4, kind_s4, id_s4, state_s4, blend_const_s4, late_s4}),
       .out({lane_tail_s9, common_tail_s9})
   );
 
@@ -590,7 +564,6 @@ module chd_rast_quad (
   end
 
   // last stage
-  wire negative_s9 = common_tail_s9[0];
   wire [1:0] kind_s9 = common_tail_s9[COMMON_TAIL_W-1-:2];
   wire [LANES-1:0] lane_valid_s9;
 
@@ -598,25 +571,14 @@ module chd_rast_quad (
     for (l = 0; l < LANES; l = l + 1) begin : g_out_lane
       wire [LANE_TAIL_W-1:0] tail = lane_tail_s9[l*LANE_TAIL_W+:LANE_TAIL_W];
       wire [QUAD_COVERAGE_W-1:0] coverage = tail[LANE_TAIL_W-1-:QUAD_COVERAGE_W];
-      wire [CENTERS-1:0] zero = tail[2*QUAD_COORD_W+:CENTERS];
 
       assign lane_valid_s9[l] = (coverage != {QUAD_COVERAGE_W{1'b0}});
       assign out_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W] = coverage;
-      assign out_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W] = tail[CENTERS+2*QUAD_COORD_W+:QUAD_DEPTHS_W];
+      assign out_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W] = tail[2*QUAD_COORD_W+:QUAD_DEPTHS_W];
       assign out_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W] = tail[0+:QUAD_COORD_W];
       assign out_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W] = tail[QUAD_COORD_W+:QUAD_COORD_W];
 
-      genvar q;
-      for (q = 0; q < QUAD_PIXELS; q = q + 1) begin : g_pixel
-        wire [FP32_W-1:0] b1 = bary_s9[l*CENTERS+QUAD_PIXELS+q];
-        wire [FP32_W-1:0] b2 = bary_s9[l*CENTERS+q];
-        assign out_bary[l*QUAD_BARY_W+64*q+:FP32_W] = {
-          b1[FP32_W-1] | (zero[QUAD_PIXELS+q] & negative_s9), b1[FP32_W-2:0]
-        };
-        assign out_bary[l*QUAD_BARY_W+64*q+32+:FP32_W] = {
-          b2[FP32_W-1] | (zero[q] & negative_s9), b2[FP32_W-2:0]
-        };
-      end
+      assign out_bary[l*QUAD_BARY_W+:QUAD_BARY_W] = bary_s9[l*QUAD_BARY_W+:QUAD_BARY_W];
     end
   endgenerate
 
@@ -626,9 +588,9 @@ module chd_rast_quad (
   assign out_kind = kind_s9;
   assign out_quad_valid = lane_valid_s9;
   assign out_prim = common_tail_s9[COMMON_TAIL_W-3-:PRIM_ID_W];
-  assign out_state = common_tail_s9[2+64+:SR_USED_W];
-  assign out_blend_const = common_tail_s9[2+:64];
-  assign out_late = common_tail_s9[1];
+  assign out_state = common_tail_s9[1+64+:SR_USED_W];
+  assign out_blend_const = common_tail_s9[1+:64];
+  assign out_late = common_tail_s9[0];
 
   assign en = ~valid_s[LAST_STAGE] | ~beat_s9 | out_ready;
   assign idle = ~started & (valid_s == {LAST_STAGE{1'b0}});
