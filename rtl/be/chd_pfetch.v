@@ -52,6 +52,7 @@ module chd_pfetch (
     pfetch_tok_buffer,
     pfetch_tok_final_tile,
     pfetch_tok_rt,
+    pfetch_fault_ready,
     pfetch_fault_valid,
     pfetch_fault_code,
     pfetch_fault_pass,
@@ -154,6 +155,7 @@ module chd_pfetch (
   output wire [RT_W-1:0] pfetch_tok_rt;
 
   // faults
+  input wire pfetch_fault_ready;
   output wire pfetch_fault_valid;
   output wire [FAULT_CODE_W-1:0] pfetch_fault_code;
   output wire [7:0] pfetch_fault_pass;
@@ -482,6 +484,7 @@ module chd_pfetch (
       .pfetch_rdata      (pfetch_rdata),
       .pfetch_rresp      (pfetch_rresp),
       .pfetch_rlast      (pfetch_rlast),
+      .pfetch_fault_ready(pfetch_fault_ready),
       .pfetch_fault_valid(pfetch_fault_valid),
       .pfetch_fault_code (pfetch_fault_code),
       .pfetch_fault_pass (pfetch_fault_pass),

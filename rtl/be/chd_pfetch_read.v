@@ -35,6 +35,7 @@ module chd_pfetch_read (
     pfetch_rdata,
     pfetch_rresp,
     pfetch_rlast,
+    pfetch_fault_ready,
     pfetch_fault_valid,
     pfetch_fault_code,
     pfetch_fault_pass,
@@ -112,6 +113,7 @@ module chd_pfetch_read (
   input wire pfetch_rlast;
 
   // bus faults
+  input wire pfetch_fault_ready;
   output reg pfetch_fault_valid;
   output reg [FAULT_CODE_W-1:0] pfetch_fault_code;
   output reg [7:0] pfetch_fault_pass;
@@ -248,6 +250,7 @@ module chd_pfetch_read (
   );
 
   // read data
+  wire r_held;
   /* verilator lint_off UNUSEDSIGNAL */
   // single-beat reads of one id; resp[0] only tells OKAY from EXOKAY and SLVERR from DECERR
   wire [1:0] r_resp;
@@ -263,10 +266,13 @@ module chd_pfetch_read (
       .in_valid (pfetch_rvalid),
       .in_ready (pfetch_rready),
       .in_data  ({pfetch_rid, pfetch_rdata, pfetch_rresp, pfetch_rlast}),
-      .out_valid(r_valid),
-      .out_ready(1'b1),
+      .out_valid(r_held),
+      .out_ready(pfetch_fault_ready),
       .out_data ({r_id, r_data, r_resp, r_last})
   );
+
+  // a response waits while the back end has no room for its fault report
+  assign r_valid = r_held & pfetch_fault_ready;
 
   wire r_error = r_resp[1];
   wire r_deliver = r_valid & source_valid & ~fe_abort;
@@ -319,6 +325,6 @@ module chd_pfetch_read (
     end
   end
 
-  assign idle = ~fine_req_valid & ~pfetch_fine_valid & ~ar_valid & ~r_valid & (source_level == 0);
+  assign idle = ~fine_req_valid & ~pfetch_fine_valid & ~ar_valid & ~r_held & (source_level == 0);
 
 endmodule
