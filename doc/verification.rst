@@ -209,20 +209,25 @@ cover-point coverage, merges the runs and fails below 90% lines or branches
 of ``rtl/``, or on a cover point never hit. Exclusions are listed in
 ``dv/coverage/exclusions.txt`` with their reasons.
 
-``dv/mutants/mutants.tsv`` holds the one-line RTL faults drawn once as 30 with
+``dv/mutants/mutants.tsv`` holds the one-line RTL faults drawn as 30 with
 ``shuf`` across the units (``scripts/mutants.py draw``), half of them in
-control logic. Each row names the unit test that must catch it. These are
+control logic. Each row names the unit test that must catch it. Later draws
+only add rows, in place of rows that left the table. They take lines not yet
+in the table, are numbered after the highest row, and choose control or data
+lines so that the table stays half control logic. Rows 31 to 33 were drawn so
+after rows 8, 22 and 27 had left. These are
 deliberate test bugs: ``make mutants`` applies each one to a copy of the tree
 and runs its test, and only a failing test (a check, an assertion or the
 cycle watchdog) kills it. A build error or a wall-clock time-out is no kill.
 
 A row's line is found by its old text in the row's file, so rows survive
-edits elsewhere in the file. Where the old text occurs more than once, the
+edits elsewhere in the file. The text is compared as written and, when that
+finds nothing, with runs of white space taken as one space, so a line that
+was only realigned by the formatter is still found. Where the old text occurs more than once, the
 last column (``after``) holds the nearest line above it that occurs once, and
 the row's line is the first line with the old text below that one. The file
 and line columns record where the line was last found, which moves when a
-module is split. A row whose text is not found
-exactly once fails, and it leaves the table only when its line is gone or
+module is split. A row whose text is not found exactly once fails, and it leaves the table only when its line is gone or
 the mutant does not build. Each test first runs unmutated, and a row whose
 test fails unmutated fails as well. ``.ci/run`` runs ``make mutants`` after
 ``make test``, with the results of that run standing in for the unmutated
@@ -309,12 +314,24 @@ differ (``prep_sb``, ``prep_slot``, ``prep_is_load`` and ``prep_info``) are
 left out of the matched nets, together with ``prep_go``, ``prep_fire`` and
 ``prepared_now``. Every partition that reads them therefore derives them from
 ``prep_want`` in both designs and is proved as a whole, while every register
-and output keeps its match. All 892 partitions of the default build are
+and output keeps its match. All 1,110 partitions of the default build are
 proved, each by an induction of length 1, so the result is a full proof and
-not a bounded one. The run takes about five minutes on two cores. The same
+not a bounded one. The run takes about four minutes on two cores. The same
 configuration with TILE_SIZE=16, PASS_PRIMS=512, SAMPLES=1 or
-QUADS_PER_CLOCK=1 set on chd_wb_tiles also proves every partition, but only
-the default build is part of ``make mutants``.
+QUADS_PER_CLOCK=1 set on chd_wb_tiles proved every partition of the
+chd_wb_tiles that came before the store buffer, and has not been run on the
+present one. Only the default build is part of ``make mutants``.
+
+Row 32 sets ``l1_match`` of chd_mask_wcb to all ones, in place of zero, for a
+record forwarded from the entry resolved in the cycle before. A forwarded
+record takes ``last_entry`` as its entry, and the match pick, the hit, the
+entry and the entries kept from eviction read ``l1_match`` only while
+``l1_forward`` is clear, so no test can kill the row. It is not proved
+either. An eqy run of chd_mask_wcb with ``l1_match`` and the match pick left
+unmatched fails on the pick's nets, because the value that differs is held in
+a register and is masked by another register, ``l1_forward``, which eqy's
+partitions do not relate. The row survives and is listed as ``mutant:32`` in
+``dv/known_issues.txt``.
 
 What is not run
 ---------------
