@@ -208,9 +208,8 @@ last column gives the state of the test or run that covers each finding.
        write acceptance. The failing tile must stay unwritten, and no tile
        may be half-written. Also ``fault_top_t16_p512_empty_load_abort`` and
        ``fault_top_s1_q1_empty_load_abort``.
-     - ``fault_top_empty_load_abort`` and both reduced builds pass, idle
-       245 to 632 cycles after the fault. ``_early`` fails: tile 0,0 of the
-       color and depth store surfaces is left half-written.
+     - tests pass, idle 87 to 89 cycles after the fault on the default
+       build
    * - R3-1
      - Copies that read eight samples a clock take 32 clocks a block and 512
        a tile of 293 clocks, so two opaque RGBA8 layers fall to about 4
@@ -238,9 +237,12 @@ last column gives the state of the test or run that covers each finding.
        and three-pass frames under write latency (``wb_rgba16f``,
        ``wb_backpressure``, ``wb_s1_rgb565``), and its memory model fails a
        read issued while an overlapping write is outstanding.
-       ``top_multipass`` at the top level. The exact top-level case is
-       written from the specification on the verification branch.
-     - tests pass
+       ``top_multipass`` at the top level. ``store_held_responses`` and
+       ``store_held_responses_rgba16f`` run the case itself at the top level
+       with write responses held back, and check frame done against the
+       last write response and every load against the previous pass's
+       responses.
+     - tests pass, frame done 6 cycles after the last write response
    * - R3-3
      - Row bursts of a 1000x600 RGBA8 target (pitch 4,000 bytes) and sample
        rows of 128 to 256 bytes cross 4 KB boundaries.
@@ -249,17 +251,23 @@ last column gives the state of the test or run that covers each finding.
      - The wb bench checks every store burst of each tile against the
        specification's list, split rows included (figure ``split_bursts``),
        with random pitches and bases, and the memory models fail any burst
-       across 4 KB. ``top_odd_1000x600``.
-     - tests pass; ``wb_rgba16f`` splits 166 rows
+       across 4 KB. ``top_odd_1000x600``. ``store_boundary_rgba8`` and
+       ``store_boundary_rgba16f`` store and load 1000x600 targets whose
+       pitch and bases put rows across 4 KB, under a burst monitor that
+       checks every split (``store_monitor_4k`` checks the monitor).
+     - tests pass; ``wb_rgba16f`` splits 166 rows, ``store_boundary_rgba8``
+       15,050 and ``store_boundary_rgba16f`` 20,646
    * - R3-4
      - A shaded quad whose response never comes holds the started tile's
        block, and the abort never ends.
      - high
      - Already specified: 256 cycles into the abort, quads without a
        response retire with no coverage.
-     - ``top_fault_lost_response`` and ``fault_top_resolve_abort``.
-     - tests pass, ``fault_top_resolve_abort`` idle 971 cycles after the
-       fault
+     - ``top_fault_lost_response``, ``fault_top_resolve_abort`` and
+       ``store_abort_lost``, in which a response with a wrong tag takes the
+       place of an outstanding quad of the started tile in the last pass.
+     - tests pass, idle 971 (``fault_top_resolve_abort``) and 1,277
+       (``store_abort_lost``) cycles after the fault, started tile whole
    * - R3-5
      - At ``TILE_SIZE`` 16, 4x RGBA16F in a two-pass frame, a sample block
        is 2 KB of color and 1 KB of depth/stencil, more than two resolved
@@ -269,5 +277,6 @@ last column gives the state of the test or run that covers each finding.
      - The store buffer is 4 KB in every build, and each sample row leaves
        as soon as it is written.
      - ``wb_t16_q1_rgba16f`` (two- and three-pass RGBA16F frames with depth
-       store at ``TILE_SIZE`` 16, 4x) and ``top_t16_multipass``.
+       store at ``TILE_SIZE`` 16, 4x), ``top_t16_multipass`` and
+       ``store_t16_two_pass``.
      - tests pass
