@@ -209,31 +209,73 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build-dir $(BUILD)/mutants --jobs $(JOBS) \
 	  --ccache-dir $(BUILD)/tests/ccache $(MUTANT_ARGS)
 
-# synth and pnr: the OpenROAD flow on ASAP7, outside CI
-ORFS = $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	WORK_HOME=$(abspath $(BUILD)/pnr) FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(JOBS)
+# synth: each unit in its own flow work folder, then the logic of chd_top,
+# chd_fe and chd_be with the units as black boxes. A unit is synthesized again
+# only when a file of its own, the shared RTL or the flow setup changes.
+SYNTH_UNITS := chd_cmd chd_clip chd_setup chd_bin chd_mask chd_fe_faults \
+	chd_walk chd_pfetch chd_rast chd_zs chd_order chd_blend chd_wb
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_CORES ?= 2
+SYNTH_MEMORY_KB ?= 11534336
+SYNTH_SHARED := $(wildcard rtl/include/*.vh rtl/common/*.v rtl/fp/*.v) rtl/chd_top.f syn/config.mk
+synth_netlist = $(SYNTH_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+SYNTH_NETLISTS := $(foreach unit,$(SYNTH_UNITS) chd_top,$(call synth_netlist,$(unit)))
 
-synth:
-	@mkdir -p $(BUILD)/pnr
-	$(ORFS) synth
+synth_flow = $(MAKE) -C $(SYNTH_DIR)/$(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(abspath $(SYNTH_DIR)/$(1)) FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(SYNTH_CORES) CHD_TOP=$(1)
 
-# timing: setup slack of the synthesized netlist at the slow corner, data pins only
-SYNTH_DESIGN = $(or $(CHD_TOP),chd_top)
-SYNTH_REPORTS = $(BUILD)/pnr/reports/asap7/$(SYNTH_DESIGN)/base
+synth: $(SYNTH_NETLISTS)
+	@$(PYTHON) scripts/timing.py --synth $(SYNTH_DIR) $(SYNTH_UNITS) chd_top
+
+# The work folder is cleared first, because the flow's own dependencies miss a
+# change of config.mk. The virtual memory limit stops a runaway synthesis
+# before it starves the machine.
+define synth_unit
+$(call synth_netlist,$(1)): $(2) $(SYNTH_SHARED)
+	@rm -rf $(SYNTH_DIR)/$(1)
+	@mkdir -p $(SYNTH_DIR)/$(1)
+	@echo "synth $(1) in $(SYNTH_DIR)/$(1)"
+	@{ git log -1 --format='%h %s'; git diff --quiet HEAD -- rtl syn || echo "uncommitted changes in rtl or syn"; } \
+	  > $(SYNTH_DIR)/$(1)/tree.txt
+	@( ulimit -v $(SYNTH_MEMORY_KB); /usr/bin/time -f '%e %M' -o $(SYNTH_DIR)/$(1)/usage.txt \
+	  $(call synth_flow,$(1)) CHD_BLACKBOXES="$(3)" $(abspath $(call synth_netlist,$(1))) ) \
+	  > $(SYNTH_DIR)/$(1)/synth.log 2>&1 || \
+	  { tail -20 $(SYNTH_DIR)/$(1)/synth.log; echo "FAILED synth $(1), log $(SYNTH_DIR)/$(1)/synth.log"; exit 1; }
+	@echo "ok synth $(1): $$$$(cat $(SYNTH_DIR)/$(1)/usage.txt) (seconds, peak kB)"
+
+.PHONY: synth-$(1)
+synth-$(1): $(call synth_netlist,$(1))
+endef
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit,$(unit),$(wildcard rtl/*/$(unit).v rtl/*/$(unit)_*.v),)))
+$(eval $(call synth_unit,chd_top,rtl/chd_top.v rtl/fe/chd_fe.v rtl/be/chd_be.v,$(SYNTH_UNITS)))
+
+# timing: the unit netlists linked into one chd_top and timed at the slow
+# corner, data pins only; a unit without a netlist is left a black box, named
+# in the report and fails the target
+TIMING_DIR := $(BUILD)/timing
 
 timing:
-	@if [ ! -f $(BUILD)/pnr/results/asap7/$(SYNTH_DESIGN)/base/1_synth.odb ]; then \
-	  echo "FAILED timing: no synthesized $(SYNTH_DESIGN) in $(BUILD)/pnr, run make synth"; exit 1; \
-	fi
-	@rm -f $(SYNTH_REPORTS)/timing_endpoints.txt $(SYNTH_REPORTS)/timing_paths.txt
-	@$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing > /dev/null 2>&1 || \
-	  { grep -E 'Error|Signal' $(BUILD)/pnr/logs/asap7/$(SYNTH_DESIGN)/base/timing.log | head -20; \
-	    echo "FAILED timing: openroad, log $(BUILD)/pnr/logs/asap7/$(SYNTH_DESIGN)/base/timing.log"; exit 1; }
-	@$(PYTHON) scripts/timing.py $(SYNTH_REPORTS)
+	@mkdir -p $(TIMING_DIR)
+	@rm -f $(TIMING_DIR)/timing_endpoints.txt $(TIMING_DIR)/timing_paths.txt
+	@CHD_NETLISTS="$(abspath $(wildcard $(SYNTH_NETLISTS)))" CHD_UNITS="$(SYNTH_UNITS)" \
+	  CHD_REPORTS=$(abspath $(TIMING_DIR)) \
+	  $(call synth_flow,chd_top) WORK_HOME=$(abspath $(TIMING_DIR)) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing > $(TIMING_DIR)/timing.log 2>&1 || \
+	  { grep -E 'Error|ERROR|Signal' $(TIMING_DIR)/timing.log | head -20; \
+	    echo "FAILED timing: openroad, log $(TIMING_DIR)/timing.log"; exit 1; }
+	@$(PYTHON) scripts/timing.py $(TIMING_DIR)
+
+# pnr: the layout of chd_top from the unit netlists, or of one unit with CHD_TOP
+PNR_TOP = $(or $(CHD_TOP),chd_top)
+PNR_NETLISTS = $(if $(CHD_TOP),$(call synth_netlist,$(CHD_TOP)),$(SYNTH_NETLISTS))
 
 pnr:
+	@for netlist in $(PNR_NETLISTS); do \
+	  [ -f $$netlist ] || { echo "FAILED pnr: $$netlist is missing, run make synth"; exit 1; }; \
+	done
 	@mkdir -p $(BUILD)/pnr
-	$(ORFS) finish
+	$(call synth_flow,$(PNR_TOP)) WORK_HOME=$(abspath $(BUILD)/pnr) \
+	  SYNTH_NETLIST_FILES="$(abspath $(PNR_NETLISTS))" finish
 
 clean:
 	rm -rf $(BUILD)

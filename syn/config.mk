@@ -5,6 +5,7 @@ CHD_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 CHD_TOP ?= chd_top
 CHD_LIST ?= chd_top.f
 CHD_PARAMS ?=
+CHD_BLACKBOXES ?=
 
 # every macro the RAM wrappers can map to, of which the flow uses only those instantiated
 CHD_MACROS := fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 \
@@ -19,6 +20,7 @@ export VERILOG_FILES = $(addprefix $(CHD_ROOT)/rtl/,$(filter %.v,$(shell cat $(C
 export VERILOG_INCLUDE_DIRS = $(CHD_ROOT)/rtl/include
 export VERILOG_DEFINES = -D CHD_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = $(CHD_PARAMS)
+export SYNTH_BLACKBOXES = $(CHD_BLACKBOXES)
 export SDC_FILE = $(CHD_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
