@@ -221,8 +221,8 @@ SYNTH_SHARED := $(wildcard rtl/include/*.vh rtl/common/*.v rtl/fp/*.v) rtl/chd_t
 synth_netlist = $(SYNTH_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 SYNTH_NETLISTS := $(foreach unit,$(SYNTH_UNITS) chd_top,$(call synth_netlist,$(unit)))
 
-synth_flow = $(MAKE) -C $(SYNTH_DIR)/$(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	WORK_HOME=$(abspath $(SYNTH_DIR)/$(1)) FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(SYNTH_CORES) CHD_TOP=$(1)
+synth_flow = $(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(abspath $(2)) FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(SYNTH_CORES) CHD_TOP=$(1)
 
 synth: $(SYNTH_NETLISTS)
 	@$(PYTHON) scripts/timing.py --synth $(SYNTH_DIR) $(SYNTH_UNITS) chd_top
@@ -235,10 +235,10 @@ $(call synth_netlist,$(1)): $(2) $(SYNTH_SHARED)
 	@rm -rf $(SYNTH_DIR)/$(1)
 	@mkdir -p $(SYNTH_DIR)/$(1)
 	@echo "synth $(1) in $(SYNTH_DIR)/$(1)"
-	@{ git log -1 --format='%h %s'; git diff --quiet HEAD -- rtl syn || echo "uncommitted changes in rtl or syn"; } \
+	@{ git log -1 --format=%h; git diff --quiet HEAD -- rtl syn || echo "uncommitted changes in rtl or syn"; } \
 	  > $(SYNTH_DIR)/$(1)/tree.txt
 	@( ulimit -v $(SYNTH_MEMORY_KB); /usr/bin/time -f '%e %M' -o $(SYNTH_DIR)/$(1)/usage.txt \
-	  $(call synth_flow,$(1)) CHD_BLACKBOXES="$(3)" $(abspath $(call synth_netlist,$(1))) ) \
+	  $(call synth_flow,$(1),$(SYNTH_DIR)/$(1)) CHD_BLACKBOXES="$(3)" $(abspath $(call synth_netlist,$(1))) ) \
 	  > $(SYNTH_DIR)/$(1)/synth.log 2>&1 || \
 	  { tail -20 $(SYNTH_DIR)/$(1)/synth.log; echo "FAILED synth $(1), log $(SYNTH_DIR)/$(1)/synth.log"; exit 1; }
 	@echo "ok synth $(1): $$$$(cat $(SYNTH_DIR)/$(1)/usage.txt) (seconds, peak kB)"
@@ -257,12 +257,14 @@ TIMING_DIR := $(BUILD)/timing
 timing:
 	@mkdir -p $(TIMING_DIR)
 	@rm -f $(TIMING_DIR)/timing_endpoints.txt $(TIMING_DIR)/timing_paths.txt
-	@CHD_NETLISTS="$(abspath $(wildcard $(SYNTH_NETLISTS)))" CHD_UNITS="$(SYNTH_UNITS)" \
+	@( ulimit -v $(SYNTH_MEMORY_KB); /usr/bin/time -f '%e %M' -o $(TIMING_DIR)/usage.txt \
+	  env CHD_NETLISTS="$(abspath $(wildcard $(SYNTH_NETLISTS)))" CHD_UNITS="$(SYNTH_UNITS)" \
 	  CHD_REPORTS=$(abspath $(TIMING_DIR)) \
-	  $(call synth_flow,chd_top) WORK_HOME=$(abspath $(TIMING_DIR)) run \
-	  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing > $(TIMING_DIR)/timing.log 2>&1 || \
+	  $(call synth_flow,chd_top,$(TIMING_DIR)) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing ) > $(TIMING_DIR)/timing.log 2>&1 || \
 	  { grep -E 'Error|ERROR|Signal' $(TIMING_DIR)/timing.log | head -20; \
 	    echo "FAILED timing: openroad, log $(TIMING_DIR)/timing.log"; exit 1; }
+	@echo "linked and timed in $$(cat $(TIMING_DIR)/usage.txt) (seconds, peak kB)"
 	@$(PYTHON) scripts/timing.py $(TIMING_DIR)
 
 # pnr: the layout of chd_top from the unit netlists, or of one unit with CHD_TOP
@@ -274,8 +276,7 @@ pnr:
 	  [ -f $$netlist ] || { echo "FAILED pnr: $$netlist is missing, run make synth"; exit 1; }; \
 	done
 	@mkdir -p $(BUILD)/pnr
-	$(call synth_flow,$(PNR_TOP)) WORK_HOME=$(abspath $(BUILD)/pnr) \
-	  SYNTH_NETLIST_FILES="$(abspath $(PNR_NETLISTS))" finish
+	$(call synth_flow,$(PNR_TOP),$(BUILD)/pnr) SYNTH_NETLIST_FILES="$(abspath $(PNR_NETLISTS))" finish
 
 clean:
 	rm -rf $(BUILD)

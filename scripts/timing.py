@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Setup slack of a synthesized design from the reports of syn/timing.tcl."""
+"""Setup slack of the linked design from syn/timing.tcl, or the synthesis figures of each unit."""
 import argparse
 import collections
 import os
@@ -7,36 +7,42 @@ import re
 import sys
 
 SUMMARY = ("design", "corner", "period", "endpoints", "worst_slack", "tns")
-PATH = re.compile(r"^path (-?\d+(?:\.\d+)?) (\S+) (\S+)$")
+PATH = re.compile(r"^path (-?\d+(?:\.\d+)?) (\d+|-) (\S+) (\S+)$")
+STAT_CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
+STAT_CELL = re.compile(r"^\s*(\d+)\s+\S+\s+(\S+)$")
+STAT_AREA = re.compile(r"Chip area for module '\\?(\S+)': (\S+)")
+INSTANCE = re.compile(r"^\s*(\S+)\s+(\\\S+|\S+)\s+\($")
+REGISTER_SUFFIX = re.compile(r"(\[\d+\])*(\$_\S*)?$")
 
 
 def fail(message):
-    print("FAILED timing: " + message)
+    print("FAILED " + message)
     sys.exit(1)
 
 
 def where(design, pin):
-    """Unit path of a pin, such as be.rast.setup, from the instance names."""
-    instance = pin.rsplit("/", 1)[0] if "/" in pin else ""
-    units = [part[2:] for part in instance.split(".")[:-1] if part.startswith("u_")]
+    """Unit of a pin: the unit instance it sits in, the glue of fe, be or top, or a port."""
+    pin = pin.replace("\\", "")
+    parts = pin.split("/")
+    if len(parts) == 1:
+        return "(port)"
     if design != "chd_top":
-        units.insert(0, design[4:] if design.startswith("chd_") else design)
-    return ".".join(units[:3]) if units else "(ports)"
+        return design[4:] if design.startswith("chd_") else design
+    names = [name[2:] for name in parts[0].split(".") if name.startswith("u_")]
+    if len(parts) > 2:
+        return ".".join(names)
+    return (names[0] if names and names[0] in ("fe", "be") else "top") + " own"
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("reports", help="the flow's reports folder of the design")
-    parser.add_argument("--worst", type=int, default=20, help="endpoints to list")
-    args = parser.parse_args()
-
-    endpoints_file = os.path.join(args.reports, "timing_endpoints.txt")
-    paths_file = os.path.join(args.reports, "timing_paths.txt")
+def read_endpoints(reports):
+    endpoints_file = os.path.join(reports, "timing_endpoints.txt")
+    paths_file = os.path.join(reports, "timing_paths.txt")
     for name in (endpoints_file, paths_file):
         if not os.path.isfile(name) or os.path.getsize(name) == 0:
-            fail("report %s is missing or empty" % name)
+            fail("timing: report %s is missing or empty" % name)
 
     summary = {}
+    missing = []
     paths = []
     ended = False
     with open(endpoints_file) as handle:
@@ -45,57 +51,170 @@ def main():
             match = PATH.match(line)
             words = line.split()
             if ended:
-                fail("%s:%d: text after the end line" % (endpoints_file, number))
+                fail("timing: %s:%d: text after the end line" % (endpoints_file, number))
             elif match:
-                paths.append((float(match.group(1)), match.group(2), match.group(3)))
+                depth = None if match.group(2) == "-" else int(match.group(2))
+                paths.append((float(match.group(1)), depth, match.group(3), match.group(4)))
             elif line == "end":
                 ended = True
+            elif len(words) == 2 and words[0] == "missing":
+                missing.append(words[1])
             elif len(words) == 2 and words[0] in SUMMARY and words[0] not in summary:
                 summary[words[0]] = words[1]
             else:
-                fail("%s:%d: unparsed line: %s" % (endpoints_file, number, line))
+                fail("timing: %s:%d: unparsed line: %s" % (endpoints_file, number, line))
     if not ended:
-        fail("%s has no end line, the run stopped early" % endpoints_file)
-    missing = [key for key in SUMMARY if key not in summary]
-    if missing:
-        fail("%s lacks %s" % (endpoints_file, ", ".join(missing)))
+        fail("timing: %s has no end line, the run stopped early" % endpoints_file)
+    absent = [key for key in SUMMARY if key not in summary]
+    if absent:
+        fail("timing: %s lacks %s" % (endpoints_file, ", ".join(absent)))
     try:
-        period = float(summary["period"])
-        worst = float(summary["worst_slack"])
-        tns = float(summary["tns"])
         count = int(summary["endpoints"])
+        for key in ("period", "worst_slack", "tns"):
+            summary[key] = float(summary[key])
     except ValueError as error:
-        fail("%s: %s" % (endpoints_file, error))
+        fail("timing: %s: %s" % (endpoints_file, error))
     if count != len(paths) or not paths:
-        fail("%s lists %d endpoints but holds %d" % (endpoints_file, count, len(paths)))
-    if abs(paths[0][0] - worst) > 0.05:
-        fail("worst endpoint slack %.1f differs from the worst slack %.1f" % (paths[0][0], worst))
+        fail("timing: %s lists %d endpoints but holds %d" % (endpoints_file, count, len(paths)))
+    if abs(paths[0][0] - summary["worst_slack"]) > 0.05:
+        fail("timing: worst endpoint slack %.1f differs from the worst slack %.1f"
+             % (paths[0][0], summary["worst_slack"]))
+    return summary, missing, paths
 
+
+def print_paths(title, design, paths):
+    print("\n%s" % title)
+    print("%9s  %5s  %-14s %-14s %s" % ("slack", "depth", "start unit", "end unit", "startpoint -> endpoint"))
+    for slack, depth, start, end in paths:
+        print("%9.1f  %5s  %-14s %-14s %s -> %s" % (slack, "-" if depth is None else depth,
+                                                  where(design, start), where(design, end), start, end))
+
+
+def timing(args):
+    summary, missing, paths = read_endpoints(args.reports)
     design = summary["design"]
     violating = [path for path in paths if path[0] < 0]
     print("%s at corner %s, clock %.0f ps: worst slack %.1f ps, total negative slack %.1f ps, "
-          "%d of %d endpoints violate" % (design, summary["corner"], period, worst, tns,
-                                          len(violating), len(paths)))
+          "%d of %d endpoints violate" % (design, summary["corner"], summary["period"],
+                                          summary["worst_slack"], summary["tns"], len(violating),
+                                          len(paths)))
 
-    print("\n%d worst endpoints" % min(args.worst, len(paths)))
-    print("%9s  %-22s %-60s %s" % ("slack", "unit", "endpoint", "startpoint"))
-    for slack, start, end in paths[:args.worst]:
-        print("%9.1f  %-22s %-60s %s" % (slack, where(design, end), end, start))
+    print_paths("%d worst endpoints" % min(args.worst, len(paths)), design, paths[:args.worst])
+    crossing = [path for path in paths if where(design, path[2]) != where(design, path[3])]
+    print_paths("%d worst endpoints reached from another unit or a port" % min(args.worst, len(crossing)),
+                design, crossing[:args.worst])
+    internal = [path for path in violating if where(design, path[2]) == where(design, path[3])]
+    print_paths("%d violating endpoints reached from inside their own unit" % len(internal),
+                design, internal)
 
     units = collections.OrderedDict()
-    for slack, _, end in paths:
-        unit = where(design, end)
-        entry = units.setdefault(unit, [slack, 0, 0])
+    for slack, _, start, end in paths:
+        entry = units.setdefault(where(design, end), [slack, 0, 0, start, end])
         entry[1] += 1
         entry[2] += slack < 0
-    print("\nworst slack by unit")
-    print("%9s  %9s  %9s  %s" % ("slack", "violating", "endpoints", "unit"))
-    for unit, (slack, total, bad) in sorted(units.items(), key=lambda item: item[1][0]):
-        print("%9.1f  %9d  %9d  %s" % (slack, bad, total, unit))
+    print("\nworst slack by unit of the endpoint")
+    print("%9s  %9s  %9s  %-14s %s" % ("slack", "violating", "endpoints", "unit", "worst path"))
+    for unit, (slack, total, bad, start, end) in sorted(units.items(), key=lambda item: item[1][0]):
+        print("%9.1f  %9d  %9d  %-14s %s -> %s" % (slack, bad, total, unit, start, end))
 
+    if missing:
+        print("\nunits without a netlist, left as black boxes: %s" % " ".join(missing))
+        fail("timing: %d units were not linked" % len(missing))
     if violating:
-        fail("%d endpoints have negative slack, worst %.1f ps" % (len(violating), worst))
+        fail("timing: %d endpoints have negative slack, worst %.1f ps"
+             % (len(violating), summary["worst_slack"]))
     print("\ntiming met")
+
+
+def unit_figures(folder, unit):
+    base = os.path.join(folder, unit)
+    stat_file = os.path.join(base, "reports", "asap7", unit, "base", "synth_stat.txt")
+    netlist = os.path.join(base, "results", "asap7", unit, "base", "1_2_yosys.v")
+    if not os.path.isfile(stat_file) or not os.path.isfile(netlist):
+        return None
+    figures = {"cells": None, "area": None, "macros": collections.Counter(),
+               "flops": collections.Counter(), "boxes": collections.Counter()}
+    with open(stat_file) as handle:
+        for line in handle:
+            match = STAT_CELLS.match(line)
+            if match and figures["cells"] is None:
+                figures["cells"] = int(match.group(1))
+            match = STAT_AREA.search(line)
+            if match and match.group(1) == unit:
+                figures["area"] = float(match.group(2))
+            match = STAT_CELL.match(line)
+            if match and match.group(2).startswith("fake"):
+                figures["macros"][match.group(2)] += int(match.group(1))
+    with open(netlist) as handle:
+        for line in handle:
+            match = INSTANCE.match(line)
+            if not match or match.group(1) in ("module", "input", "output", "wire"):
+                continue
+            cell = match.group(1)
+            if cell.startswith("DFF") or cell.startswith("ASYNC_DFF"):
+                name = REGISTER_SUFFIX.sub("", match.group(2).lstrip("\\"))
+                figures["flops"][name] += 1
+            elif cell.startswith("chd_"):
+                figures["boxes"][cell] += 1
+    if figures["cells"] is None or figures["area"] is None:
+        fail("synth: %s lacks the cell count or the area of %s" % (stat_file, unit))
+    try:
+        with open(os.path.join(base, "usage.txt")) as handle:
+            seconds, kilobytes = handle.read().split()
+        figures["seconds"] = float(seconds)
+        figures["memory"] = int(kilobytes) / 1048576.0
+    except (OSError, ValueError):
+        fail("synth: %s/usage.txt is missing or unparsed" % base)
+    with open(os.path.join(base, "tree.txt")) as handle:
+        lines = handle.read().split("\n")
+        figures["tree"] = lines[0].split(" ")[0] + (" modified" if lines[1:] and lines[1] else "")
+    return figures
+
+
+def synth(args):
+    print("%-14s %9s %10s %7s %8s %7s  %s" % ("unit", "cells", "area um2", "flops", "minutes", "peak GB", "tree"))
+    totals = [0, 0.0, 0, 0.0]
+    missing = []
+    details = []
+    for unit in args.units:
+        figures = unit_figures(args.synth, unit)
+        if figures is None:
+            missing.append(unit)
+            print("%-14s %s" % (unit, "not synthesized"))
+            continue
+        flops = sum(figures["flops"].values())
+        print("%-14s %9d %10.1f %7d %8.1f %7.2f  %s" % (unit, figures["cells"], figures["area"], flops,
+                                                       figures["seconds"] / 60, figures["memory"],
+                                                       figures["tree"]))
+        for position, value in enumerate((figures["cells"], figures["area"], flops, figures["seconds"])):
+            totals[position] += value
+        largest = ", ".join("%s %d" % item for item in figures["flops"].most_common(args.arrays))
+        macros = ", ".join("%d %s" % (count, cell) for cell, count in sorted(figures["macros"].items()))
+        boxes = ", ".join(sorted(figures["boxes"]))
+        details.append("%s: macros %s; largest flip-flop arrays %s%s" % (
+            unit, macros or "none", largest or "none", "; black boxes " + boxes if boxes else ""))
+    print("%-14s %9d %10.1f %7d %8.1f" % ("total", totals[0], totals[1], totals[2], totals[3] / 60))
+    print("\n" + "\n".join(details))
+    if missing:
+        fail("synth: no netlist of %s" % " ".join(missing))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("reports", nargs="?", help="folder of the reports of syn/timing.tcl")
+    parser.add_argument("--worst", type=int, default=20, help="endpoints to list")
+    parser.add_argument("--synth", metavar="FOLDER", help="list the synthesis figures of the units in FOLDER")
+    parser.add_argument("--arrays", type=int, default=3, help="flip-flop arrays to list per unit")
+    parser.add_argument("units", nargs="*", help="units, with --synth")
+    args = parser.parse_args()
+    if args.synth:
+        if args.reports:
+            args.units.insert(0, args.reports)
+        synth(args)
+    elif args.reports:
+        timing(args)
+    else:
+        parser.error("give a reports folder or --synth")
 
 
 if __name__ == "__main__":

@@ -1,14 +1,25 @@
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+source $::env(SCRIPTS_DIR)/util.tcl
+source $::env(SCRIPTS_DIR)/read_liberty.tcl
 source [file join [file dirname [info script]] pre_place.tcl]
 
-# The reset is one unbuffered net of thousands of pins until the resizer builds
-# its tree after placement, so paths from its port are left to the layout.
-set_false_path -from [get_ports rst_n]
+# unit netlists linked by module name, a unit without one left a black box
+read_lef $::env(TECH_LEF)
+read_lef $::env(SC_LEF)
+foreach lef $::env(ADDITIONAL_LEFS) {
+  read_lef $lef
+}
+set linked {}
+foreach netlist $::env(CHD_NETLISTS) {
+  read_verilog $netlist
+  lappend linked [file tail [file dirname [file dirname $netlist]]]
+}
+link_design $::env(DESIGN_NAME)
+read_sdc $::env(SDC_FILE)
 
 set corner WC
-set reports $::env(REPORTS_DIR)
+set reports $::env(CHD_REPORTS)
 set endpoint_limit 2000000
+set depth_limit 200
 
 # summary and every endpoint, one line each, for scripts/timing.py; the slack
 # queries go first because they free the path ends of an earlier search
@@ -22,14 +33,27 @@ set out [open $reports/timing_endpoints.txt w]
 puts $out "design $::env(DESIGN_NAME)"
 puts $out "corner $corner"
 puts $out "period $period"
+foreach unit $::env(CHD_UNITS) {
+  if { [lsearch -exact $linked $unit] < 0 } {
+    puts $out "missing $unit"
+  }
+}
 puts $out "endpoints [llength $paths]"
 puts $out "worst_slack $worst"
 puts $out "tns $tns"
+
+# the logic depth of a path is its count of cells between start and end
+set count 0
 foreach path $paths {
   set slack [format %.1f [sta::time_sta_ui [$path slack]]]
   set start [get_full_name [[[$path path] start_path] pin]]
   set end [get_full_name [$path pin]]
-  puts $out "path $slack [string map {" " _} $start] [string map {" " _} $end]"
+  set depth -
+  if { $count < $depth_limit } {
+    set depth [expr {[llength [[$path path] pins]] / 2 - 1}]
+  }
+  incr count
+  puts $out "path $slack $depth [string map {" " _} $start] [string map {" " _} $end]"
 }
 puts $out "end"
 close $out
