@@ -214,18 +214,23 @@ mutants:
 # only when a file of its own, the shared RTL or the flow setup changes.
 SYNTH_UNITS := chd_cmd chd_clip chd_setup chd_bin chd_mask chd_fe_faults \
 	chd_walk chd_pfetch chd_rast chd_zs chd_order chd_blend chd_wb
+# wb as a whole does not fit the memory limit, so its parts are synthesized
+# apart and the rest of wb with them as black boxes
+SYNTH_PARTS_chd_wb := chd_wb_tiles chd_wb_check chd_wb_store chd_wb_beat chd_wb_load
+SYNTH_PARTS := $(foreach unit,$(SYNTH_UNITS),$(SYNTH_PARTS_$(unit)))
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_CORES ?= 2
 SYNTH_MEMORY_KB ?= 11534336
 SYNTH_SHARED := $(wildcard rtl/include/*.vh rtl/common/*.v rtl/fp/*.v) rtl/chd_top.f syn/config.mk
 synth_netlist = $(SYNTH_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
-SYNTH_NETLISTS := $(foreach unit,$(SYNTH_UNITS) chd_top,$(call synth_netlist,$(unit)))
+SYNTH_NETLISTS := $(foreach unit,$(SYNTH_UNITS) $(SYNTH_PARTS) chd_top,$(call synth_netlist,$(unit)))
+unit_files = $(wildcard rtl/*/$(1).v rtl/*/$(1)_*.v)
 
 synth_flow = $(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(abspath $(2)) FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(SYNTH_CORES) CHD_TOP=$(1)
 
 synth: $(SYNTH_NETLISTS)
-	@$(PYTHON) scripts/timing.py --synth $(SYNTH_DIR) $(SYNTH_UNITS) chd_top
+	@$(PYTHON) scripts/timing.py --synth $(SYNTH_DIR) $(SYNTH_UNITS) $(SYNTH_PARTS) chd_top
 
 # The work folder is cleared first, because the flow's own dependencies miss a
 # change of config.mk. The virtual memory limit stops a runaway synthesis
@@ -246,7 +251,10 @@ $(call synth_netlist,$(1)): $(2) $(SYNTH_SHARED)
 .PHONY: synth-$(1)
 synth-$(1): $(call synth_netlist,$(1))
 endef
-$(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit,$(unit),$(wildcard rtl/*/$(unit).v rtl/*/$(unit)_*.v),)))
+# a part depends also on the files of its unit that belong to no part
+unit_rest = $(filter-out $(foreach part,$(SYNTH_PARTS_$(1)),$(call unit_files,$(part))),$(call unit_files,$(1)))
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit,$(unit),$(call unit_rest,$(unit)),$(SYNTH_PARTS_$(unit)))) \
+	$(foreach part,$(SYNTH_PARTS_$(unit)),$(eval $(call synth_unit,$(part),$(call unit_files,$(part)) $(call unit_rest,$(unit)),))))
 $(eval $(call synth_unit,chd_top,rtl/chd_top.v rtl/fe/chd_fe.v rtl/be/chd_be.v,$(SYNTH_UNITS)))
 
 # timing: the unit netlists linked into one chd_top and timed at the slow
@@ -258,7 +266,7 @@ timing:
 	@mkdir -p $(TIMING_DIR)
 	@rm -f $(TIMING_DIR)/timing_endpoints.txt $(TIMING_DIR)/timing_paths.txt
 	@( ulimit -v $(SYNTH_MEMORY_KB); /usr/bin/time -f '%e %M' -o $(TIMING_DIR)/usage.txt \
-	  env CHD_NETLISTS="$(abspath $(wildcard $(SYNTH_NETLISTS)))" CHD_UNITS="$(SYNTH_UNITS)" \
+	  env CHD_NETLISTS="$(abspath $(wildcard $(SYNTH_NETLISTS)))" CHD_UNITS="$(SYNTH_UNITS) $(SYNTH_PARTS)" \
 	  CHD_REPORTS=$(abspath $(TIMING_DIR)) \
 	  $(call synth_flow,chd_top,$(TIMING_DIR)) run \
 	  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing ) > $(TIMING_DIR)/timing.log 2>&1 || \
