@@ -21,6 +21,7 @@ export VERILOG_INCLUDE_DIRS = $(CHD_ROOT)/rtl/include
 export VERILOG_DEFINES = -D CHD_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = $(CHD_PARAMS)
 export SYNTH_BLACKBOXES = $(CHD_BLACKBOXES)
+export SYNTH_CANONICALIZE_TCL = $(CHD_ROOT)/syn/blackbox.tcl
 export SDC_FILE = $(CHD_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
