@@ -258,15 +258,25 @@ $(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit,$(unit),$(call unit_rest,
 $(eval $(call synth_unit,chd_top,rtl/chd_top.v rtl/fe/chd_fe.v rtl/be/chd_be.v,$(SYNTH_UNITS)))
 
 # timing: the unit netlists linked into one chd_top and timed at the slow
-# corner, data pins only; a unit without a netlist is left a black box, named
-# in the report and fails the target
+# corner, data pins only. A unit without a netlist is linked as an empty module
+# of its ports, so the rest can be timed, and is named in the report and fails
+# the target.
 TIMING_DIR := $(BUILD)/timing
+TIMING_MISSING = $(foreach unit,$(SYNTH_UNITS) $(SYNTH_PARTS) chd_top,$(if $(wildcard $(call synth_netlist,$(unit))),,$(unit)))
+TIMING_STUBS = $(foreach unit,$(TIMING_MISSING),$(TIMING_DIR)/stubs/$(unit).v)
 
 timing:
-	@mkdir -p $(TIMING_DIR)
-	@rm -f $(TIMING_DIR)/timing_endpoints.txt $(TIMING_DIR)/timing_paths.txt
+	@mkdir -p $(TIMING_DIR)/stubs
+	@rm -f $(TIMING_DIR)/timing_endpoints.txt $(TIMING_DIR)/timing_paths.txt $(TIMING_DIR)/stubs/*.v
+	@for unit in $(TIMING_MISSING); do \
+	  $(YOSYS) -q -l $(TIMING_DIR)/stubs/$$unit.log -p "read_slang -D SYNTHESIS --compat=vcs --ignore-assertions \
+	    --top $$unit -I rtl/include -D CHD_ASAP7_MACROS $(addprefix rtl/,$(filter %.v,$(shell cat $(TOP_LIST)))) \
+	    $(MACRO_STUBS); hierarchy -top $$unit; blackbox $$unit; hierarchy -top $$unit -purge_lib; \
+	    write_verilog -noattr -blackboxes $(TIMING_DIR)/stubs/$$unit.v" > /dev/null \
+	  || { echo "FAILED timing: no port list of $$unit, log $(TIMING_DIR)/stubs/$$unit.log"; exit 1; }; \
+	done
 	@( ulimit -v $(SYNTH_MEMORY_KB); /usr/bin/time -f '%e %M' -o $(TIMING_DIR)/usage.txt \
-	  env CHD_NETLISTS="$(abspath $(wildcard $(SYNTH_NETLISTS)))" CHD_UNITS="$(SYNTH_UNITS) $(SYNTH_PARTS)" \
+	  env CHD_NETLISTS="$(abspath $(wildcard $(SYNTH_NETLISTS)))" CHD_STUBS="$(abspath $(TIMING_STUBS))" \
 	  CHD_REPORTS=$(abspath $(TIMING_DIR)) \
 	  $(call synth_flow,chd_top,$(TIMING_DIR)) run \
 	  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing ) > $(TIMING_DIR)/timing.log 2>&1 || \

@@ -2,16 +2,14 @@ source $::env(SCRIPTS_DIR)/util.tcl
 source $::env(SCRIPTS_DIR)/read_liberty.tcl
 source [file join [file dirname [info script]] pre_place.tcl]
 
-# unit netlists linked by module name, a unit without one left a black box
+# unit netlists linked by module name, a unit without one as an empty module
 read_lef $::env(TECH_LEF)
 read_lef $::env(SC_LEF)
 foreach lef $::env(ADDITIONAL_LEFS) {
   read_lef $lef
 }
-set linked {}
-foreach netlist $::env(CHD_NETLISTS) {
+foreach netlist [concat $::env(CHD_NETLISTS) $::env(CHD_STUBS)] {
   read_verilog $netlist
-  lappend linked [file tail [file dirname [file dirname $netlist]]]
 }
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
@@ -33,10 +31,8 @@ set out [open $reports/timing_endpoints.txt w]
 puts $out "design $::env(DESIGN_NAME)"
 puts $out "corner $corner"
 puts $out "period $period"
-foreach unit $::env(CHD_UNITS) {
-  if { [lsearch -exact $linked $unit] < 0 } {
-    puts $out "missing $unit"
-  }
+foreach stub $::env(CHD_STUBS) {
+  puts $out "missing [file rootname [file tail $stub]]"
 }
 puts $out "endpoints [llength $paths]"
 puts $out "worst_slack $worst"
