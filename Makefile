@@ -211,20 +211,22 @@ mutants:
 
 # synth: each unit in its own flow work folder, then the logic of chd_top,
 # chd_fe and chd_be with the units as black boxes. A unit is synthesized again
-# only when a file of its own, the shared RTL or the flow setup changes.
+# only when a file of a module below it or syn/config.mk changes.
 SYNTH_UNITS := chd_cmd chd_clip chd_setup chd_bin chd_mask chd_fe_faults \
 	chd_walk chd_pfetch chd_rast chd_zs chd_order chd_blend chd_wb
 # wb as a whole does not fit the memory limit, so its parts are synthesized
 # apart and the rest of wb with them as black boxes
 SYNTH_PARTS_chd_wb := chd_wb_tiles chd_wb_check chd_wb_store chd_wb_beat chd_wb_load
 SYNTH_PARTS := $(foreach unit,$(SYNTH_UNITS),$(SYNTH_PARTS_$(unit)))
+SYNTH_BOXES_chd_top := $(SYNTH_UNITS)
+comma := ,
+space := $(subst x, ,x)
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_CORES ?= 2
 SYNTH_MEMORY_KB ?= 11534336
-SYNTH_SHARED := $(wildcard rtl/include/*.vh rtl/common/*.v rtl/fp/*.v) rtl/chd_top.f syn/config.mk syn/blackbox.tcl
+SYNTH_FLOW_FILES := syn/config.mk syn/blackbox.tcl
 synth_netlist = $(SYNTH_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 SYNTH_NETLISTS := $(foreach unit,$(SYNTH_UNITS) $(SYNTH_PARTS) chd_top,$(call synth_netlist,$(unit)))
-unit_files = $(wildcard rtl/*/$(1).v rtl/*/$(1)_*.v)
 
 synth_flow = $(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(abspath $(2)) FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(SYNTH_CORES) CHD_TOP=$(1)
@@ -232,18 +234,29 @@ synth_flow = $(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/sy
 synth: $(SYNTH_NETLISTS)
 	@$(PYTHON) scripts/timing.py --synth $(SYNTH_DIR) $(SYNTH_UNITS) $(SYNTH_PARTS) chd_top
 
+# the files each netlist depends on, found from the module instances
+SYNTH_TARGETS := $(foreach unit,$(SYNTH_UNITS) $(SYNTH_PARTS) chd_top,$(unit):$(subst $(space),$(comma),$(strip \
+	$(SYNTH_PARTS_$(unit)) $(SYNTH_BOXES_$(unit)))))
+$(SYNTH_DIR)/deps.mk: $(TOP_LIST) $(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh) scripts/timing.py
+	@mkdir -p $(SYNTH_DIR)
+	@$(PYTHON) scripts/timing.py --deps $(TOP_LIST) --netlist '$(call synth_netlist,%(unit)s)' \
+	  $(SYNTH_TARGETS) > $@
+ifneq ($(filter synth synth-%,$(MAKECMDGOALS)),)
+-include $(SYNTH_DIR)/deps.mk
+endif
+
 # The work folder is cleared first, because the flow's own dependencies miss a
 # change of config.mk. The virtual memory limit stops a runaway synthesis
 # before it starves the machine.
 define synth_unit
-$(call synth_netlist,$(1)): $(2) $(SYNTH_SHARED)
+$(call synth_netlist,$(1)): $(SYNTH_FLOW_FILES)
 	@rm -rf $(SYNTH_DIR)/$(1)
 	@mkdir -p $(SYNTH_DIR)/$(1)
 	@echo "synth $(1) in $(SYNTH_DIR)/$(1)"
-	@{ git log -1 --format=%h; git diff --quiet HEAD -- rtl syn || echo "uncommitted changes in rtl or syn"; } \
+	@{ git log -1 --format=%h; git diff --quiet HEAD -- rtl || echo "uncommitted changes in rtl"; } \
 	  > $(SYNTH_DIR)/$(1)/tree.txt
 	@( ulimit -v $(SYNTH_MEMORY_KB); /usr/bin/time -f '%e %M' -o $(SYNTH_DIR)/$(1)/usage.txt \
-	  $(call synth_flow,$(1),$(SYNTH_DIR)/$(1)) CHD_BLACKBOXES="$(3)" $(abspath $(call synth_netlist,$(1))) ) \
+	  $(call synth_flow,$(1),$(SYNTH_DIR)/$(1)) CHD_BLACKBOXES="$(2)" $(abspath $(call synth_netlist,$(1))) ) \
 	  > $(SYNTH_DIR)/$(1)/synth.log 2>&1 || \
 	  { tail -20 $(SYNTH_DIR)/$(1)/synth.log; echo "FAILED synth $(1), log $(SYNTH_DIR)/$(1)/synth.log"; exit 1; }
 	@echo "ok synth $(1): $$$$(cat $(SYNTH_DIR)/$(1)/usage.txt) (seconds, peak kB)"
@@ -251,11 +264,8 @@ $(call synth_netlist,$(1)): $(2) $(SYNTH_SHARED)
 .PHONY: synth-$(1)
 synth-$(1): $(call synth_netlist,$(1))
 endef
-# a part depends also on the files of its unit that belong to no part
-unit_rest = $(filter-out $(foreach part,$(SYNTH_PARTS_$(1)),$(call unit_files,$(part))),$(call unit_files,$(1)))
-$(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit,$(unit),$(call unit_rest,$(unit)),$(SYNTH_PARTS_$(unit)))) \
-	$(foreach part,$(SYNTH_PARTS_$(unit)),$(eval $(call synth_unit,$(part),$(call unit_files,$(part)) $(call unit_rest,$(unit)),))))
-$(eval $(call synth_unit,chd_top,rtl/chd_top.v rtl/fe/chd_fe.v rtl/be/chd_be.v,$(SYNTH_UNITS)))
+$(foreach unit,$(SYNTH_UNITS) $(SYNTH_PARTS),$(eval $(call synth_unit,$(unit),$(SYNTH_PARTS_$(unit)))))
+$(eval $(call synth_unit,chd_top,$(SYNTH_UNITS)))
 
 # timing: the unit netlists linked into one chd_top and timed at the slow
 # corner, data pins only. A unit without a netlist is linked as an empty module

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Setup slack of the linked design from syn/timing.tcl, or the synthesis figures of each unit."""
+"""Setup slack of the linked design from syn/timing.tcl, the synthesis figures of each unit, or
+the RTL files each unit netlist depends on."""
 import argparse
 import collections
 import os
@@ -13,6 +14,8 @@ STAT_CELL = re.compile(r"^\s*(\d+)\s+\S+\s+(\S+)$")
 STAT_AREA = re.compile(r"Chip area for module '\\?(\S+)': (\S+)")
 INSTANCE = re.compile(r"^\s*(\S+)\s+(\\\S+|\S+)\s+\($")
 REGISTER_SUFFIX = re.compile(r"(\[\d+\])*(\$_\S*)?$")
+INSTANTIATION = re.compile(r"^\s*(\w+)\s+(?:#\s*\(|\w+\s*\()", re.M)
+INCLUDE = re.compile(r'^\s*`include\s+"([^"]+)"', re.M)
 
 
 def fail(message):
@@ -199,15 +202,59 @@ def synth(args):
         fail("synth: no netlist of %s" % " ".join(missing))
 
 
+def dependencies(args):
+    """Make rules from each unit netlist to the files of the modules below it, black boxes left out."""
+    root = os.path.dirname(args.deps)
+    with open(args.deps) as handle:
+        paths = [os.path.join(root, line.strip()) for line in handle if line.strip().endswith(".v")]
+    modules = {os.path.basename(path)[:-2]: path for path in paths}
+    include_dir = os.path.join(root, "include")
+    texts = {}
+
+    def text(path):
+        if path not in texts:
+            with open(path) as handle:
+                texts[path] = handle.read()
+        return texts[path]
+
+    def includes(path, found):
+        for name in INCLUDE.findall(text(path)):
+            header = os.path.join(include_dir, name)
+            if header not in found:
+                found.add(header)
+                includes(header, found)
+
+    for target in args.units:
+        unit, _, boxes = target.partition(":")
+        boxes = set(boxes.split(",")) if boxes else set()
+        files, pending = set(), [unit]
+        while pending:
+            module = pending.pop()
+            if module in boxes or module not in modules or modules[module] in files:
+                continue
+            files.add(modules[module])
+            pending.extend(INSTANTIATION.findall(text(modules[module])))
+        headers = set()
+        for path in files:
+            includes(path, headers)
+        print("%s: %s" % (args.netlist % {"unit": unit}, " ".join(sorted(files) + sorted(headers))))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("reports", nargs="?", help="folder of the reports of syn/timing.tcl")
     parser.add_argument("--worst", type=int, default=20, help="endpoints to list")
     parser.add_argument("--synth", metavar="FOLDER", help="list the synthesis figures of the units in FOLDER")
     parser.add_argument("--arrays", type=int, default=3, help="flip-flop arrays to list per unit")
-    parser.add_argument("units", nargs="*", help="units, with --synth")
+    parser.add_argument("--deps", metavar="LIST", help="print the dependencies of the units from file list LIST")
+    parser.add_argument("--netlist", default="%(unit)s.v", help="netlist of a unit, with --deps")
+    parser.add_argument("units", nargs="*", help="units, with --synth, or UNIT:BOX,BOX with --deps")
     args = parser.parse_args()
-    if args.synth:
+    if args.deps:
+        if args.reports:
+            args.units.insert(0, args.reports)
+        dependencies(args)
+    elif args.synth:
         if args.reports:
             args.units.insert(0, args.reports)
         synth(args)
