@@ -269,8 +269,8 @@ $(eval $(call synth_unit,chd_top,$(SYNTH_UNITS)))
 
 # timing: the unit netlists linked into one chd_top and timed at the slow
 # corner, data pins only. A unit without a netlist is linked as an empty module
-# of its ports, so the rest can be timed, and is named in the report and fails
-# the target.
+# of its ports, so the rest can be timed. Such a unit, and a netlist older than
+# its RTL, is named in the report and fails the target.
 TIMING_DIR := $(BUILD)/timing
 TIMING_MISSING = $(foreach unit,$(SYNTH_UNITS) $(SYNTH_PARTS) chd_top,$(if $(wildcard $(call synth_netlist,$(unit))),,$(unit)))
 TIMING_STUBS = $(foreach unit,$(TIMING_MISSING),$(TIMING_DIR)/stubs/$(unit).v)
@@ -278,6 +278,9 @@ TIMING_STUBS = $(foreach unit,$(TIMING_MISSING),$(TIMING_DIR)/stubs/$(unit).v)
 timing:
 	@mkdir -p $(TIMING_DIR)/stubs
 	@rm -f $(TIMING_DIR)/timing_endpoints.txt $(TIMING_DIR)/timing_paths.txt $(TIMING_DIR)/stubs/*.v
+	@for unit in $(filter-out $(TIMING_MISSING),$(SYNTH_UNITS) $(SYNTH_PARTS) chd_top); do \
+	  $(MAKE) -q synth-$$unit 2> /dev/null || echo $$unit; \
+	done > $(TIMING_DIR)/stale.txt
 	@for unit in $(TIMING_MISSING); do \
 	  $(YOSYS) -q -l $(TIMING_DIR)/stubs/$$unit.log -p "read_slang -D SYNTHESIS --compat=vcs --ignore-assertions \
 	    --top $$unit -I rtl/include -D CHD_ASAP7_MACROS $(addprefix rtl/,$(filter %.v,$(shell cat $(TOP_LIST)))) \
@@ -293,7 +296,7 @@ timing:
 	  { grep -E 'Error|ERROR|Signal' $(TIMING_DIR)/timing.log | head -20; \
 	    echo "FAILED timing: openroad, log $(TIMING_DIR)/timing.log"; exit 1; }
 	@echo "linked and timed in $$(cat $(TIMING_DIR)/usage.txt) (seconds, peak kB)"
-	@$(PYTHON) scripts/timing.py $(TIMING_DIR)
+	@$(PYTHON) scripts/timing.py $(TIMING_DIR) --stale $(TIMING_DIR)/stale.txt
 
 # pnr: the layout of chd_top from the unit netlists, or of one unit with CHD_TOP
 PNR_TOP = $(or $(CHD_TOP),chd_top)

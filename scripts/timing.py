@@ -120,9 +120,16 @@ def timing(args):
     for unit, (slack, total, bad, start, end) in sorted(units.items(), key=lambda item: item[1][0]):
         print("%9.1f  %9d  %9d  %-14s %s -> %s" % (slack, bad, total, unit, start, end))
 
+    stale = []
+    if args.stale:
+        with open(args.stale) as handle:
+            stale = handle.read().split()
     if missing:
-        print("\nunits without a netlist, left as black boxes: %s" % " ".join(missing))
-        fail("timing: %d units were not linked" % len(missing))
+        print("\nunits without a netlist, linked as empty modules: %s" % " ".join(missing))
+    if stale:
+        print("\nunits whose netlist is older than their RTL: %s" % " ".join(stale))
+    if missing or stale:
+        fail("timing: %d units not linked, %d linked from older RTL" % (len(missing), len(stale)))
     if violating:
         fail("timing: %d endpoints have negative slack, worst %.1f ps"
              % (len(violating), summary["worst_slack"]))
@@ -244,6 +251,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("reports", nargs="?", help="folder of the reports of syn/timing.tcl")
     parser.add_argument("--worst", type=int, default=20, help="endpoints to list")
+    parser.add_argument("--stale", metavar="FILE", help="units whose netlists are out of date")
     parser.add_argument("--synth", metavar="FOLDER", help="list the synthesis figures of the units in FOLDER")
     parser.add_argument("--arrays", type=int, default=3, help="flip-flop arrays to list per unit")
     parser.add_argument("--deps", metavar="LIST", help="print the dependencies of the units from file list LIST")
