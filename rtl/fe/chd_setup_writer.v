@@ -202,6 +202,9 @@ module chd_setup_writer (
     open_prim, open_addr, open_count[BEATS_W-1:0] - 1'b1, open_buffer, open_inside
   };
 
+  // A beat that extends the burst has in_addr equal to open_next, so both
+  // cases advance from in_addr. One adder then sits behind the enable rather
+  // than behind the burst decision, which depends on in_ready.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_valid <= 1'b0;
@@ -223,7 +226,7 @@ module chd_setup_writer (
         open_count <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
         open_age <= {WAIT_W{1'b0}};
       end else if (beat_in) begin
-        open_next  <= open_next + BEAT_BYTES;
+        open_next  <= {1'b0, in_addr} + BEAT_BYTES;
         open_count <= open_count + 1'b1;
         open_age   <= {WAIT_W{1'b0}};
       end else if (close_now) begin
