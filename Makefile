@@ -279,7 +279,7 @@ timing:
 	@mkdir -p $(TIMING_DIR)/stubs
 	@rm -f $(TIMING_DIR)/timing_endpoints.txt $(TIMING_DIR)/timing_paths.txt $(TIMING_DIR)/stubs/*.v
 	@for unit in $(filter-out $(TIMING_MISSING),$(SYNTH_UNITS) $(SYNTH_PARTS) chd_top); do \
-	  $(MAKE) -q synth-$$unit 2> /dev/null || echo $$unit; \
+	  $(MAKE) --no-print-directory -q synth-$$unit > /dev/null 2>&1 || echo $$unit; \
 	done > $(TIMING_DIR)/stale.txt
 	@for unit in $(TIMING_MISSING); do \
 	  $(YOSYS) -q -l $(TIMING_DIR)/stubs/$$unit.log -p "read_slang -D SYNTHESIS --compat=vcs --ignore-assertions \

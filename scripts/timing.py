@@ -107,8 +107,17 @@ def timing(args):
     print_paths("%d worst endpoints reached from another unit or a port" % min(args.worst, len(crossing)),
                 design, crossing[:args.worst])
     internal = [path for path in violating if where(design, path[2]) == where(design, path[3])]
-    print_paths("%d violating endpoints reached from inside their own unit" % len(internal),
-                design, internal)
+    groups = collections.OrderedDict()
+    for path in internal:
+        register = REGISTER_SUFFIX.sub("", path[3].rsplit("/", 1)[0])
+        groups.setdefault((path[2], register), []).append(path)
+    print("\n%d violating endpoints reached from inside their own unit, by startpoint and end register"
+          % len(internal))
+    print("%9s  %5s  %9s  %-14s %s" % ("slack", "depth", "endpoints", "unit", "startpoint -> end register"))
+    for (start, register), members in list(groups.items())[:args.worst]:
+        slack, depth = members[0][0], members[0][1]
+        print("%9.1f  %5s  %9d  %-14s %s -> %s" % (slack, "-" if depth is None else depth, len(members),
+                                                  where(design, start), start, register))
 
     units = collections.OrderedDict()
     for slack, _, start, end in paths:
