@@ -1,5 +1,6 @@
 # OpenROAD's netlist reader takes no parameters on an instance, so the units
-# left as black boxes lose theirs; each unit is synthesized with the same values
+# left as black boxes lose theirs. The unit netlists are made from the module
+# defaults, which the default build passes unchanged.
 if { [env_var_exists_and_non_empty SYNTH_BLACKBOXES] } {
   set boxes [lmap box $::env(SYNTH_BLACKBOXES) { string cat t:$box }]
   set names [dict create]
