@@ -214,7 +214,7 @@ mutants:
 # only when a file of a module below it or syn/config.mk changes.
 SYNTH_UNITS := chd_cmd chd_clip chd_setup chd_bin chd_mask chd_fe_faults \
 	chd_walk chd_pfetch chd_rast chd_zs chd_order chd_blend chd_wb
-# wb as a whole does not fit the memory limit, so its parts are synthesized
+# wb as a whole ran out of memory at 13.7 GB, so its parts are synthesized
 # apart and the rest of wb with them as black boxes
 SYNTH_PARTS_chd_wb := chd_wb_tiles chd_wb_check chd_wb_store chd_wb_beat chd_wb_load
 SYNTH_PARTS := $(foreach unit,$(SYNTH_UNITS),$(SYNTH_PARTS_$(unit)))
