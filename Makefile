@@ -209,31 +209,105 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build-dir $(BUILD)/mutants --jobs $(JOBS) \
 	  --ccache-dir $(BUILD)/tests/ccache $(MUTANT_ARGS)
 
-# synth and pnr: the OpenROAD flow on ASAP7, outside CI
-ORFS = $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	WORK_HOME=$(abspath $(BUILD)/pnr) FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(JOBS)
+# synth: each unit in its own flow work folder, then the logic of chd_top,
+# chd_fe and chd_be with the units as black boxes. A unit is synthesized again
+# only when a file of a module below it or syn/config.mk changes.
+SYNTH_UNITS := chd_cmd chd_clip chd_setup chd_bin chd_mask chd_fe_faults \
+	chd_walk chd_pfetch chd_rast chd_zs chd_order chd_blend chd_wb
+# wb as a whole ran out of memory at 13.7 GB, so its parts are synthesized
+# apart and the rest of wb with them as black boxes
+SYNTH_PARTS_chd_wb := chd_wb_tiles chd_wb_check chd_wb_store chd_wb_beat chd_wb_load
+SYNTH_PARTS := $(foreach unit,$(SYNTH_UNITS),$(SYNTH_PARTS_$(unit)))
+SYNTH_BOXES_chd_top := $(SYNTH_UNITS)
+comma := ,
+space := $(subst x, ,x)
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_CORES ?= 2
+SYNTH_MEMORY_KB ?= 11534336
+SYNTH_FLOW_FILES := syn/config.mk syn/blackbox.tcl
+synth_netlist = $(SYNTH_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+SYNTH_NETLISTS := $(foreach unit,$(SYNTH_UNITS) $(SYNTH_PARTS) chd_top,$(call synth_netlist,$(unit)))
 
-synth:
-	@mkdir -p $(BUILD)/pnr
-	$(ORFS) synth
+synth_flow = $(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(abspath $(2)) FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(SYNTH_CORES) CHD_TOP=$(1)
 
-# timing: setup slack of the synthesized netlist at the slow corner, data pins only
-SYNTH_DESIGN = $(or $(CHD_TOP),chd_top)
-SYNTH_REPORTS = $(BUILD)/pnr/reports/asap7/$(SYNTH_DESIGN)/base
+synth: $(SYNTH_NETLISTS)
+	@$(PYTHON) scripts/timing.py --synth $(SYNTH_DIR) $(SYNTH_UNITS) $(SYNTH_PARTS) chd_top
+
+# the files each netlist depends on, found from the module instances
+SYNTH_TARGETS := $(foreach unit,$(SYNTH_UNITS) $(SYNTH_PARTS) chd_top,$(unit):$(subst $(space),$(comma),$(strip \
+	$(SYNTH_PARTS_$(unit)) $(SYNTH_BOXES_$(unit)))))
+$(SYNTH_DIR)/deps.mk: $(TOP_LIST) $(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh) scripts/timing.py
+	@mkdir -p $(SYNTH_DIR)
+	@$(PYTHON) scripts/timing.py --deps $(TOP_LIST) --netlist '$(call synth_netlist,%(unit)s)' \
+	  $(SYNTH_TARGETS) > $@
+ifneq ($(filter synth synth-%,$(MAKECMDGOALS)),)
+-include $(SYNTH_DIR)/deps.mk
+endif
+
+# The work folder is cleared first, because the flow's own dependencies miss a
+# change of config.mk. The virtual memory limit stops a runaway synthesis
+# before it starves the machine.
+define synth_unit
+$(call synth_netlist,$(1)): $(SYNTH_FLOW_FILES)
+	@rm -rf $(SYNTH_DIR)/$(1)
+	@mkdir -p $(SYNTH_DIR)/$(1)
+	@echo "synth $(1) in $(SYNTH_DIR)/$(1)"
+	@{ git log -1 --format=%h; git diff --quiet HEAD -- rtl || echo "uncommitted changes in rtl"; } \
+	  > $(SYNTH_DIR)/$(1)/tree.txt
+	@( ulimit -v $(SYNTH_MEMORY_KB); /usr/bin/time -f '%e %M' -o $(SYNTH_DIR)/$(1)/usage.txt \
+	  $(call synth_flow,$(1),$(SYNTH_DIR)/$(1)) CHD_BLACKBOXES="$(2)" $(abspath $(call synth_netlist,$(1))) ) \
+	  > $(SYNTH_DIR)/$(1)/synth.log 2>&1 || \
+	  { tail -20 $(SYNTH_DIR)/$(1)/synth.log; echo "FAILED synth $(1), log $(SYNTH_DIR)/$(1)/synth.log"; exit 1; }
+	@echo "ok synth $(1): $$$$(cat $(SYNTH_DIR)/$(1)/usage.txt) (seconds, peak kB)"
+
+.PHONY: synth-$(1)
+synth-$(1): $(call synth_netlist,$(1))
+endef
+$(foreach unit,$(SYNTH_UNITS) $(SYNTH_PARTS),$(eval $(call synth_unit,$(unit),$(SYNTH_PARTS_$(unit)))))
+$(eval $(call synth_unit,chd_top,$(SYNTH_UNITS)))
+
+# timing: the unit netlists linked into one chd_top and timed at the slow
+# corner, data pins only. A unit without a netlist is linked as an empty module
+# of its ports, so the rest can be timed. Such a unit, and a netlist older than
+# its RTL, is named in the report and fails the target.
+TIMING_DIR := $(BUILD)/timing
+TIMING_MISSING = $(foreach unit,$(SYNTH_UNITS) $(SYNTH_PARTS) chd_top,$(if $(wildcard $(call synth_netlist,$(unit))),,$(unit)))
+TIMING_STUBS = $(foreach unit,$(TIMING_MISSING),$(TIMING_DIR)/stubs/$(unit).v)
 
 timing:
-	@if [ ! -f $(BUILD)/pnr/results/asap7/$(SYNTH_DESIGN)/base/1_synth.odb ]; then \
-	  echo "FAILED timing: no synthesized $(SYNTH_DESIGN) in $(BUILD)/pnr, run make synth"; exit 1; \
-	fi
-	@rm -f $(SYNTH_REPORTS)/timing_endpoints.txt $(SYNTH_REPORTS)/timing_paths.txt
-	@$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing > /dev/null 2>&1 || \
-	  { grep -E 'Error|Signal' $(BUILD)/pnr/logs/asap7/$(SYNTH_DESIGN)/base/timing.log | head -20; \
-	    echo "FAILED timing: openroad, log $(BUILD)/pnr/logs/asap7/$(SYNTH_DESIGN)/base/timing.log"; exit 1; }
-	@$(PYTHON) scripts/timing.py $(SYNTH_REPORTS)
+	@mkdir -p $(TIMING_DIR)/stubs
+	@rm -f $(TIMING_DIR)/timing_endpoints.txt $(TIMING_DIR)/timing_paths.txt $(TIMING_DIR)/stubs/*.v
+	@for unit in $(filter-out $(TIMING_MISSING),$(SYNTH_UNITS) $(SYNTH_PARTS) chd_top); do \
+	  $(MAKE) --no-print-directory -q synth-$$unit > /dev/null 2>&1 || echo $$unit; \
+	done > $(TIMING_DIR)/stale.txt
+	@for unit in $(TIMING_MISSING); do \
+	  $(YOSYS) -q -l $(TIMING_DIR)/stubs/$$unit.log -p "read_slang -D SYNTHESIS --compat=vcs --ignore-assertions \
+	    --top $$unit -I rtl/include -D CHD_ASAP7_MACROS $(addprefix rtl/,$(filter %.v,$(shell cat $(TOP_LIST)))) \
+	    $(MACRO_STUBS); hierarchy -top $$unit; blackbox $$unit; hierarchy -top $$unit -purge_lib; \
+	    write_verilog -noattr -blackboxes $(TIMING_DIR)/stubs/$$unit.v" > /dev/null \
+	  || { echo "FAILED timing: no port list of $$unit, log $(TIMING_DIR)/stubs/$$unit.log"; exit 1; }; \
+	done
+	@( ulimit -v $(SYNTH_MEMORY_KB); /usr/bin/time -f '%e %M' -o $(TIMING_DIR)/usage.txt \
+	  env CHD_NETLISTS="$(abspath $(wildcard $(SYNTH_NETLISTS)))" CHD_STUBS="$(abspath $(TIMING_STUBS))" \
+	  CHD_REPORTS=$(abspath $(TIMING_DIR)) \
+	  $(call synth_flow,chd_top,$(TIMING_DIR)) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing ) > $(TIMING_DIR)/timing.log 2>&1 || \
+	  { grep -E 'Error|ERROR|Signal' $(TIMING_DIR)/timing.log | head -20; \
+	    echo "FAILED timing: openroad, log $(TIMING_DIR)/timing.log"; exit 1; }
+	@echo "linked and timed in $$(cat $(TIMING_DIR)/usage.txt) (seconds, peak kB)"
+	@$(PYTHON) scripts/timing.py $(TIMING_DIR) --stale $(TIMING_DIR)/stale.txt
+
+# pnr: the layout of chd_top from the unit netlists, or of one unit with CHD_TOP
+PNR_TOP = $(or $(CHD_TOP),chd_top)
+PNR_NETLISTS = $(if $(CHD_TOP),$(call synth_netlist,$(CHD_TOP)),$(SYNTH_NETLISTS))
 
 pnr:
+	@for netlist in $(PNR_NETLISTS); do \
+	  [ -f $$netlist ] || { echo "FAILED pnr: $$netlist is missing, run make synth"; exit 1; }; \
+	done
 	@mkdir -p $(BUILD)/pnr
-	$(ORFS) finish
+	$(call synth_flow,$(PNR_TOP),$(BUILD)/pnr) SYNTH_NETLIST_FILES="$(abspath $(PNR_NETLISTS))" finish
 
 clean:
 	rm -rf $(BUILD)
