@@ -26,7 +26,7 @@ PARAMS_quads1 := QUADS_PER_CLOCK=1
 
 COMMON_MODULES := $(basename $(notdir $(filter %.v,$(shell cat $(COMMON_LIST) 2>/dev/null))))
 
-.PHONY: all lint elab test test-long model coverage formal mutants synth timing pnr clean
+.PHONY: all lint elab test test-full test-long model coverage formal mutants synth timing pnr clean
 all: lint elab test
 
 # summary of the status files of a check: $(call summary,check,pieces)
@@ -94,9 +94,16 @@ endef
 $(foreach b,$(BUILDS),$(eval $(call elab_build,$(b),$(PARAMS_$(b)),,)))
 $(eval $(call elab_build,asap7,,CHD_ASAP7_MACROS,$(MACRO_STUBS)))
 
-# test: every test of dv/tests/tests.txt
+# test: every test of dv/tests/tests.txt; those marked +coverage count
+# coverage as they run
 test:
 	$(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/tests --jobs $(JOBS) $(TEST_ARGS)
+
+# before a release: the tests of every landing, of the builds outside it, and the long ones
+test-full:
+	$(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/tests --jobs $(JOBS) \
+	  --tests-file dv/tests/tests.txt --tests-file dv/tests/tests_full.txt \
+	  --tests-file dv/tests/tests_long.txt $(TEST_ARGS)
 
 # tests too long for every landing
 test-long:
@@ -131,27 +138,24 @@ model:
 	  fi; \
 	done; exit $$status
 
-# coverage: the selected tests on benches built with line, branch and cover
-# point coverage, merged, then checked against the minimum and the exclusions
+# coverage: the coverage files written by the last make test (or test-full),
+# merged, then checked against the minimum and the exclusions
 VERILATOR_COVERAGE ?= verilator_coverage
-COVERAGE_TESTS ?= --bench fe --bench top
 COVERAGE_MIN ?= 90
+COVERAGE_LIST = $(BUILD)/tests/coverage_files.txt
 
 coverage:
-	@rm -rf $(BUILD)/coverage/tests $(BUILD)/coverage/merged.dat $(BUILD)/coverage/annotated
+	@rm -rf $(BUILD)/coverage
 	@mkdir -p $(BUILD)/coverage
-	@$(PYTHON) scripts/run_tests.py --coverage --build-dir $(BUILD)/coverage --jobs $(JOBS) \
-	  $(COVERAGE_TESTS); tests=$$?; \
-	files=$$(find $(BUILD)/coverage/tests -name coverage.dat 2>/dev/null | sort); \
-	if [ -z "$$files" ]; then echo "FAILED coverage: no test wrote a coverage file"; exit 1; fi; \
-	$(VERILATOR_COVERAGE) -write $(BUILD)/coverage/merged.dat $$files > $(BUILD)/coverage/merge.log 2>&1 \
-	  || { cat $(BUILD)/coverage/merge.log; echo "FAILED coverage: merge"; exit 1; }; \
-	$(VERILATOR_COVERAGE) --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat \
-	  > $(BUILD)/coverage/annotate.log 2>&1; \
-	$(PYTHON) scripts/coverage.py $(BUILD)/coverage/merged.dat --min $(COVERAGE_MIN) \
+	@if [ ! -s $(COVERAGE_LIST) ]; then echo "FAILED coverage: no coverage files listed in $(COVERAGE_LIST), run make test"; exit 1; fi
+	@$(VERILATOR_COVERAGE) -write $(BUILD)/coverage/merged.dat $$(cat $(COVERAGE_LIST)) > $(BUILD)/coverage/merge.log 2>&1 \
+	  || { cat $(BUILD)/coverage/merge.log; echo "FAILED coverage: merge"; exit 1; }
+	@$(VERILATOR_COVERAGE) --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat \
+	  > $(BUILD)/coverage/annotate.log 2>&1
+	@echo "coverage of the $$(wc -l < $(COVERAGE_LIST)) tests in $(COVERAGE_LIST)"
+	@$(PYTHON) scripts/coverage.py $(BUILD)/coverage/merged.dat --min $(COVERAGE_MIN) \
 	  --exclusions dv/coverage/exclusions.txt --uncovered $(BUILD)/coverage/uncovered.txt; report=$$?; \
 	echo "missed lines and branches in $(BUILD)/coverage/uncovered.txt, annotated sources in $(BUILD)/coverage/annotated"; \
-	if [ $$tests -ne 0 ]; then echo "FAILED coverage: a selected test failed"; exit 1; fi; \
 	exit $$report
 
 # formal: every task of every dv/formal/*.sby, each in its own work folder and

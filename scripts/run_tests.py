@@ -23,7 +23,7 @@ PASS_LINE = "TEST PASSED"
 # wall seconds of the largest bench build on two cores, and of a build whose
 # model code the compiler cache holds
 BUILD_SECONDS = 240
-FOLLOWER_SECONDS = 60
+LINK_SECONDS = 30
 
 
 def fail(message):
@@ -89,10 +89,10 @@ def read_tests(path):
                 timeout = int(match.group(2))
             elif match:
                 weight = int(match.group(2))
-            else:
+            elif arg != "+coverage":
                 args.append(arg)
         tests.append({"name": fields[0], "bench": fields[1], "args": args, "timeout": timeout,
-                      "weight": weight})
+                      "weight": weight, "coverage": "+coverage" in fields[2:]})
     return tests
 
 
@@ -259,26 +259,37 @@ def table_assert_control(obj_dir, user_sources):
     return swapped
 
 
-def build_bench(name, bench, verilator, build_dir, jobs, opt, build_timeout, coverage=False):
-    bench_dir = os.path.join(build_dir, name)
-    os.makedirs(bench_dir, exist_ok=True)
-    log_path = os.path.join(bench_dir, "build.log")
-    binary = os.path.join(bench_dir, "V" + name)
-    file_list = os.path.join(ROOT, bench["file_list"])
-    testbench = os.path.join(ROOT, "dv", "tests", bench["testbench"])
-    problems = []
-    if not os.path.exists(file_list):
-        problems.append("file list %s is missing" % bench["file_list"])
-    if not os.path.exists(testbench):
-        problems.append("testbench %s is missing" % bench["testbench"])
-    if problems:
-        with open(log_path, "w", encoding="utf-8") as log:
-            log.write("\n".join(problems) + "\n")
-        return None, "; ".join(problems)
+def compiler_environment(build_dir):
+    """Environment of a build, with the compiler cache of the build folder."""
+    environment = dict(os.environ)
+    if "OBJCACHE" not in environment and shutil.which("ccache"):
+        environment["OBJCACHE"] = "ccache"
+        environment.setdefault("CCACHE_DIR", os.path.join(build_dir, "ccache"))
+        environment.setdefault("CCACHE_BASEDIR", ROOT)
+    return environment
 
-    include_dirs = ["dv/harness", "dv/model", "dv/tests"]
+
+def support_sources():
+    return sources("dv/harness") + sources("dv/model")
+
+
+def build_model(group, bench, testbenches, verilator, build_dir, jobs, opt, build_timeout,
+                coverage=False):
+    """Verilate one top module and parameter set and compile it, with the
+    harness and reference model, into build_dir/models/<group>/obj, where every
+    bench of that set links its own testbench against it."""
+    model_dir = os.path.join(build_dir, "models", group)
+    obj_dir = os.path.join(model_dir, "obj")
+    os.makedirs(model_dir, exist_ok=True)
+    log_path = os.path.join(model_dir, "build.log")
+    file_list = os.path.join(ROOT, bench["file_list"])
+    if not os.path.exists(file_list):
+        with open(log_path, "w", encoding="utf-8") as log:
+            log.write("file list %s is missing\n" % bench["file_list"])
+        return None, "file list %s is missing" % bench["file_list"], 0.0
+
     command = [
-        verilator, "--cc", "--exe", "--assert",
+        verilator, "--cc", "--assert",
         "--x-assign", "unique", "--x-initial", "unique",
         "-j", str(jobs),
         # one object per generated file, whatever the cores: the same processor
@@ -286,13 +297,12 @@ def build_bench(name, bench, verilator, build_dir, jobs, opt, build_timeout, cov
         # mutant or another core count leaves unchanged
         "--output-groups", "0",
         "--top-module", bench["top"],
-        "--Mdir", os.path.join(bench_dir, "obj"),
-        "-o", binary,
+        "--Mdir", obj_dir,
         "+incdir+" + os.path.join(ROOT, "rtl", "include"),
         # found on the include path, so the generated header names no folder of the tree
         "--compiler-include", "assert_ctl.h",
     ]
-    for folder in include_dirs:
+    for folder in ("dv/harness", "dv/model", "dv/tests"):
         command += ["-CFLAGS", "-I" + os.path.join(ROOT, folder)]
     for item in bench["params"]:
         command.append("-G" + item)
@@ -302,22 +312,17 @@ def build_bench(name, bench, verilator, build_dir, jobs, opt, build_timeout, cov
         # the bound dump module writes the coverage file when the testbench calls final()
         command += ["--coverage-line", "--coverage-user", "+define+CHD_COVERAGE_TOP=" + bench["top"],
                     os.path.join(ROOT, "dv", "coverage", "chd_coverage_dump.sv")]
-    command.append(testbench)
-    command += sources("dv/harness") + sources("dv/model")
-    obj_dir = os.path.join(bench_dir, "obj")
-    # the model's evaluation code and the testbench at the chosen level, its
-    # run-once initial code unoptimized, which halves the build
-    make = ["make", "-C", obj_dir, "-f", "V%s.mk" % bench["top"], "-j", str(jobs),
-            "OPT_FAST=" + opt, "OPT_SLOW=-O0", "OPT_GLOBAL=-O2"]
+    support = support_sources()
+    folders = sorted({os.path.dirname(path) for path in support})
+    objects = " ".join(os.path.splitext(os.path.basename(path))[0] + ".o" for path in support)
+    # the model's evaluation code at the chosen level, its run-once initial code
+    # unoptimized, which halves the build; the harness and reference model once
+    make = ["make", "-C", obj_dir, "-f", "chd_model.mk", "-j", str(jobs),
+            "OPT_FAST=" + opt, "OPT_SLOW=-O0", "OPT_GLOBAL=-O2", "chd_model"]
+    rules = "include V%s.mk\nVPATH += %s\nchd_model: $(VM_PREFIX)__ALL.a $(VK_GLOBAL_OBJS) %s\n" % (
+        bench["top"], " ".join(folders), objects)
 
-    # every bench compiles the same harness, model and Verilator runtime, so a
-    # compiler cache shared by the benches of one build folder saves most of it
-    environment = dict(os.environ)
-    if "OBJCACHE" not in environment and shutil.which("ccache"):
-        environment["OBJCACHE"] = "ccache"
-        environment.setdefault("CCACHE_DIR", os.path.join(os.path.dirname(bench_dir), "ccache"))
-        environment.setdefault("CCACHE_BASEDIR", ROOT)
-
+    environment = compiler_environment(build_dir)
     start = time.time()
     with open(log_path, "w", encoding="utf-8") as log:
         log.write(" ".join(command) + "\n\n")
@@ -326,10 +331,12 @@ def build_bench(name, bench, verilator, build_dir, jobs, opt, build_timeout, cov
                                 stderr=subprocess.STDOUT, env=environment)
         if status == 0:
             harness = os.path.join(ROOT, "dv", "harness")
-            swapped = table_assert_control(obj_dir, [testbench] + sorted(
+            swapped = table_assert_control(obj_dir, testbenches + sorted(
                 os.path.join(harness, name) for name in os.listdir(harness)
                 if name.endswith((".cpp", ".h"))))
             log.write("\n%d assertion-control queries answered from a table\n\n" % swapped)
+            with open(os.path.join(obj_dir, "chd_model.mk"), "w", encoding="utf-8") as handle:
+                handle.write(rules)
             log.write(" ".join(make) + "\n\n")
             log.flush()
             left = max(1, build_timeout - (time.time() - start))
@@ -337,10 +344,46 @@ def build_bench(name, bench, verilator, build_dir, jobs, opt, build_timeout, cov
                                          stderr=subprocess.STDOUT, env=environment)
             cpu += make_cpu
     if status is None:
-        return None, "build timed out after %d s" % build_timeout
+        return None, "model build timed out after %d s" % build_timeout, cpu
+    if status != 0:
+        return None, "model build failed, see %s" % os.path.relpath(log_path, ROOT), cpu
+    return obj_dir, "model built in %.0f s, %.0f s cpu" % (time.time() - start, cpu), cpu
+
+
+def link_bench(name, bench, obj_dir, build_dir, jobs, opt, build_timeout):
+    """Compile a bench's testbench and link it against its built model."""
+    bench_dir = os.path.join(build_dir, name)
+    os.makedirs(bench_dir, exist_ok=True)
+    log_path = os.path.join(bench_dir, "build.log")
+    binary = os.path.join(bench_dir, "V" + name)
+    testbench = os.path.join(ROOT, "dv", "tests", bench["testbench"])
+    if not os.path.exists(testbench):
+        with open(log_path, "w", encoding="utf-8") as log:
+            log.write("testbench %s is missing\n" % bench["testbench"])
+        return None, "testbench %s is missing" % bench["testbench"], 0.0
+    if os.path.exists(binary):
+        os.remove(binary)
+    support = " ".join(os.path.join(obj_dir, os.path.splitext(os.path.basename(path))[0] + ".o")
+                       for path in support_sources())
+    make = ["make", "-C", bench_dir, "-I", obj_dir, "-f", "chd_bench.mk", "-j", str(jobs),
+            "OPT_FAST=" + opt, "USER_CPPFLAGS=-I" + obj_dir,
+            "VM_USER_CLASSES=" + os.path.splitext(bench["testbench"])[0], "chd_bench"]
+    with open(os.path.join(bench_dir, "chd_bench.mk"), "w", encoding="utf-8") as handle:
+        handle.write("include V%s.mk\nVPATH += %s\nchd_bench: $(VK_USER_OBJS)\n"
+                     "\t$(LINK) $(LDFLAGS) $^ %s $(addprefix %s/,$(VK_GLOBAL_OBJS) $(VM_PREFIX)__ALL.a) "
+                     "$(LOADLIBES) $(LDLIBS) $(LIBS) -o %s\n" % (
+                         bench["top"], os.path.dirname(testbench), support, obj_dir, binary))
+    start = time.time()
+    with open(log_path, "w", encoding="utf-8") as log:
+        log.write(" ".join(make) + "\n\n")
+        log.flush()
+        status, cpu = run_timed(make, build_timeout, cwd=ROOT, stdout=log,
+                                stderr=subprocess.STDOUT, env=compiler_environment(build_dir))
+    if status is None:
+        return None, "link timed out after %d s" % build_timeout, cpu
     if status != 0 or not os.path.exists(binary):
-        return None, "build failed, see %s" % os.path.relpath(log_path, ROOT)
-    return binary, "built in %.0f s, %.0f s cpu" % (time.time() - start, cpu)
+        return None, "build failed, see %s" % os.path.relpath(log_path, ROOT), cpu
+    return binary, "linked in %.0f s, %.0f s cpu" % (time.time() - start, cpu), cpu
 
 
 def run_test(test, binary, build_dir, timeout, coverage=False):
@@ -369,14 +412,14 @@ def run_test(test, binary, build_dir, timeout, coverage=False):
     elapsed = time.time() - start
     relative_log = os.path.relpath(log_path, ROOT)
     if status is None:
-        return False, "timed out after %d s, log %s" % (timeout, relative_log)
+        return False, "timed out after %d s, log %s" % (timeout, relative_log), cpu
     if status != 0:
-        return False, "exit %d after %.1f s, log %s" % (status, elapsed, relative_log)
+        return False, "exit %d after %.1f s, log %s" % (status, elapsed, relative_log), cpu
     if not any(line.strip() == PASS_LINE for line in output.splitlines()):
-        return False, "no '%s' line, log %s" % (PASS_LINE, relative_log)
+        return False, "no '%s' line, log %s" % (PASS_LINE, relative_log), cpu
     if coverage and not os.path.exists(coverage_path):
-        return False, "no coverage file written, log %s" % relative_log
-    return True, "%.1f s, %.1f s cpu" % (elapsed, cpu)
+        return False, "no coverage file written, log %s" % relative_log, cpu
+    return True, "%.1f s, %.1f s cpu" % (elapsed, cpu), cpu
 
 
 def read_results(path):
@@ -394,15 +437,23 @@ def read_results(path):
     return seconds
 
 
-def write_results(path, results, durations, earlier):
-    """State and seconds of every test run, with the seconds of earlier runs
-    of tests not run this time, for ordering and for scripts/mutants.py."""
+def write_results(path, results, durations, processor, builds, earlier):
+    """State, wall and processor seconds of every test run, with the seconds
+    of earlier runs of tests not run this time, for ordering and for
+    scripts/mutants.py, then one row for every model build and link."""
     with open(path, "w", encoding="utf-8") as handle:
-        handle.write("test\tstate\tseconds\n")
+        handle.write("test\tstate\tseconds\tcpu\n")
         for name in sorted(set(results) | set(earlier)):
-            state = results.get(name, "notrun")
-            seconds = durations.get(name, 0.0) if name in results else earlier[name]
-            handle.write("%s\t%s\t%.1f\n" % (name, state, seconds))
+            if name.startswith(("model:", "link:")):
+                continue
+            if name in results:
+                handle.write("%s\t%s\t%.1f\t%.1f\n" % (name, results[name], durations.get(name, 0.0),
+                                                     processor.get(name, 0.0)))
+            else:
+                handle.write("%s\tnotrun\t%.1f\t\n" % (name, earlier[name]))
+        for name in sorted(builds):
+            built, seconds, cpu = builds[name]
+            handle.write("%s\t%s\t%.1f\t%.1f\n" % (name, "built" if built else "failed", seconds, cpu))
 
 
 def main():
@@ -419,16 +470,20 @@ def main():
                         help="seconds per test unless the test gives +timeout=S")
     parser.add_argument("--build-timeout", type=int, default=1200)
     parser.add_argument("--opt", default="-O1", help="C++ optimization of the benches")
-    parser.add_argument("--tests-file", default=TESTS, help="test list instead of dv/tests/tests.txt")
+    parser.add_argument("--tests-file", action="append", default=[],
+                        help="test list instead of dv/tests/tests.txt (repeatable)")
     parser.add_argument("--known-issues", default=KNOWN_ISSUES,
                         help="known-issues list instead of dv/known_issues.txt")
     parser.add_argument("--coverage", action="store_true",
-                        help="build with line, branch and cover-point coverage, and have each "
-                        "test write tests/<test>/coverage.dat")
+                        help="count coverage in every test, not only in those marked +coverage")
     options = parser.parse_args()
 
     benches = read_benches()
-    tests = read_tests(options.tests_file)
+    tests = []
+    for path in options.tests_file or [TESTS]:
+        tests += read_tests(path)
+    if len({test["name"] for test in tests}) < len(tests):
+        fail("a test is listed twice across the test lists")
     known = read_known_issues(options.known_issues)
 
     selected = tests
@@ -444,6 +499,15 @@ def main():
                 fail("no test matches %s" % pattern)
         selected = [test for test in selected
                     if any(fnmatch.fnmatchcase(test["name"], pattern) for pattern in options.test)]
+
+    # a test marked +coverage runs on a copy of its bench whose model is built
+    # with line, branch and cover-point coverage, and writes tests/<test>/coverage.dat
+    for name in list(benches):
+        benches[name]["coverage"] = False
+        benches[name + "_coverage"] = dict(benches[name], coverage=True)
+    for test in selected:
+        if (test["coverage"] or options.coverage) and test["bench"] in benches:
+            test["bench"] += "_coverage"
 
     if options.list:
         for test in selected:
@@ -481,38 +545,51 @@ def main():
     build_seconds = {name: BUILD_SECONDS * weights[name] / max(1, heaviest) for name in needed}
     needed.sort(key=lambda name: (-build_seconds[name] - longest[name], name))
 
-    # a bench with the top module and parameters of one before it waits for that
-    # build, so the compiler cache serves it the same model code, and the
-    # leader's path takes in its followers'
+    # benches of one top module, parameter set and file list share one model,
+    # named after the first of them in benches.txt: the first bench needed
+    # builds it, the others wait for it and only link their testbench
+    def model_key(bench):
+        return (bench["top"], tuple(sorted(bench["params"])), bench["file_list"], bench["coverage"])
+
+    group_of = {}
+    members = {}
+    for name, bench in benches.items():
+        group = group_of.setdefault(model_key(bench), name)
+        members.setdefault(group, []).append(name)
+    group = {name: group_of[model_key(benches[name])] for name in needed}
+    covered = {name: benches[name]["coverage"] for name in needed}
     leader = {}
     first_of = {}
     for name in needed:
-        key = (benches[name]["top"], tuple(sorted(benches[name]["params"])))
-        if key in first_of:
-            leader[name] = first_of[key]
+        if group[name] in first_of:
+            leader[name] = first_of[group[name]]
         else:
-            first_of[key] = name
+            first_of[group[name]] = name
     path = {}
     for name in needed:
         if name in leader:
-            path[name] = FOLLOWER_SECONDS + longest[name]
+            path[name] = LINK_SECONDS + longest[name]
         else:
-            path[name] = build_seconds[name] + max([longest[name]] + [
-                FOLLOWER_SECONDS + longest[other] for other in leader if leader[other] == name])
+            path[name] = build_seconds[name] + LINK_SECONDS + max([longest[name]] + [
+                LINK_SECONDS + longest[other] for other in leader if leader[other] == name])
     needed.sort(key=lambda name: (-path[name], name))
+    models = {}
+    builds = {}
     built = {name: threading.Event() for name in needed}
 
     print_lock = threading.Lock()
     results = {}
     durations = {}
+    processor = {}
 
     def report(line):
         with print_lock:
             print(line, flush=True)
 
-    def finish(test, passed, detail, seconds=0.0):
+    def finish(test, passed, detail, seconds=0.0, cpu=0.0):
         name = test["name"]
         durations[name] = seconds
+        processor[name] = cpu
         if name in known:
             if passed:
                 state, line = "xpass", "PASS  %s (%s, listed in known issues)" % (name, detail)
@@ -529,12 +606,12 @@ def main():
         try:
             limit = options.timeout if test["timeout"] is None else test["timeout"]
             # coverage counters slow the model about twofold
-            limit *= 2 if options.coverage else 1
+            limit *= 2 if covered[test["bench"]] else 1
             start = time.time()
-            passed, detail = run_test(test, binary, build_dir, limit, options.coverage)
+            passed, detail, cpu = run_test(test, binary, build_dir, limit, covered[test["bench"]])
         finally:
             tokens.give(taken)
-        finish(test, passed, detail, time.time() - start)
+        finish(test, passed, detail, time.time() - start, cpu)
 
     # a thread for every test, so each queues for its cores by priority as soon
     # as its bench is built; the core pool limits what runs
@@ -545,11 +622,30 @@ def main():
                 built[leader[name]].wait()
             taken = tokens.take(wanted, ticket, priority=-path[name])
             try:
-                binary, detail = build_bench(name, benches[name], verilator, build_dir, taken,
-                                             options.opt, options.build_timeout, options.coverage)
+                if name not in leader:
+                    testbenches = sorted({os.path.join(ROOT, "dv", "tests", benches[member]["testbench"])
+                                          for member in members[group[name]]})
+                    start = time.time()
+                    models[name] = build_model(group[name], benches[name], testbenches, verilator,
+                                               build_dir, taken, options.opt, options.build_timeout,
+                                               covered[name])
+                    builds["model:" + group[name]] = (models[name][0] is not None,
+                                                      time.time() - start, models[name][2])
+                    report("%s %s (%s)" % ("MODEL" if models[name][0] else "NOMODEL", group[name],
+                                           models[name][1]))
+            finally:
+                if name not in leader:
+                    built[name].set()
+            try:
+                obj_dir, detail, _ = models[leader.get(name, name)]
+                binary = None
+                if obj_dir:
+                    start = time.time()
+                    binary, detail, cpu = link_bench(name, benches[name], obj_dir, build_dir, taken,
+                                                     options.opt, options.build_timeout)
+                    builds["link:" + name] = (binary is not None, time.time() - start, cpu)
             finally:
                 tokens.give(taken)
-                built[name].set()
             report("%s %s (%s)" % ("BUILD" if binary else "NOBUILD", name, detail))
             own = [test for test in selected if test["bench"] == name]
             own.sort(key=lambda test: -expected[test["name"]])
@@ -573,13 +669,25 @@ def main():
         for name in needed:
             # a follower asks for its cores once its leader is built
             ticket = None if name in leader else tokens.reserve(-path[name])
-            builder = threading.Thread(target=build_one, args=(name, build_jobs[name], ticket))
+            wanted = 1 if name in leader else build_jobs[name]
+            builder = threading.Thread(target=build_one, args=(name, wanted, ticket))
             builder.start()
             builders.append(builder)
         for builder in builders:
             builder.join()
 
-    write_results(os.path.join(build_dir, "results.tsv"), results, durations, last_seconds)
+    write_results(os.path.join(build_dir, "results.tsv"), results, durations, processor, builds,
+                  last_seconds)
+    # the coverage files of this run, for make coverage
+    with open(os.path.join(build_dir, "coverage_files.txt"), "w", encoding="utf-8") as handle:
+        for test in selected:
+            path = os.path.join(build_dir, "tests", test["name"], "coverage.dat")
+            if covered.get(test["bench"]) and os.path.exists(path):
+                handle.write(path + "\n")
+    cpu_tests = sum(processor.values())
+    cpu_builds = sum(cpu for _, _, cpu in builds.values())
+    print("processor seconds: %.0f in %d builds, %.0f in %d tests" % (
+        cpu_builds, len(builds), cpu_tests, len(processor)))
     passed = sum(1 for state in results.values() if state in ("pass", "xpass"))
     failed = sum(1 for state in results.values() if state == "fail")
     known_failures = sum(1 for state in results.values() if state == "xfail")
