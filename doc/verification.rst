@@ -164,6 +164,38 @@ Test plan
      - ``fe_binner_rate``, ``top_rate_rgba8``, ``top_rate_rgba16f``,
        ``top_q1_rate``
 
+Builds and test lists
+---------------------
+
+Every landing runs the tests of ``dv/tests/tests.txt`` (``make test``). Its
+chd_top and chd_fe benches are built with three parameter sets, which take
+every value of every parameter between them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Parameters
+     - Benches
+   * - default
+     - none changed
+     - ``top``, ``geom``, ``fault_top``, ``fe``, ``fault_fe``
+   * - 16-pixel tiles
+     - ``TILE_SIZE=16``, ``PASS_PRIMS=512``
+     - ``fault_top_t16_p512``, ``fault_fe_t16_p512``
+   * - one sample
+     - ``SAMPLES=1``, ``QUADS_PER_CLOCK=1``, ``PASS_PRIMS=1024``
+     - ``fault_top_s1_q1``
+
+The benches on one build share its Verilated model, and a new testbench on
+one of these builds is linked against the model already built. ``make
+test-full`` runs before a release. It adds the tests of
+``dv/tests/tests_full.txt``, on the builds with one parameter changed
+(``fe_t16``, ``fe_p512``, ``fe_s1``, ``fe_q1``, ``top_t16``, ``top_p512``,
+``top_s1``, ``top_q1`` and ``geom_s1``) and on ``geom_t16_p512_q1``, and those
+of ``dv/tests/tests_long.txt`` (``top_all_tiles``). A test that leaves the
+landing list moves to one of these lists and is never dropped.
+
 Unit benches cover the units that are hardest to reach from the ports:
 the FP32 and FP16 blocks (``fp``, ``hp``, exhaustive over FP16 inputs),
 ``clip``, the front end without cmd (``fe_core``), walk, pfetch and rast
@@ -186,9 +218,14 @@ clock. ``.ci/run`` runs ``make formal`` beside the test stage with a limit of
 Coverage and mutants
 --------------------
 
-``make coverage`` builds the selected benches with line, branch and
-cover-point coverage, merges the runs and fails below 90% lines or branches
-of ``rtl/``, or on a cover point never hit. Exclusions are listed in
+Coverage is counted in the test runs themselves. The tests of the default
+chd_top and chd_fe builds that run in seconds carry ``+coverage`` in
+``dv/tests/tests.txt``, and they run on a second model of their build made
+with ``--coverage-line`` and ``--coverage-user``. The long tests (the rates,
+the fuzz streams, the large targets) run on the model without counters,
+because the counters about double the build and slow a run about twofold. ``make coverage`` merges the files of the last ``make test``, and
+fails below 90% lines or branches of ``rtl/``, on a cover point never hit,
+or when the test run wrote no coverage file. Exclusions are listed in
 ``dv/coverage/exclusions.txt`` with their reasons.
 
 ``dv/mutants/mutants.tsv`` holds the one-line RTL faults drawn once as 30 with
@@ -299,7 +336,7 @@ the default build is part of ``make mutants``.
 What is not run
 ---------------
 
-Coverage and ``make test-long`` are not part of ``.ci/run``. ``make pnr``
+``make test-full`` and ``make test-long`` are not part of ``.ci/run``. ``make pnr``
 has not been run. A synthesis of the whole design was stopped by the
 machine's memory limit after 1 hour 37 minutes (16.6 GB), so the units were
 synthesized one by one and timed before placement (``make synth`` with
