@@ -143,6 +143,12 @@ Test plan
        refused while fetching is enabled
      - ``fe_fault_mask_write``, ``fe_fault_record_write``,
        ``fe_fault_ring_read``, ``fe_regs``
+   * - a failed write of a spilled fine segment while a later primitive
+       misses on its block again, so the fill finds no coarse bit to merge
+     - ``fe_fault_spill_write``
+   * - an abort while tile-load data is still arriving
+     - ``fault_top_empty_load_abort``, ``fault_top_resolve_abort``,
+       ``fault_top_wb_pair_*``
    * - 2,000 fuzzed command and vertex streams
      - ``fault_fe_fuzz_1`` to ``_10``, ``fault_top_fuzz_*``
    * - triangles through the near plane, the far plane, behind the eye, at w

@@ -1205,9 +1205,30 @@ int test_fault_bus(FeBench& b) {
   Rng& rng = b.env.scene_rng;
   const std::string kind = b.env.args.str("kind", "mask");
   const uint32_t resp = (uint32_t)b.env.args.num("resp", 2);
+  const bool spill = b.env.args.str("scene", "random") == "spill";
+  const int ts = b.build.tile_size;
+  // with 64 entries the buffer spills block n - 64 as the full-screen
+  // triangle reaches block n, so this block is about the last one spilled
+  const int block = (int)b.env.args.num("block", b.build.blocks() - 65);
   Scene s;
   full_state(s, b.target);
-  for (int i = 0; i < 24; ++i) random_draw(s, rng, b.target, 150);
+  if (spill) {
+    // the full-screen triangle spills the block and a small triangle misses on
+    // it again while the failing write of its segment is outstanding
+    auto v = [&](double x, double y, double z) { return pixel_vertex(x, y, z, b.target); };
+    const double x = (block % b.build.blocks_x()) * 4 * ts + 3, y = (block / b.build.blocks_x()) * 2 * ts + 3;
+    std::vector<md::Beat> list = {v(-4096, -4096, 0.5), v(4095, 1000, 0.5), v(1000, 4095, 0.5),
+                                  v(x, y, 0.3),         v(x + 9, y + 1, 0.3), v(x + 1, y + 9, 0.3)};
+    for (int i = 0; i < 20; ++i) {
+      const double px = (double)rng.range(0, 2040), py = (double)rng.range(0, 2040);
+      list.push_back(v(px, py, 0.6));
+      list.push_back(v(px + 20, py + 2, 0.6));
+      list.push_back(v(px + 3, py + 20, 0.6));
+    }
+    s.draw(kTriList, list);
+  } else {
+    for (int i = 0; i < 24; ++i) random_draw(s, rng, b.target, 150);
+  }
   s.end_frame();
   full_state(s, b.target);
   for (int i = 0; i < 10; ++i) random_draw(s, rng, b.target, 150);
@@ -1216,7 +1237,11 @@ int test_fault_bus(FeBench& b) {
   AxiErrorRule rule;
   rule.resp = resp;
   rule.count = 1;
-  if (kind == "ring") {
+  if (spill) {
+    rule.requester = 2;
+    rule.lo = kPassBase0 + b.build.fine_offset() + 64u * (uint32_t)block;
+    rule.hi = rule.lo + 64;
+  } else if (kind == "ring") {
     rule.requester = 0;
     rule.writes = false;
     rule.skip = 0;
