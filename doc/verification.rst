@@ -143,8 +143,8 @@ Test plan
        refused while fetching is enabled
      - ``fe_fault_mask_write``, ``fe_fault_record_write``,
        ``fe_fault_ring_read``, ``fe_regs``
-   * - a failed write of a spilled fine segment while a later primitive
-       misses on its block again, so the fill finds no coarse bit to merge
+   * - a failed write of a spilled fine segment whose block a later
+       primitive misses again
      - ``fe_fault_spill_write``
    * - an abort while tile-load data is still arriving
      - ``fault_top_empty_load_abort``, ``fault_top_resolve_abort``,
