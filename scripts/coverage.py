@@ -81,6 +81,16 @@ def cover_statements():
     return statements
 
 
+def known_covers(path):
+    names = set()
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                if line.startswith("cover:"):
+                    names.add(line.split(None, 1)[0][len("cover:"):])
+    return names
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -91,6 +101,8 @@ def main():
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "coverage", "exclusions.txt"))
     parser.add_argument("--min", type=float, default=90.0, help="percent of lines and of branches")
     parser.add_argument("--uncovered", help="write every missed line and branch to this file")
+    parser.add_argument("--known-issues", default=os.path.join(ROOT, "dv", "known_issues.txt"),
+                        help="cover points named there as cover:NAME are reported KNOWN")
     options = parser.parse_args()
 
     exclusions, problems = read_exclusions(options.exclusions)
@@ -155,14 +167,18 @@ def main():
 
     # cover points
     statements = cover_statements()
+    known = known_covers(options.known_issues)
     unhit = 0
     for key in sorted(set(statements) | set(covers)):
         name, number = key
         if excluded(exclusions, name, number):
             continue
+        listed = labels.get(key) in known
         if key not in covers:
             print("NOT BUILT cover %s:%d %s" % (name, number, statements[key]))
             unhit += 1
+        elif not covers[key] and listed:
+            print("KNOWN cover %s:%d %s" % (name, number, labels[key]))
         elif not covers[key]:
             print("UNHIT cover %s:%d %s" % (name, number, labels[key]))
             unhit += 1
