@@ -459,12 +459,22 @@ Row 32 sets ``l1_match`` of chd_mask_wcb to all ones, in place of zero, for a
 record forwarded from the entry resolved in the cycle before. A forwarded
 record takes ``last_entry`` as its entry, and the match pick, the hit, the
 entry and the entries kept from eviction read ``l1_match`` only while
-``l1_forward`` is clear, so no test can kill the row. It is not proved
-either. An eqy run of chd_mask_wcb with ``l1_match`` and the match pick left
-unmatched fails on the pick's nets, because the value that differs is held in
-a register and is masked by another register, ``l1_forward``, which eqy's
-partitions do not relate. The row survives and is listed as ``mutant:32`` in
-``dv/known_issues.txt``.
+``l1_forward`` is clear, so no test can kill the row. It is proved equivalent
+in the same way (``eqy:dv/mutants/eqy/row_32.eqy``), on chd_mask_wcb alone.
+The data RAM (chd_ram_1r1w) is read as a black box in both designs, because
+the row does not touch it and a run that mapped its 64 by 512 array to logic
+ran out of memory at 10.6 GB. The RAM's write enable, address, data and mask
+are proved as partitions of their own. ``l1_match``, ``l1_forward``,
+``match_found``, ``match_entry`` and the nets inside the match pick are left
+out of the matched nets. Each of the partitions for ``l1_hit``, ``l1_entry``
+and ``l1_target`` therefore holds both registers of both designs, and the
+induction relates the mask to the value it masks. With ``l1_forward`` matched,
+it is a free input to those three partitions, and their inductions stay
+undecided at the depth of 5. All 356 partitions of the default build are
+proved, 354 by an induction of length 1 and ``l1_entry`` and ``l1_target`` by
+one of length 2, so the result is a full proof. In ``make mutants`` the row
+takes 47 s (63 s of processor time on two cores), and no process of the run
+exceeds 410 MB.
 
 What is not run
 ---------------
