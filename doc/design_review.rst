@@ -252,9 +252,10 @@ last column gives the state of the test or run that covers each finding.
        specification's list, split rows included (figure ``split_bursts``),
        with random pitches and bases, and the memory models fail any burst
        across 4 KB. ``top_odd_1000x600``. ``store_boundary_rgba8`` and
-       ``store_boundary_rgba16f`` store and load 1000x600 targets whose
-       pitch and bases put rows across 4 KB, under a burst monitor that
-       checks every split (``store_monitor_4k`` checks the monitor).
+       ``store_boundary_rgba16f`` (``make test-full``) store and load
+       1000x600 targets whose pitch and bases put rows across 4 KB, under a
+       burst monitor that checks every split (``store_monitor_4k`` checks
+       the monitor).
      - tests pass; ``wb_rgba16f`` splits 166 rows, ``store_boundary_rgba8``
        15,050 and ``store_boundary_rgba16f`` 20,646
    * - R3-4

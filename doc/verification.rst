@@ -154,7 +154,8 @@ Test plan
      - ``store_held_responses``, ``store_held_responses_rgba16f``
    * - 1000x600 RGBA8 and RGBA16F targets whose pitch and bases put tile
        rows and sample rows across 4 KB, stored and loaded
-     - ``store_boundary_rgba8``, ``store_boundary_rgba16f``
+     - ``store_boundary_rgba8``, ``store_boundary_rgba16f`` (``make
+       test-full``)
    * - two-pass RGBA16F frames with the depth store at 16-pixel tiles
      - ``store_t16_two_pass``, ``store_two_pass``
    * - aborts during a resolve store: in mid-copy, in a row burst, from a

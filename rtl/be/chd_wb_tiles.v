@@ -264,7 +264,7 @@ module chd_wb_tiles (
   input wire [1:0] store_busy;
 
   // pass buffer release
-  output reg be_release_valid;
+  output wire be_release_valid;
   output reg be_release_buffer;
 
   output wire tiles_quiet;
@@ -694,12 +694,13 @@ module chd_wb_tiles (
   // finishes early waits for its predecessor and frames complete in order
   reg [1:0] release_go;
   reg release_next;
+  reg release_sent;
 
   always @(*) begin : release_select
     integer i;
     for (i = 0; i < 2; i = i + 1) begin
       release_go[i] = final_seen[i] & (live_tiles[i] == 0) & ~store_busy[i] & ~fe_abort &
-          ~be_release_valid & (release_next == i[0]);
+          ~release_sent & (release_next == i[0]);
     end
   end
 
@@ -713,7 +714,7 @@ module chd_wb_tiles (
       final_seen        <= 2'b00;
       live_tiles[0]     <= {LIVE_W{1'b0}};
       live_tiles[1]     <= {LIVE_W{1'b0}};
-      be_release_valid  <= 1'b0;
+      release_sent      <= 1'b0;
       be_release_buffer <= 1'b0;
       release_next      <= 1'b0;
     end else if (restart) begin
@@ -723,9 +724,9 @@ module chd_wb_tiles (
       final_seen       <= 2'b00;
       live_tiles[0]    <= {LIVE_W{1'b0}};
       live_tiles[1]    <= {LIVE_W{1'b0}};
-      be_release_valid <= 1'b0;
+      release_sent     <= 1'b0;
     end else begin
-      be_release_valid  <= |release_go;
+      release_sent      <= |release_go;
       be_release_buffer <= release_pick;
       if (|release_go) begin
         release_next <= ~release_next;
@@ -748,6 +749,10 @@ module chd_wb_tiles (
       end
     end
   end
+
+  // an abort that starts as a release goes out frees both buffers anyway, so
+  // the release is withheld and never reaches the front end inside an abort
+  assign be_release_valid = release_sent & ~fe_abort;
 
   // a tile must still be stored unless the abort dropped it
   reg must_store;
