@@ -363,6 +363,16 @@ module chd_fe_core_bench (
 
   // masks
   wire mask_progress;
+  wire mask_evict_fault_valid;
+  wire [FAULT_CODE_W-1:0] mask_evict_fault_code;
+  wire [7:0] mask_evict_fault_pass;
+  wire [15:0] mask_evict_fault_prim;
+  wire [AXI_ADDR_W-1:0] mask_evict_fault_addr;
+  wire mask_fill_fault_valid;
+  wire [FAULT_CODE_W-1:0] mask_fill_fault_code;
+  wire [7:0] mask_fill_fault_pass;
+  wire [15:0] mask_fill_fault_prim;
+  wire [AXI_ADDR_W-1:0] mask_fill_fault_addr;
 
   chd_mask #(
       .TILE_SIZE      (TILE_SIZE),
@@ -422,15 +432,27 @@ module chd_fe_core_bench (
       .mask_rdata            (req_rdata[FE_REQ_MASK*AXI_DATA_W+:AXI_DATA_W]),
       .mask_rresp            (req_rresp[FE_REQ_MASK*2+:2]),
       .mask_rlast            (req_rlast[FE_REQ_MASK]),
-      .mask_fault_valid      (mask_fault_valid),
-      .mask_fault_code       (mask_fault_code),
-      .mask_fault_pass       (mask_fault_pass),
-      .mask_fault_prim       (mask_fault_prim),
-      .mask_fault_addr       (mask_fault_addr),
+      .mask_evict_fault_valid(mask_evict_fault_valid),
+      .mask_evict_fault_code (mask_evict_fault_code),
+      .mask_evict_fault_pass (mask_evict_fault_pass),
+      .mask_evict_fault_prim (mask_evict_fault_prim),
+      .mask_evict_fault_addr (mask_evict_fault_addr),
+      .mask_fill_fault_valid (mask_fill_fault_valid),
+      .mask_fill_fault_code  (mask_fill_fault_code),
+      .mask_fill_fault_pass  (mask_fill_fault_pass),
+      .mask_fill_fault_prim  (mask_fill_fault_prim),
+      .mask_fill_fault_addr  (mask_fill_fault_addr),
       .fe_abort              (fe_abort),
       .mask_quiet            (mask_quiet),
       .mask_progress         (mask_progress)
   );
+
+  // the test reads the first mask report, a write one ahead of a read one
+  assign mask_fault_valid = mask_evict_fault_valid | mask_fill_fault_valid;
+  assign mask_fault_code = mask_evict_fault_valid ? mask_evict_fault_code : mask_fill_fault_code;
+  assign mask_fault_pass = mask_evict_fault_valid ? mask_evict_fault_pass : mask_fill_fault_pass;
+  assign mask_fault_prim = mask_evict_fault_valid ? mask_evict_fault_prim : mask_fill_fault_prim;
+  assign mask_fault_addr = mask_evict_fault_valid ? mask_evict_fault_addr : mask_fill_fault_addr;
 
   // ring reads on the read arbiter; cmd never writes and setup never reads
   assign req_arvalid[FE_REQ_CMD] = 1'b0;

@@ -97,8 +97,9 @@ module chd_fe (
   localparam BOX_W = 4 * PIXEL_W;
   localparam RT_W = 320;
   localparam FAULT_SETUP = 1;
-  localparam FAULT_MASK = 2;
-  localparam FAULT_BE = 3;
+  localparam FAULT_EVICT = 2;
+  localparam FAULT_FILL = 3;
+  localparam FAULT_BE = 4;
   localparam REQUESTERS = 3;
 
   input wire clk;
@@ -424,7 +425,7 @@ module chd_fe (
   wire setup_progress;
 
   // fault report queues and the response channels they hold
-  wire [3:0] fault_ready;
+  wire [4:0] fault_ready;
   wire framing_pending;
   wire record_bready;
   wire mask_bready;
@@ -603,11 +604,16 @@ module chd_fe (
   );
 
   // masks
-  wire mask_fault_valid;
-  wire [FAULT_CODE_W-1:0] mask_fault_code;
-  wire [7:0] mask_fault_pass;
-  wire [15:0] mask_fault_prim;
-  wire [AXI_ADDR_W-1:0] mask_fault_addr;
+  wire mask_evict_fault_valid;
+  wire [FAULT_CODE_W-1:0] mask_evict_fault_code;
+  wire [7:0] mask_evict_fault_pass;
+  wire [15:0] mask_evict_fault_prim;
+  wire [AXI_ADDR_W-1:0] mask_evict_fault_addr;
+  wire mask_fill_fault_valid;
+  wire [FAULT_CODE_W-1:0] mask_fill_fault_code;
+  wire [7:0] mask_fill_fault_pass;
+  wire [15:0] mask_fill_fault_prim;
+  wire [AXI_ADDR_W-1:0] mask_fill_fault_addr;
   wire mask_quiet;
   wire mask_progress;
 
@@ -652,7 +658,7 @@ module chd_fe (
       .mask_wdata            (req_wdata[FE_REQ_MASK*AXI_DATA_W+:AXI_DATA_W]),
       .mask_wstrb            (req_wstrb[FE_REQ_MASK*AXI_STRB_W+:AXI_STRB_W]),
       .mask_wlast            (req_wlast[FE_REQ_MASK]),
-      .mask_bvalid           (req_bvalid[FE_REQ_MASK] & fault_ready[FAULT_MASK]),
+      .mask_bvalid           (req_bvalid[FE_REQ_MASK] & fault_ready[FAULT_EVICT]),
       .mask_bready           (mask_bready),
       .mask_bid              (req_bid[FE_REQ_MASK*AXI_SUB_ID_W+:AXI_SUB_ID_W]),
       .mask_bresp            (req_bresp[FE_REQ_MASK*2+:2]),
@@ -663,17 +669,22 @@ module chd_fe (
       .mask_arlen            (req_arlen[FE_REQ_MASK*AXI_LEN_W+:AXI_LEN_W]),
       .mask_arsize           (req_arsize[FE_REQ_MASK*3+:3]),
       .mask_arburst          (req_arburst[FE_REQ_MASK*2+:2]),
-      .mask_rvalid           (req_rvalid[FE_REQ_MASK] & fault_ready[FAULT_MASK]),
+      .mask_rvalid           (req_rvalid[FE_REQ_MASK] & fault_ready[FAULT_FILL]),
       .mask_rready           (mask_rready),
       .mask_rid              (req_rid[FE_REQ_MASK*AXI_SUB_ID_W+:AXI_SUB_ID_W]),
       .mask_rdata            (req_rdata[FE_REQ_MASK*AXI_DATA_W+:AXI_DATA_W]),
       .mask_rresp            (req_rresp[FE_REQ_MASK*2+:2]),
       .mask_rlast            (req_rlast[FE_REQ_MASK]),
-      .mask_fault_valid      (mask_fault_valid),
-      .mask_fault_code       (mask_fault_code),
-      .mask_fault_pass       (mask_fault_pass),
-      .mask_fault_prim       (mask_fault_prim),
-      .mask_fault_addr       (mask_fault_addr),
+      .mask_evict_fault_valid(mask_evict_fault_valid),
+      .mask_evict_fault_code (mask_evict_fault_code),
+      .mask_evict_fault_pass (mask_evict_fault_pass),
+      .mask_evict_fault_prim (mask_evict_fault_prim),
+      .mask_evict_fault_addr (mask_evict_fault_addr),
+      .mask_fill_fault_valid (mask_fill_fault_valid),
+      .mask_fill_fault_code  (mask_fill_fault_code),
+      .mask_fill_fault_pass  (mask_fill_fault_pass),
+      .mask_fill_fault_prim  (mask_fill_fault_prim),
+      .mask_fill_fault_addr  (mask_fill_fault_addr),
       .fe_abort              (cmd_abort),
       .mask_quiet            (mask_quiet),
       .mask_progress         (mask_progress)
@@ -802,22 +813,43 @@ module chd_fe (
       .m_rlast    (m_fe_rlast)
   );
 
-  // fault reports from clip, setup, mask and the back end; clip has no pass
-  // number of its own, so cmd gives its framing report the current pass
+  // fault reports from clip, setup, mask writes and reads and the back end;
+  // clip has no pass number of its own, so cmd gives its framing report the
+  // current pass
   /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0] clip_pass_unused = clip_fault_pass;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [4:0] report_valid = {
+    be_fault_valid,
+    mask_fill_fault_valid,
+    mask_evict_fault_valid,
+    setup_fault_valid,
+    clip_fault_valid
+  };
+  wire [5*FAULT_CODE_W-1:0] report_code = {
+    be_fault_code, mask_fill_fault_code, mask_evict_fault_code, setup_fault_code, clip_fault_code
+  };
+  wire [5*8-1:0] report_pass = {
+    be_fault_pass, mask_fill_fault_pass, mask_evict_fault_pass, setup_fault_pass, current_pass
+  };
+  wire [5*16-1:0] report_prim = {
+    be_fault_prim, mask_fill_fault_prim, mask_evict_fault_prim, setup_fault_prim, clip_fault_prim
+  };
+  wire [5*AXI_ADDR_W-1:0] report_addr = {
+    be_fault_addr, mask_fill_fault_addr, mask_evict_fault_addr, setup_fault_addr, clip_fault_addr
+  };
 
   chd_fe_faults u_faults (
       .clk            (clk),
       .rst_n          (rst_n),
       .fe_abort       (cmd_abort),
       .setup_quiet    (setup_quiet),
-      .source_valid   ({be_fault_valid, mask_fault_valid, setup_fault_valid, clip_fault_valid}),
-      .source_code    ({be_fault_code, mask_fault_code, setup_fault_code, clip_fault_code}),
-      .source_pass    ({be_fault_pass, mask_fault_pass, setup_fault_pass, current_pass}),
-      .source_prim    ({be_fault_prim, mask_fault_prim, setup_fault_prim, clip_fault_prim}),
-      .source_addr    ({be_fault_addr, mask_fault_addr, setup_fault_addr, clip_fault_addr}),
+      .source_valid   (report_valid),
+      .source_code    (report_code),
+      .source_pass    (report_pass),
+      .source_prim    (report_prim),
+      .source_addr    (report_addr),
       .source_ready   (fault_ready),
       .framing_pending(framing_pending),
       .fault_report   (fault_report),
@@ -829,10 +861,11 @@ module chd_fe (
       .faults_quiet   (faults_quiet)
   );
 
-  // setup and mask take a response only while their report queue has room
+  // setup and mask take a response only while the report queue of its
+  // channel has room
   assign req_bready[FE_REQ_RECORD] = record_bready & fault_ready[FAULT_SETUP];
-  assign req_bready[FE_REQ_MASK] = mask_bready & fault_ready[FAULT_MASK];
-  assign req_rready[FE_REQ_MASK] = mask_rready & fault_ready[FAULT_MASK];
+  assign req_bready[FE_REQ_MASK] = mask_bready & fault_ready[FAULT_EVICT];
+  assign req_rready[FE_REQ_MASK] = mask_rready & fault_ready[FAULT_FILL];
   assign be_fault_ready = fault_ready[FAULT_BE];
 
   // status for cmd: busy, idle, watchdog progress

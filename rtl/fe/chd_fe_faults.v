@@ -19,7 +19,7 @@ module chd_fe_faults (
     faults_quiet
 );
 
-  localparam SOURCES = 4;
+  localparam SOURCES = 5;
   localparam RECORD_W = 8 + 8 + 16 + 32;
   localparam SOURCE_FRAMING = 0;
 
@@ -28,7 +28,8 @@ module chd_fe_faults (
   input wire fe_abort;
   input wire setup_quiet;
 
-  // one-cycle reports of clip, setup, mask and the back end, source 0 lowest
+  // one-cycle reports of clip, setup, mask writes, mask reads and the back end,
+  // source 0 lowest
   input wire [SOURCES-1:0] source_valid;
   input wire [SOURCES*8-1:0] source_code;
   input wire [SOURCES*8-1:0] source_pass;
@@ -102,8 +103,8 @@ module chd_fe_faults (
   chd_fault_arb #(
       .SOURCES(SOURCES),
       .WIDTH  (RECORD_W),
-      .DEPTH  ({8'd4, 8'd16, 8'd16, 8'd2}),
-      .SLACK  ({8'd1, 8'd9, 8'd9, 8'd1})
+      .DEPTH  ({8'd4, 8'd16, 8'd16, 8'd16, 8'd2}),
+      .SLACK  ({8'd1, 8'd9, 8'd9, 8'd9, 8'd1})
   ) u_fault_arb (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -51,11 +51,16 @@ module chd_mask (
     mask_rdata,
     mask_rresp,
     mask_rlast,
-    mask_fault_valid,
-    mask_fault_code,
-    mask_fault_pass,
-    mask_fault_prim,
-    mask_fault_addr,
+    mask_evict_fault_valid,
+    mask_evict_fault_code,
+    mask_evict_fault_pass,
+    mask_evict_fault_prim,
+    mask_evict_fault_addr,
+    mask_fill_fault_valid,
+    mask_fill_fault_code,
+    mask_fill_fault_pass,
+    mask_fill_fault_prim,
+    mask_fill_fault_addr,
     fe_abort,
     mask_quiet,
     mask_progress
@@ -135,11 +140,17 @@ module chd_mask (
   input wire [1:0] mask_rresp;
   input wire mask_rlast;
 
-  output reg mask_fault_valid;
-  output reg [FAULT_CODE_W-1:0] mask_fault_code;
-  output reg [7:0] mask_fault_pass;
-  output wire [15:0] mask_fault_prim;
-  output reg [AXI_ADDR_W-1:0] mask_fault_addr;
+  // reports of the write and read channels, one source each
+  output reg mask_evict_fault_valid;
+  output reg [FAULT_CODE_W-1:0] mask_evict_fault_code;
+  output reg [7:0] mask_evict_fault_pass;
+  output wire [15:0] mask_evict_fault_prim;
+  output reg [AXI_ADDR_W-1:0] mask_evict_fault_addr;
+  output reg mask_fill_fault_valid;
+  output reg [FAULT_CODE_W-1:0] mask_fill_fault_code;
+  output reg [7:0] mask_fill_fault_pass;
+  output wire [15:0] mask_fill_fault_prim;
+  output reg [AXI_ADDR_W-1:0] mask_fill_fault_addr;
 
   input wire fe_abort;
   output wire mask_quiet;
@@ -407,50 +418,37 @@ module chd_mask (
       .coarse_quiet        (coarse_quiet)
   );
 
-  // fault report; the first one aborts, so a later one in the same cycle may wait a clock
-  reg fill_fault_held;
-  reg [FAULT_CODE_W-1:0] held_code;
-  reg [AXI_ADDR_W-1:0] held_addr;
-  reg held_buffer;
-  reg mask_fault_buffer;
+  // fault reports
+  reg evict_report_buffer;
+  reg fill_report_buffer;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mask_fault_valid <= 1'b0;
-      mask_fault_code <= FAULT_NONE;
-      mask_fault_pass <= 8'd0;
-      mask_fault_addr <= {AXI_ADDR_W{1'b0}};
-      mask_fault_buffer <= 1'b0;
-      fill_fault_held <= 1'b0;
-      held_code <= FAULT_NONE;
-      held_addr <= {AXI_ADDR_W{1'b0}};
-      held_buffer <= 1'b0;
+      mask_evict_fault_valid <= 1'b0;
+      mask_evict_fault_code <= FAULT_NONE;
+      mask_evict_fault_pass <= 8'd0;
+      mask_evict_fault_addr <= {AXI_ADDR_W{1'b0}};
+      evict_report_buffer <= 1'b0;
+      mask_fill_fault_valid <= 1'b0;
+      mask_fill_fault_code <= FAULT_NONE;
+      mask_fill_fault_pass <= 8'd0;
+      mask_fill_fault_addr <= {AXI_ADDR_W{1'b0}};
+      fill_report_buffer <= 1'b0;
     end else begin
-      mask_fault_valid <= evict_fault_valid | fill_fault_valid | fill_fault_held;
+      mask_evict_fault_valid <= evict_fault_valid;
       if (evict_fault_valid) begin
-        mask_fault_code <= evict_fault_code;
-        mask_fault_addr <= evict_fault_addr;
-        mask_fault_buffer <= evict_fault_buffer;
-        mask_fault_pass <= bin_buffer_pass[evict_fault_buffer*8+:8];
-      end else if (fill_fault_held) begin
-        mask_fault_code <= held_code;
-        mask_fault_addr <= held_addr;
-        mask_fault_buffer <= held_buffer;
-        mask_fault_pass <= bin_buffer_pass[held_buffer*8+:8];
-      end else if (fill_fault_valid) begin
-        mask_fault_code <= fill_fault_code;
-        mask_fault_addr <= fill_fault_addr;
-        mask_fault_buffer <= fill_fault_buffer;
-        mask_fault_pass <= bin_buffer_pass[fill_fault_buffer*8+:8];
+        mask_evict_fault_code <= evict_fault_code;
+        mask_evict_fault_addr <= evict_fault_addr;
+        evict_report_buffer   <= evict_fault_buffer;
+        mask_evict_fault_pass <= bin_buffer_pass[evict_fault_buffer*8+:8];
       end
 
-      if (evict_fault_valid && fill_fault_valid) begin
-        fill_fault_held <= 1'b1;
-        held_code <= fill_fault_code;
-        held_addr <= fill_fault_addr;
-        held_buffer <= fill_fault_buffer;
-      end else if (!evict_fault_valid) begin
-        fill_fault_held <= 1'b0;
+      mask_fill_fault_valid <= fill_fault_valid;
+      if (fill_fault_valid) begin
+        mask_fill_fault_code <= fill_fault_code;
+        mask_fill_fault_addr <= fill_fault_addr;
+        fill_report_buffer   <= fill_fault_buffer;
+        mask_fill_fault_pass <= bin_buffer_pass[fill_fault_buffer*8+:8];
       end
     end
   end
@@ -460,19 +458,26 @@ module chd_mask (
 
   localparam FINE_REGION_W = SEGMENT_SHIFT + BLOCK_W + GROUP_W;
 
-  wire [FINE_REGION_W-1:0] fault_fine_base = mask_fault_buffer ? fine_base1[FINE_REGION_W-1:0] :
+  wire [FINE_REGION_W-1:0] evict_fine_base = evict_report_buffer ?
+      fine_base1[FINE_REGION_W-1:0] : fine_base0[FINE_REGION_W-1:0];
+  wire [FINE_REGION_W-1:0] fill_fine_base = fill_report_buffer ? fine_base1[FINE_REGION_W-1:0] :
       fine_base0[FINE_REGION_W-1:0];
   /* verilator lint_off UNUSEDSIGNAL */
   // the bits below the group only carry the borrow
-  wire [FINE_REGION_W-1:0] fault_offset = mask_fault_addr[FINE_REGION_W-1:0] - fault_fine_base;
+  wire [FINE_REGION_W-1:0] evict_offset = mask_evict_fault_addr[FINE_REGION_W-1:0] -
+      evict_fine_base;
+  wire [FINE_REGION_W-1:0] fill_offset = mask_fill_fault_addr[FINE_REGION_W-1:0] - fill_fine_base;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [GROUP_W-1:0] fault_group = fault_offset[FINE_REGION_W-1-:GROUP_W];
+  wire [GROUP_W-1:0] evict_group = evict_offset[FINE_REGION_W-1-:GROUP_W];
+  wire [GROUP_W-1:0] fill_group = fill_offset[FINE_REGION_W-1-:GROUP_W];
 
-  assign mask_fault_prim = (mask_fault_code == FAULT_FE_BUS) ?
-      {{(16 - GROUP_W - 6) {1'b0}}, fault_group, 6'd0} : 16'hFFFF;
+  assign mask_evict_fault_prim = (mask_evict_fault_code == FAULT_FE_BUS) ?
+      {{(16 - GROUP_W - 6) {1'b0}}, evict_group, 6'd0} : 16'hFFFF;
+  assign mask_fill_fault_prim = (mask_fill_fault_code == FAULT_FE_BUS) ?
+      {{(16 - GROUP_W - 6) {1'b0}}, fill_group, 6'd0} : 16'hFFFF;
 
   assign mask_quiet = ~rec_valid & wcb_quiet & evict_idle & fill_idle & coarse_quiet &
-      ~evict_fault_valid & ~fill_fault_valid & ~mask_fault_valid & ~fill_fault_held;
+      ~evict_fault_valid & ~fill_fault_valid & ~mask_evict_fault_valid & ~mask_fill_fault_valid;
   assign mask_progress = (rec_valid & rec_ready) | (mask_wvalid & mask_wready) |
       (mask_bvalid & mask_bready) | (mask_rvalid & mask_rready);
 
