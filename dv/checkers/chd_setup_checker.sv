@@ -33,7 +33,12 @@ module chd_setup_checker #(
     input logic record_valid,
     input logic record_ready,
     input logic record_kind,
-    input logic record_buffer
+    input logic record_buffer,
+    input logic writer_fault_valid,
+    input logic decide_fault_valid,
+    input logic writer_queue_push,
+    input logic writer_queue_ready,
+    input logic fault_valid_q
 );
 
   // nothing is accepted or offered in reset
@@ -135,6 +140,17 @@ module chd_setup_checker #(
       end
     end
   end
+
+  // nothing lost: every writer report is sent at once or finds room in the
+  // writer queue, and every report leaves as one record
+  a_writer_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) writer_queue_push |-> writer_queue_ready);
+  a_report_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writer_fault_valid || decide_fault_valid |=> fault_valid_q);
+
+  c_writer_queued :
+  cover property (@(posedge clk) disable iff (!rst_n) writer_queue_push);
 
   c_pass_full :
   cover property (@(posedge clk) btok_valid && btok_ready && btok_kind && int'(btok_prims) == PASS_PRIMS);

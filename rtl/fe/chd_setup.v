@@ -657,37 +657,67 @@ module chd_setup (
       .writer_quiet       (writer_quiet)
   );
 
-  // fault report; a writer fault in the cycle of a pass-start fault follows
-  // one cycle later
+  // fault report; a writer fault in the cycle of a pass-start fault, and any
+  // writer fault behind it, waits in the writer queue
+  localparam WRITER_REPORT_W = 8 + AXI_ADDR_W + 16 + 1;
+
   reg fault_valid_q;
   reg [FAULT_CODE_W-1:0] fault_code_q;
   reg [7:0] fault_pass_q;
   reg [AXI_ADDR_W-1:0] fault_addr_q;
   reg [15:0] fault_prim_q;
-  reg writer_fault_held;
-  wire writer_fault_now = writer_fault_valid | writer_fault_held;
+  wire writer_queue_valid;
+  wire [WRITER_REPORT_W-1:0] writer_queue_head;
+  // the queue never fills, so its ready and level are left to the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire writer_queue_ready;
+  wire [1:0] writer_queue_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire writer_queue_push = writer_fault_valid & (decide_fault_valid | writer_queue_valid);
+  wire writer_queue_pop = writer_queue_valid & ~decide_fault_valid;
+  wire writer_direct = writer_fault_valid & ~decide_fault_valid & ~writer_queue_valid;
+  wire [WRITER_REPORT_W-1:0] writer_report = writer_queue_valid ? writer_queue_head : {
+    writer_fault_code, writer_fault_addr, writer_fault_prim, writer_fault_buffer
+  };
+  wire writer_report_buffer = writer_report[0];
+
+  // one pass-start fault per abort blocks the queue for a clock, so two
+  // entries always have room
+  chd_fifo #(
+      .WIDTH(WRITER_REPORT_W),
+      .DEPTH(2)
+  ) u_writer_reports (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(writer_queue_push),
+      .push_ready(writer_queue_ready),
+      .push_data ({writer_fault_code, writer_fault_addr, writer_fault_prim, writer_fault_buffer}),
+      .pop_valid (writer_queue_valid),
+      .pop_ready (writer_queue_pop),
+      .pop_data  (writer_queue_head),
+      .level     (writer_queue_level)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault_valid_q <= 1'b0;
-      fault_code_q <= FAULT_NONE;
-      fault_pass_q <= 8'd0;
-      fault_addr_q <= {AXI_ADDR_W{1'b0}};
-      fault_prim_q <= 16'hFFFF;
-      writer_fault_held <= 1'b0;
+      fault_code_q  <= FAULT_NONE;
+      fault_pass_q  <= 8'd0;
+      fault_addr_q  <= {AXI_ADDR_W{1'b0}};
+      fault_prim_q  <= 16'hFFFF;
     end else begin
-      fault_valid_q <= decide_fault_valid | writer_fault_now;
-      writer_fault_held <= decide_fault_valid & writer_fault_now;
+      fault_valid_q <= decide_fault_valid | writer_queue_pop | writer_direct;
       if (decide_fault_valid) begin
         fault_code_q <= FAULT_BIN_WINDOW;
         fault_pass_q <= decide_fault_pass;
         fault_addr_q <= decide_fault_addr;
         fault_prim_q <= 16'hFFFF;
-      end else if (writer_fault_now) begin
-        fault_code_q <= writer_fault_code;
-        fault_pass_q <= decide_buffer_pass[writer_fault_buffer*8+:8];
-        fault_addr_q <= writer_fault_addr;
-        fault_prim_q <= writer_fault_prim;
+      end else if (writer_queue_pop || writer_direct) begin
+        fault_code_q <= writer_report[WRITER_REPORT_W-1-:8];
+        fault_pass_q <= decide_buffer_pass[writer_report_buffer*8+:8];
+        fault_addr_q <= writer_report[WRITER_REPORT_W-9-:AXI_ADDR_W];
+        fault_prim_q <= writer_report[16:1];
       end
     end
   end
@@ -700,7 +730,7 @@ module chd_setup (
 
   // status
   assign setup_quiet = ~token_valid & ~valid_s1 & ~valid_s2 & ~valid_s3 & ~valid_s4 & ~valid_s5 &
-      decide_quiet & record_quiet & writer_quiet & ~writer_fault_valid & ~writer_fault_held &
+      decide_quiet & record_quiet & writer_quiet & ~writer_fault_valid & ~writer_queue_valid &
       ~fault_valid_q;
 
   // progress is registered, so the decision stage's consume does not reach
