@@ -25,7 +25,9 @@ module chd_cmd_checker #(
     input logic [38:0] cmd_tok_data,
     input logic        cmd_abort,
     input logic        ahead_quiet,
-    input logic        decode_fault_valid
+    input logic        decode_fault_valid,
+    input logic        fetch_fault_valid,
+    input logic        fetch_queue_ready
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -91,6 +93,10 @@ module chd_cmd_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       decode_fault_valid |-> $past(ahead_quiet, 2) && $past(ahead_quiet, 3));
 
+  // nothing lost: every ring-read error finds room in its queue
+  fetch_fault_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_fault_valid |-> fetch_queue_ready);
+
   cover_abort :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(cmd_abort));
 
@@ -123,5 +129,7 @@ bind chd_cmd chd_cmd_checker #(
     .cmd_tok_data  (cmd_tok_data),
     .cmd_abort     (cmd_abort),
     .ahead_quiet   (ahead_quiet),
-    .decode_fault_valid(decode_fault_valid)
+    .decode_fault_valid(decode_fault_valid),
+    .fetch_fault_valid(fetch_fault_valid),
+    .fetch_queue_ready(regs.fetch_queue_ready)
 );

@@ -284,12 +284,14 @@ module chd_cmd_regs (
   reg [FAULT_COUNT_W-1:0] fault_count;
   reg [7:0] fault_lost;
 
-  // internal faults wait in one register each and enter the log one a cycle
+  // internal faults enter the log one a cycle; a ring-read error waits in a
+  // queue of its own, as another one can follow in the clock after a decode
+  // fault has taken the log
   reg decode_pending;
   reg [7:0] decode_pending_code;
   reg [31:0] decode_pending_addr;
-  reg fetch_pending;
-  reg [31:0] fetch_pending_addr;
+  wire fetch_pending;
+  wire [31:0] fetch_pending_addr;
   reg watchdog_pending;
   wire watchdog_fire;
 
@@ -301,6 +303,29 @@ module chd_cmd_regs (
   wire take_decode = decode_pending;
   wire take_fetch = fetch_pending & ~decode_pending;
   wire take_watchdog = watchdog_pending & ~decode_pending & ~fetch_pending;
+
+  // a decode fault is raised only while no fault waits, and it is taken in
+  // the next clock, so two entries always have room
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire fetch_queue_ready;
+  wire [1:0] fetch_queue_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  chd_fifo #(
+      .WIDTH(32),
+      .DEPTH(2)
+  ) fetch_faults (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(fetch_fault_valid),
+      .push_ready(fetch_queue_ready),
+      .push_data (fetch_fault_addr),
+      .pop_valid (fetch_pending),
+      .pop_ready (take_fetch),
+      .pop_data  (fetch_pending_addr),
+      .level     (fetch_queue_level)
+  );
 
   wire [FAULT_ENTRY_W-1:0] internal_entry = {
     cmd_context, internal_addr, NO_PRIM, current_pass, internal_code
@@ -336,8 +361,6 @@ module chd_cmd_regs (
       decode_pending      <= 1'b0;
       decode_pending_code <= 8'd0;
       decode_pending_addr <= 32'd0;
-      fetch_pending       <= 1'b0;
-      fetch_pending_addr  <= 32'd0;
       watchdog_pending    <= 1'b0;
       fault_read_ptr      <= {FAULT_PTR_W{1'b0}};
       fault_write_ptr     <= {FAULT_PTR_W{1'b0}};
@@ -350,12 +373,6 @@ module chd_cmd_regs (
         decode_pending_addr <= decode_fault_addr;
       end else if (take_decode) begin
         decode_pending <= 1'b0;
-      end
-      if (fetch_fault_valid) begin
-        fetch_pending      <= 1'b1;
-        fetch_pending_addr <= fetch_fault_addr;
-      end else if (take_fetch) begin
-        fetch_pending <= 1'b0;
       end
       if (watchdog_fire) begin
         watchdog_pending <= 1'b1;
