@@ -597,9 +597,16 @@ master, and only after that does cmd end the abort.
 Reports travel to cmd one per clock through three fault-report arbiters
 (``chd_fault_arb``): one in wb over its window check, write responses and
 tile loads, one in the back end over wb, pfetch and order, and one in the
-front end over clip's framing fault, setup, mask and the back end. Each
-source has its own queue, so reports raised in the same cycle are all kept,
-and the arbiter serves the queues in turn. A record leaves an arbiter only
+front end over clip's framing fault, setup, mask's fine-segment writes, mask's
+fine-segment reads and the back end. Each source has its own queue, so reports
+raised in the same cycle are all kept, and the arbiter serves the queues in
+turn. No source merges two report streams through one register. A unit whose
+report register takes two streams keeps the one that is not sent in a small
+queue of its own. In setup, a record-write report that meets a pass-start
+bin-window report waits in a two-entry queue, and later record-write reports
+follow it in order. In cmd, a ring-read error that meets a decode fault waits
+in a two-entry queue in the same way. One pass-start or decode fault can be
+raised in an abort, so neither queue fills. A record leaves an arbiter only
 after a cycle in which the next arbiter had room for it.
 
 No queue refuses a report. The ready of a queue falls while its free entries
@@ -647,8 +654,12 @@ already be sending.
      - holding ``bready`` of the record writes low
      - 16
      - 9
-   * - mask
-     - holding ``bready`` and ``rready`` of the fine segments low
+   * - mask writes
+     - holding ``bready`` of the fine segments low
+     - 16
+     - 9
+   * - mask reads
+     - holding ``rready`` of the fine segments low
      - 16
      - 9
    * - back end, in the front end
@@ -656,15 +667,17 @@ already be sending.
      - 4
      - 1
 
-The slack of setup and mask is larger for two reasons. A response reaches
-their report three clocks after it is taken, so three more reports can follow
-the ready. Their window faults (a record burst or fine segment outside the bin
+The slack of setup and of the two mask sources is larger for two reasons. A
+response reaches their report three clocks after it is taken, so three more
+reports can follow the ready. Their window faults (a record burst or fine segment outside the bin
 window, and the bin-window check of a pass) are not held, and they stop only
 when the abort reaches the unit. The first report of an abort enters a
 front-end queue no more than three clocks after the event that raised it, it
 is logged two clocks later and the abort is asserted on the next clock. A unit
 that raises a report every clock from three clocks before that first entry
 until the abort arrives pushes at most six reports, one a clock, so 3 + 6 = 9.
+A record-write report that waits behind setup's pass-start report adds one
+more at most, which the 16 entries hold.
 Every report therefore reaches the log, which counts it in FAULT_STATUS lost
 only when it finds eight records held.
 

@@ -1303,8 +1303,10 @@ sources are:
      - 4
    * - setup
      - 5, and 7 on a record write
-   * - mask
-     - 7 on a fine-segment write or read
+   * - mask writes
+     - 7 on a fine-segment write
+   * - mask reads
+     - 7 on a fine-segment read
    * - pfetch
      - 8 on a fine-word, record or state read
    * - order
