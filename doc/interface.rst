@@ -1304,9 +1304,11 @@ sources are:
    * - setup
      - 5, and 7 on a record write
    * - mask writes
-     - 7 on a fine-segment write
+     - 5 for a fine segment outside the bin window, and 7 on a fine-segment
+       write
    * - mask reads
-     - 7 on a fine-segment read
+     - 5 for a fine segment outside the bin window, and 7 on a fine-segment
+       read
    * - pfetch
      - 8 on a fine-word, record or state read
    * - order
