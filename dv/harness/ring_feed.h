@@ -20,6 +20,16 @@ void feed_scene(Env& env, StreamDriver& stream, AxilDriver& regs, Memory& mem, c
                 uint32_t ring_base, uint32_t ring_size, uint32_t& ring_tail, uint64_t poll_cycles,
                 size_t skip_beats = 0);
 
+// The stream beat that carries one vertex beat of a scene.
+StreamBeat stream_beat(const model::Beat& beat);
+
+// With reset asserted: after reset_cycles, presents an ID read and the beat
+// first and holds them through held_cycles more of reset, so that both meet
+// the first cycle after it; then releases reset and checks the ID read.
+void first_access_after_reset(Env& env, StreamDriver& stream, AxilDriver& regs,
+                              const model::Beat& first, uint64_t reset_cycles,
+                              uint64_t held_cycles);
+
 }  // namespace chd
 
 #endif

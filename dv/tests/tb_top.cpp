@@ -754,25 +754,7 @@ int test_reset_mid(TopBench& b) {
   b.env.assert_reset();
   b.stream->flush();
   b.shader->log.clear();
-  b.env.ticks(6);
-  b.regs->present_during_reset(true);
-  const int id_read = b.regs->read(reg::kId);
-  b.stream->present_in_reset = true;
-  StreamBeat early{};
-  early.xyzw[0] = s2.beats[0].x;
-  early.xyzw[1] = s2.beats[0].y;
-  early.xyzw[2] = s2.beats[0].z;
-  early.xyzw[3] = s2.beats[0].w;
-  early.restart = s2.beats[0].restart;
-  early.last = s2.beats[0].last;
-  b.stream->push(early);
-  b.env.ticks(2);
-  b.env.release_reset();
-  b.env.run_until([&] { return b.regs->done(id_read); }, 1000, "first register read after reset");
-  b.regs->present_during_reset(false);
-  b.stream->present_in_reset = false;
-  if (b.regs->data(id_read) != reg::kIdValue)
-    b.env.error(strf("ID read in the first cycle after reset: 0x%08x", b.regs->data(id_read)));
+  first_access_after_reset(b.env, *b.stream, *b.regs, s2.beats[0], 6, 2);
   const uint32_t status = b.regs->read_now(reg::kStatus);
   if (status != reg::kStatusIdle) b.env.error(strf("STATUS after reset 0x%x, expected 0x2", status));
   if (b.regs->read_now(reg::kFrameCount) != 0) b.env.error("FRAME_COUNT not cleared by reset");
