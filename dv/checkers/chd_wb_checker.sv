@@ -24,6 +24,16 @@ module chd_wb_checker #(
     input logic [2*$clog2(TILE_SIZE/2)-1:0] wb_zs_wr_quad_y,
     input logic [1:0] wb_blend_rd_valid,
     input logic [1:0] wb_blend_wr_valid,
+    input logic [1:0] blend_wb_wr_ready,
+    input logic [1:0] wb_blend_wr_set,
+    input logic [2*$clog2(TILE_SIZE/2)-1:0] wb_blend_wr_quad_x,
+    input logic [2*$clog2(TILE_SIZE/2)-1:0] wb_blend_wr_quad_y,
+    input logic [1:0] zs_wb_wr_done,
+    input logic [1:0] blend_wb_wr_done,
+    input logic wb_zs_clear_valid,
+    input logic wb_zs_clear_set,
+    input logic [$clog2((TILE_SIZE/8)*(TILE_SIZE/8))-1:0] wb_zs_clear_block,
+    input logic wb_zs_clear_load,
     input logic wb_awvalid,
     input logic wb_awready,
     input logic [31:0] wb_awaddr,
@@ -50,6 +60,13 @@ module chd_wb_checker #(
     input logic [15:0] wb_fault_prim,
     input logic wb_quiet,
     // internal
+    input logic load_done_valid,
+    input logic load_done_set,
+    input logic [$clog2((TILE_SIZE/8)*(TILE_SIZE/8))-1:0] load_done_block,
+    input logic store_valid,
+    input logic store_ready,
+    input logic store_set,
+    input logic [$clog2((TILE_SIZE/8)*(TILE_SIZE/8))-1:0] store_block,
     input logic [2:0] fault_push,
     input logic [2:0] fault_push_ready
 );
@@ -148,6 +165,83 @@ module chd_wb_checker #(
       rast_tile_done_valid && rast_tile_done_set == s && !fe_abort |=>
       wb_block_ready[s*BLOCKS+:BLOCKS] == 0);
   end
+
+  // load writes that zs and blend have taken but not yet reported in their
+  // ram, per port in the order taken, counted per block of each set
+  localparam int BLOCK_W = $clog2(BLOCKS);
+  localparam int HALF_W = QUAD_COORD_W - 2;
+  int unsigned unlanded[2*BLOCKS];
+  int unsigned landed_queue[4][$];
+  logic [2*BLOCKS-1:0] prepared;
+  logic abort_q;
+
+  function automatic int unsigned block_of(logic set, logic [QUAD_COORD_W-1:0] quad_x,
+                                           logic [QUAD_COORD_W-1:0] quad_y);
+    return int'(set) * BLOCKS + int'(quad_y[QUAD_COORD_W-1:2]) * (1 << HALF_W) +
+        int'(quad_x[QUAD_COORD_W-1:2]);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 2 * BLOCKS; i++) unlanded[i] <= 0;
+      for (int p = 0; p < 4; p++) landed_queue[p].delete();
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (wb_zs_wr_valid[b] && zs_wb_wr_ready[b]) begin
+          automatic int unsigned sb = block_of(
+              wb_zs_wr_set[b],
+              wb_zs_wr_quad_x[b*QUAD_COORD_W+:QUAD_COORD_W],
+              wb_zs_wr_quad_y[b*QUAD_COORD_W+:QUAD_COORD_W]
+          );
+          landed_queue[2+b].push_back(sb);
+          unlanded[sb]++;
+        end
+        if (wb_blend_wr_valid[b] && blend_wb_wr_ready[b]) begin
+          automatic int unsigned sb = block_of(
+              wb_blend_wr_set[b],
+              wb_blend_wr_quad_x[b*QUAD_COORD_W+:QUAD_COORD_W],
+              wb_blend_wr_quad_y[b*QUAD_COORD_W+:QUAD_COORD_W]
+          );
+          landed_queue[b].push_back(sb);
+          unlanded[sb]++;
+        end
+        if (zs_wb_wr_done[b]) begin
+          a_zs_done_taken : assert (landed_queue[2+b].size() != 0);
+          if (landed_queue[2+b].size() != 0) unlanded[landed_queue[2+b].pop_front()]--;
+        end
+        if (blend_wb_wr_done[b]) begin
+          a_blend_done_taken : assert (landed_queue[b].size() != 0);
+          if (landed_queue[b].size() != 0) unlanded[landed_queue[b].pop_front()]--;
+        end
+      end
+    end
+  end
+
+  // a block is prepared by a clear, or by a load once its last write has
+  // landed in both buffers, and is copied only when prepared for its own
+  // tile; the copy job hands the block on
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prepared <= '0;
+      abort_q  <= 1'b0;
+    end else begin
+      abort_q <= fe_abort;
+      if (abort_q && !fe_abort) begin
+        prepared <= '0;
+      end else begin
+        if (store_valid && store_ready) prepared[{store_set, store_block}] <= 1'b0;
+        if (wb_zs_clear_valid) prepared[{wb_zs_clear_set, wb_zs_clear_block}] <= !wb_zs_clear_load;
+        if (load_done_valid) prepared[{load_done_set, load_done_block}] <= 1'b1;
+      end
+    end
+  end
+
+  a_load_landed :
+  assert property (@(posedge clk) disable iff (!rst_n) load_done_valid |->
+    unlanded[{load_done_set, load_done_block}] == 0);
+  a_copy_prepared :
+  assert property (@(posedge clk) disable iff (!rst_n) store_valid && store_ready |->
+    prepared[{store_set, store_block}]);
 
   // no credit and no release during an abort, releases alternate buffers
   a_credit_abort :

@@ -8,8 +8,18 @@ module chd_wb_tiles_checker #(
     input logic clk,
     input logic rst_n,
     input logic fe_abort,
-    input logic begin_token,
-    input logic [1:0] begin_index,
+    input logic tile_take,
+    input logic [1:0] take_index,
+    input logic walk_wb_tile_valid,
+    input logic walk_wb_tile_ready,
+    input logic walk_wb_tile_set,
+    input logic [$clog2(2048/TILE_SIZE)-1:0] walk_wb_tile_x,
+    input logic [$clog2(2048/TILE_SIZE)-1:0] walk_wb_tile_y,
+    input logic zs_tile_valid,
+    input logic [1:0] zs_tile_kind,
+    input logic zs_tile_set,
+    input logic [$clog2(2048/TILE_SIZE)-1:0] zs_tile_x,
+    input logic [$clog2(2048/TILE_SIZE)-1:0] zs_tile_y,
     input logic [3:0] live,
     input logic check_push_ready,
     input logic tile_complete_go,
@@ -22,11 +32,44 @@ module chd_wb_tiles_checker #(
 );
   /* verilator lint_on UNUSEDPARAM */
 
-  // rast keeps to its credits: a tile never lands in a slot still in use
+  // a tile is taken only into a free slot, and the check queue has room
   a_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) begin_token |-> !live[begin_index]);
+  assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> !live[take_index]);
   a_check_room :
-  assert property (@(posedge clk) disable iff (!rst_n) begin_token |-> check_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> check_push_ready);
+  a_take_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_wb_tile_ready |-> walk_wb_tile_valid);
+
+  // the begin tokens that reach zs name the tiles that wb took, in the same
+  // order in each set, so the ready bits and the copies refer to the tile
+  // that rast renders; at the top level the take comes first
+  typedef struct packed {
+    logic [$clog2(2048/TILE_SIZE)-1:0] x;
+    logic [$clog2(2048/TILE_SIZE)-1:0] y;
+  } position_t;
+  position_t taken[2][$];
+  position_t begun[2][$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || fe_abort) begin
+      for (int s = 0; s < 2; s++) begin
+        taken[s].delete();
+        begun[s].delete();
+      end
+    end else begin
+      if (zs_tile_valid && zs_tile_kind == 2'd1) begin
+        begun[zs_tile_set].push_back({zs_tile_x, zs_tile_y});
+      end
+      if (tile_take) taken[walk_wb_tile_set].push_back({walk_wb_tile_x, walk_wb_tile_y});
+      for (int s = 0; s < 2; s++) begin
+        while (taken[s].size() != 0 && begun[s].size() != 0) begin
+          a_begin_position : assert (taken[s][0] == begun[s][0]);
+          void'(taken[s].pop_front());
+          void'(begun[s].pop_front());
+        end
+      end
+    end
+  end
 
   // tiles are copied and completed in the order they began, and the copy
   // never falls behind the completion; the pointers hold random values until
@@ -59,7 +102,7 @@ module chd_wb_tiles_checker #(
     end else begin
       for (int s = 0; s < 2; s++) begin
         rast_ahead[s] <= rast_ahead[s] + int'(rast_tile_done_valid && int'(rast_tile_done_set) == s) -
-            int'(begin_token && int'(begin_index[1]) == s);
+            int'(tile_take && int'(take_index[1]) == s);
       end
     end
   end

@@ -209,6 +209,8 @@ module chd_be_front_bench (
   wire [1:0] pfetch_arid;
   wire [1:0] pfetch_rid;
 
+  // the bench models wb's side and takes no tiles from walk's queue
+  /* verilator lint_off PINCONNECTEMPTY */
   chd_walk #(
       .TILE_SIZE      (TILE_SIZE),
       .PASS_PRIMS     (PASS_PRIMS),
@@ -255,9 +257,21 @@ module chd_be_front_bench (
       .walk_tok_final_tile (walk_tok_final_tile),
       .walk_tok_base       (walk_tok_base),
       .walk_tok_rt         (walk_tok_rt),
+      .walk_wb_tile_valid  (),
+      .walk_wb_tile_ready  (1'b1),
+      .walk_wb_tile_set    (),
+      .walk_wb_tile_x      (),
+      .walk_wb_tile_y      (),
+      .walk_wb_tile_pass   (),
+      .walk_wb_tile_first  (),
+      .walk_wb_tile_last   (),
+      .walk_wb_tile_buffer (),
+      .walk_wb_tile_final  (),
+      .walk_wb_tile_rt     (),
       .walk_quiet          (walk_quiet),
       .walk_progress       (walk_progress)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   chd_pfetch #(
       .TILE_SIZE      (TILE_SIZE),

@@ -266,10 +266,75 @@ module chd_wb_bench (
       .wb_blend_wr_quad_y(wb_blend_wr_quad_y),
       .wb_blend_wr_data(wb_blend_wr_data),
       .wb_blend_wr_mask(wb_blend_wr_mask),
+      .blend_wb_wr_done(blend_wb_wr_done),
       .blend_block_idle(blend_block_idle),
       .blend_quiet(blend_quiet),
       .blend_progress(blend_progress)
   );
+
+  // the bench hands wb each tile with its begin token, as walk would earlier
+  localparam WB_TILE_W = 2 * TILE_COORD_W + 13 + RT_STATE_W;
+  wire walk_wb_tile_valid;
+  wire walk_wb_tile_ready;
+  wire walk_wb_tile_set;
+  wire [TILE_COORD_W-1:0] walk_wb_tile_x;
+  wire [TILE_COORD_W-1:0] walk_wb_tile_y;
+  wire [7:0] walk_wb_tile_pass;
+  wire walk_wb_tile_first;
+  wire walk_wb_tile_last;
+  wire walk_wb_tile_buffer;
+  wire walk_wb_tile_final;
+  wire [RT_STATE_W-1:0] walk_wb_tile_rt;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  chd_fifo #(
+      .WIDTH(WB_TILE_W),
+      .DEPTH(4)
+  ) u_wb_tiles (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(fe_abort),
+      .push_valid(zs_tile_valid & (zs_tile_kind == TTOK_TILE_BEGIN) & ~fe_abort),
+      .push_ready(),
+      .push_data({
+        zs_tile_set,
+        zs_tile_x,
+        zs_tile_y,
+        zs_tile_pass,
+        zs_tile_first,
+        zs_tile_last,
+        zs_tile_buffer,
+        zs_tile_final,
+        zs_tile_rt
+      }),
+      .pop_valid(walk_wb_tile_valid),
+      .pop_ready(walk_wb_tile_ready),
+      .pop_data({
+        walk_wb_tile_set,
+        walk_wb_tile_x,
+        walk_wb_tile_y,
+        walk_wb_tile_pass,
+        walk_wb_tile_first,
+        walk_wb_tile_last,
+        walk_wb_tile_buffer,
+        walk_wb_tile_final,
+        walk_wb_tile_rt
+      }),
+      .level()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // the bench's depth buffer takes a load write into its array at once
+  reg [BANKS-1:0] zs_wb_wr_done;
+  wire [BANKS-1:0] blend_wb_wr_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zs_wb_wr_done <= {BANKS{1'b0}};
+    end else begin
+      zs_wb_wr_done <= wb_zs_wr_valid & zs_wb_wr_ready;
+    end
+  end
 
   chd_wb #(
       .TILE_SIZE(TILE_SIZE),
@@ -291,6 +356,17 @@ module chd_wb_bench (
       .zs_tile_buffer(zs_tile_buffer),
       .zs_tile_final(zs_tile_final),
       .zs_tile_rt(zs_tile_rt),
+      .walk_wb_tile_valid(walk_wb_tile_valid),
+      .walk_wb_tile_ready(walk_wb_tile_ready),
+      .walk_wb_tile_set(walk_wb_tile_set),
+      .walk_wb_tile_x(walk_wb_tile_x),
+      .walk_wb_tile_y(walk_wb_tile_y),
+      .walk_wb_tile_pass(walk_wb_tile_pass),
+      .walk_wb_tile_first(walk_wb_tile_first),
+      .walk_wb_tile_last(walk_wb_tile_last),
+      .walk_wb_tile_buffer(walk_wb_tile_buffer),
+      .walk_wb_tile_final(walk_wb_tile_final),
+      .walk_wb_tile_rt(walk_wb_tile_rt),
       .rast_tile_done_valid(rast_tile_done_valid),
       .rast_tile_done_set(rast_tile_done_set),
       .wb_block_ready(wb_block_ready),
@@ -312,6 +388,7 @@ module chd_wb_bench (
       .wb_zs_wr_quad_y(wb_zs_wr_quad_y),
       .wb_zs_wr_data(wb_zs_wr_data),
       .wb_zs_wr_mask(wb_zs_wr_mask),
+      .zs_wb_wr_done(zs_wb_wr_done),
       .wb_zs_clear_valid(wb_zs_clear_valid),
       .wb_zs_clear_set(wb_zs_clear_set),
       .wb_zs_clear_block(wb_zs_clear_block),
@@ -336,6 +413,7 @@ module chd_wb_bench (
       .wb_blend_wr_quad_y(wb_blend_wr_quad_y),
       .wb_blend_wr_data(wb_blend_wr_data),
       .wb_blend_wr_mask(wb_blend_wr_mask),
+      .blend_wb_wr_done(blend_wb_wr_done),
       .wb_blend_clear_valid(wb_blend_clear_valid),
       .wb_blend_clear_set(wb_blend_clear_set),
       .wb_blend_clear_block(wb_blend_clear_block),

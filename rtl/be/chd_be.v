@@ -211,6 +211,17 @@ module chd_be (
   wire walk_tok_final_tile;
   wire [AXI_ADDR_W-1:0] walk_tok_base;
   wire [RT_W-1:0] walk_tok_rt;
+  wire walk_wb_tile_valid;
+  wire walk_wb_tile_ready;
+  wire walk_wb_tile_set;
+  wire [TILE_COORD_W-1:0] walk_wb_tile_x;
+  wire [TILE_COORD_W-1:0] walk_wb_tile_y;
+  wire [7:0] walk_wb_tile_pass;
+  wire walk_wb_tile_first;
+  wire walk_wb_tile_last;
+  wire walk_wb_tile_buffer;
+  wire walk_wb_tile_final;
+  wire [RT_W-1:0] walk_wb_tile_rt;
   wire walk_quiet;
   wire walk_progress;
 
@@ -347,6 +358,7 @@ module chd_be (
   wire [BANKS*QUAD_COORD_W-1:0] wb_zs_wr_quad_y;
   wire [BANKS*DEPTH_QUAD_W-1:0] wb_zs_wr_data;
   wire [BANKS*QUAD_SAMPLES-1:0] wb_zs_wr_mask;
+  wire [BANKS-1:0] zs_wb_wr_done;
   wire wb_zs_clear_valid;
   wire wb_zs_clear_set;
   wire [PIXEL_BLOCK_W-1:0] wb_zs_clear_block;
@@ -402,6 +414,7 @@ module chd_be (
   wire [BANKS*QUAD_COORD_W-1:0] wb_blend_wr_quad_y;
   wire [BANKS*COLOR_QUAD_W-1:0] wb_blend_wr_data;
   wire [BANKS*QUAD_SAMPLES-1:0] wb_blend_wr_mask;
+  wire [BANKS-1:0] blend_wb_wr_done;
   wire [SET_BLOCKS-1:0] blend_block_idle;
   wire blend_quiet;
   wire blend_progress;
@@ -494,6 +507,17 @@ module chd_be (
       .walk_tok_final_tile(walk_tok_final_tile),
       .walk_tok_base(walk_tok_base),
       .walk_tok_rt(walk_tok_rt),
+      .walk_wb_tile_valid(walk_wb_tile_valid),
+      .walk_wb_tile_ready(walk_wb_tile_ready),
+      .walk_wb_tile_set(walk_wb_tile_set),
+      .walk_wb_tile_x(walk_wb_tile_x),
+      .walk_wb_tile_y(walk_wb_tile_y),
+      .walk_wb_tile_pass(walk_wb_tile_pass),
+      .walk_wb_tile_first(walk_wb_tile_first),
+      .walk_wb_tile_last(walk_wb_tile_last),
+      .walk_wb_tile_buffer(walk_wb_tile_buffer),
+      .walk_wb_tile_final(walk_wb_tile_final),
+      .walk_wb_tile_rt(walk_wb_tile_rt),
       .walk_quiet(walk_quiet),
       .walk_progress(walk_progress)
   );
@@ -725,6 +749,7 @@ module chd_be (
       .wb_zs_wr_quad_y(wb_zs_wr_quad_y),
       .wb_zs_wr_data(wb_zs_wr_data),
       .wb_zs_wr_mask(wb_zs_wr_mask),
+      .zs_wb_wr_done(zs_wb_wr_done),
       .wb_zs_clear_valid(wb_zs_clear_valid),
       .wb_zs_clear_set(wb_zs_clear_set),
       .wb_zs_clear_block(wb_zs_clear_block),
@@ -856,6 +881,7 @@ module chd_be (
       .wb_blend_wr_quad_y(wb_blend_wr_quad_y),
       .wb_blend_wr_data(wb_blend_wr_data),
       .wb_blend_wr_mask(wb_blend_wr_mask),
+      .blend_wb_wr_done(blend_wb_wr_done),
       .blend_block_idle(blend_block_idle),
       .blend_quiet(blend_quiet),
       .blend_progress(blend_progress)
@@ -881,6 +907,17 @@ module chd_be (
       .zs_tile_buffer(zs_tile_buffer),
       .zs_tile_final(zs_tile_final),
       .zs_tile_rt(zs_tile_rt),
+      .walk_wb_tile_valid(walk_wb_tile_valid),
+      .walk_wb_tile_ready(walk_wb_tile_ready),
+      .walk_wb_tile_set(walk_wb_tile_set),
+      .walk_wb_tile_x(walk_wb_tile_x),
+      .walk_wb_tile_y(walk_wb_tile_y),
+      .walk_wb_tile_pass(walk_wb_tile_pass),
+      .walk_wb_tile_first(walk_wb_tile_first),
+      .walk_wb_tile_last(walk_wb_tile_last),
+      .walk_wb_tile_buffer(walk_wb_tile_buffer),
+      .walk_wb_tile_final(walk_wb_tile_final),
+      .walk_wb_tile_rt(walk_wb_tile_rt),
       .rast_tile_done_valid(rast_tile_done_valid),
       .rast_tile_done_set(rast_tile_done_set),
       .wb_block_ready(wb_block_ready),
@@ -902,6 +939,7 @@ module chd_be (
       .wb_zs_wr_quad_y(wb_zs_wr_quad_y),
       .wb_zs_wr_data(wb_zs_wr_data),
       .wb_zs_wr_mask(wb_zs_wr_mask),
+      .zs_wb_wr_done(zs_wb_wr_done),
       .wb_zs_clear_valid(wb_zs_clear_valid),
       .wb_zs_clear_set(wb_zs_clear_set),
       .wb_zs_clear_block(wb_zs_clear_block),
@@ -926,6 +964,7 @@ module chd_be (
       .wb_blend_wr_quad_y(wb_blend_wr_quad_y),
       .wb_blend_wr_data(wb_blend_wr_data),
       .wb_blend_wr_mask(wb_blend_wr_mask),
+      .blend_wb_wr_done(blend_wb_wr_done),
       .wb_blend_clear_valid(wb_blend_clear_valid),
       .wb_blend_clear_set(wb_blend_clear_set),
       .wb_blend_clear_block(wb_blend_clear_block),

@@ -34,6 +34,7 @@ module chd_blend (
     wb_blend_wr_quad_y,
     wb_blend_wr_data,
     wb_blend_wr_mask,
+    blend_wb_wr_done,
     blend_block_idle,
     blend_quiet,
     blend_progress
@@ -103,6 +104,7 @@ module chd_blend (
   input wire [BANKS*QUAD_COORD_W-1:0] wb_blend_wr_quad_y;
   input wire [BANKS*BLEND_QUAD_W-1:0] wb_blend_wr_data;
   input wire [BANKS*QUAD_SAMPLES-1:0] wb_blend_wr_mask;
+  output reg [BANKS-1:0] blend_wb_wr_done;
 
   output wire [SET_BLOCKS-1:0] blend_block_idle;
   output wire blend_quiet;
@@ -409,6 +411,15 @@ module chd_blend (
                               skid_busy);
   assign blend_quiet = &bank_quiet & ~|lane_valid & ~|rd_in_valid & ~|wr_in_valid &
       ~|ctx_pipe_valid;
+
+  // load writes in the ram, one pulse each in the clock after
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blend_wb_wr_done <= {BANKS{1'b0}};
+    end else begin
+      blend_wb_wr_done <= wr_in_valid & wr_in_ready;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

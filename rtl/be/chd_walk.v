@@ -39,6 +39,17 @@ module chd_walk (
     walk_tok_final_tile,
     walk_tok_base,
     walk_tok_rt,
+    walk_wb_tile_valid,
+    walk_wb_tile_ready,
+    walk_wb_tile_set,
+    walk_wb_tile_x,
+    walk_wb_tile_y,
+    walk_wb_tile_pass,
+    walk_wb_tile_first,
+    walk_wb_tile_last,
+    walk_wb_tile_buffer,
+    walk_wb_tile_final,
+    walk_wb_tile_rt,
     walk_quiet,
     walk_progress
 );
@@ -61,6 +72,8 @@ module chd_walk (
   localparam TILE_INFO_W = 2 * TILE_COORD_W + 3;
   localparam TILE_ENTRY_W = TILE_INFO_W + COARSE_WORD_W;
   localparam TILE_DEPTH = 8;
+  localparam WB_TILE_W = 2 * TILE_COORD_W + 3 + 8 + 2 + RT_W;
+  localparam WB_TILE_DEPTH = 2;
   localparam FINE_REQ_W = AXI_ADDR_W + 8;
   localparam COARSE_META_W = 1 + BLOCK_W + 3;
   localparam ID_SLOTS = 2;
@@ -115,6 +128,19 @@ module chd_walk (
   output wire walk_tok_final_tile;
   output wire [AXI_ADDR_W-1:0] walk_tok_base;
   output wire [RT_W-1:0] walk_tok_rt;
+
+  // tiles for wb to prepare
+  output wire walk_wb_tile_valid;
+  input wire walk_wb_tile_ready;
+  output wire walk_wb_tile_set;
+  output wire [TILE_COORD_W-1:0] walk_wb_tile_x;
+  output wire [TILE_COORD_W-1:0] walk_wb_tile_y;
+  output wire [7:0] walk_wb_tile_pass;
+  output wire walk_wb_tile_first;
+  output wire walk_wb_tile_last;
+  output wire walk_wb_tile_buffer;
+  output wire walk_wb_tile_final;
+  output wire [RT_W-1:0] walk_wb_tile_rt;
 
   output wire walk_quiet;
   output reg walk_progress;
@@ -351,9 +377,11 @@ module chd_walk (
   wire [BLOCK_TILES-1:0] later_tiles = cur_inside >> tile_k >> 1;
   wire cur_final_tile = cur_final & (later_tiles == {BLOCK_TILES{1'b0}});
   wire tile_push_ready;
+  wire wb_tile_push_ready;
   wire coarse_iter_ready;
-  wire tile_step = tiles_active & (~tile_inside | (tile_push_ready & coarse_iter_ready));
-  wire tile_push = tiles_active & tile_inside & tile_push_ready & coarse_iter_ready;
+  wire tile_room = tile_push_ready & wb_tile_push_ready & coarse_iter_ready;
+  wire tile_step = tiles_active & (~tile_inside | tile_room);
+  wire tile_push = tiles_active & tile_inside & tile_room;
   wire tiles_done = tile_step & (tile_k == 3'd7);
 
   assign coarse_pop = block_valid & coarse_rsp_valid & (~tiles_active | tiles_done) & ~fe_abort;
@@ -487,6 +515,51 @@ module chd_walk (
       .level     (tile_level)
   );
 
+  // tile queue to wb, filled as the tile opens so that wb can check and
+  // prepare it while rast is still on earlier tiles
+  wire wb_tile_out_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(WB_TILE_DEPTH):0] wb_tile_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  chd_fifo #(
+      .WIDTH(WB_TILE_W),
+      .DEPTH(WB_TILE_DEPTH)
+  ) u_wb_tiles (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(fe_abort),
+      .push_valid(tile_push),
+      .push_ready(wb_tile_push_ready),
+      .push_data({
+        set_next,
+        cur_tile_x,
+        cur_tile_y,
+        table_number[cur_buffer],
+        table_first[cur_buffer],
+        table_last[cur_buffer],
+        cur_buffer,
+        cur_final_tile,
+        table_rt[cur_buffer]
+      }),
+      .pop_valid(wb_tile_out_valid),
+      .pop_ready(walk_wb_tile_ready | fe_abort),
+      .pop_data({
+        walk_wb_tile_set,
+        walk_wb_tile_x,
+        walk_wb_tile_y,
+        walk_wb_tile_pass,
+        walk_wb_tile_first,
+        walk_wb_tile_last,
+        walk_wb_tile_buffer,
+        walk_wb_tile_final,
+        walk_wb_tile_rt
+      }),
+      .level(wb_tile_level)
+  );
+
+  assign walk_wb_tile_valid = wb_tile_out_valid & ~fe_abort;
+
   // group and fine iterators
   wire token_valid;
   wire token_skid_ready;
@@ -590,6 +663,7 @@ module chd_walk (
 
   assign walk_quiet = ~front_active & ~tiles_active & ~block_valid & ~coarse_rsp_valid &
       ~tile_valid & coarse_iter_idle & ids_idle & ~coarse_out_valid & ~fine_out_valid &
+      ~wb_tile_out_valid &
       ~token_out_valid & ~pass_valid & (pass_used == 2'b00) &
       (coarse_inflight == {COARSE_COUNT_W{1'b0}});
 

@@ -13,6 +13,17 @@ module chd_wb (
     zs_tile_buffer,
     zs_tile_final,
     zs_tile_rt,
+    walk_wb_tile_valid,
+    walk_wb_tile_ready,
+    walk_wb_tile_set,
+    walk_wb_tile_x,
+    walk_wb_tile_y,
+    walk_wb_tile_pass,
+    walk_wb_tile_first,
+    walk_wb_tile_last,
+    walk_wb_tile_buffer,
+    walk_wb_tile_final,
+    walk_wb_tile_rt,
     rast_tile_done_valid,
     rast_tile_done_set,
     wb_block_ready,
@@ -34,6 +45,7 @@ module chd_wb (
     wb_zs_wr_quad_y,
     wb_zs_wr_data,
     wb_zs_wr_mask,
+    zs_wb_wr_done,
     wb_zs_clear_valid,
     wb_zs_clear_set,
     wb_zs_clear_block,
@@ -58,6 +70,7 @@ module chd_wb (
     wb_blend_wr_quad_y,
     wb_blend_wr_data,
     wb_blend_wr_mask,
+    blend_wb_wr_done,
     wb_blend_clear_valid,
     wb_blend_clear_set,
     wb_blend_clear_block,
@@ -143,6 +156,17 @@ module chd_wb (
   input wire zs_tile_buffer;
   input wire zs_tile_final;
   input wire [RT_STATE_W-1:0] zs_tile_rt;
+  input wire walk_wb_tile_valid;
+  output wire walk_wb_tile_ready;
+  input wire walk_wb_tile_set;
+  input wire [TILE_COORD_W-1:0] walk_wb_tile_x;
+  input wire [TILE_COORD_W-1:0] walk_wb_tile_y;
+  input wire [7:0] walk_wb_tile_pass;
+  input wire walk_wb_tile_first;
+  input wire walk_wb_tile_last;
+  input wire walk_wb_tile_buffer;
+  input wire walk_wb_tile_final;
+  input wire [RT_STATE_W-1:0] walk_wb_tile_rt;
   input wire rast_tile_done_valid;
   input wire rast_tile_done_set;
   output wire [SET_BLOCKS-1:0] wb_block_ready;
@@ -166,6 +190,7 @@ module chd_wb (
   output wire [BANKS*QUAD_COORD_W-1:0] wb_zs_wr_quad_y;
   output wire [BANKS*DEPTH_QUAD_W-1:0] wb_zs_wr_data;
   output wire [BANKS*QUAD_SAMPLES-1:0] wb_zs_wr_mask;
+  input wire [BANKS-1:0] zs_wb_wr_done;
   output wire wb_zs_clear_valid;
   output wire wb_zs_clear_set;
   output wire [PIXEL_BLOCK_W-1:0] wb_zs_clear_block;
@@ -192,6 +217,7 @@ module chd_wb (
   output wire [BANKS*QUAD_COORD_W-1:0] wb_blend_wr_quad_y;
   output wire [BANKS*COLOR_QUAD_W-1:0] wb_blend_wr_data;
   output wire [BANKS*QUAD_SAMPLES-1:0] wb_blend_wr_mask;
+  input wire [BANKS-1:0] blend_wb_wr_done;
   output wire wb_blend_clear_valid;
   output wire wb_blend_clear_set;
   output wire [PIXEL_BLOCK_W-1:0] wb_blend_clear_block;
@@ -366,6 +392,17 @@ module chd_wb (
       .zs_tile_buffer(zs_tile_buffer),
       .zs_tile_final(zs_tile_final),
       .zs_tile_rt(zs_tile_rt),
+      .walk_wb_tile_valid(walk_wb_tile_valid),
+      .walk_wb_tile_ready(walk_wb_tile_ready),
+      .walk_wb_tile_set(walk_wb_tile_set),
+      .walk_wb_tile_x(walk_wb_tile_x),
+      .walk_wb_tile_y(walk_wb_tile_y),
+      .walk_wb_tile_pass(walk_wb_tile_pass),
+      .walk_wb_tile_first(walk_wb_tile_first),
+      .walk_wb_tile_last(walk_wb_tile_last),
+      .walk_wb_tile_buffer(walk_wb_tile_buffer),
+      .walk_wb_tile_final(walk_wb_tile_final),
+      .walk_wb_tile_rt(walk_wb_tile_rt),
       .rast_tile_done_valid(rast_tile_done_valid),
       .rast_tile_done_set(rast_tile_done_set),
       .zs_block_idle(zs_block_idle),
@@ -786,6 +823,8 @@ module chd_wb (
       .wb_zs_wr_quad_y(wb_zs_wr_quad_y),
       .wb_zs_wr_data(wb_zs_wr_data),
       .wb_zs_wr_mask(wb_zs_wr_mask),
+      .zs_wb_wr_done(zs_wb_wr_done),
+      .blend_wb_wr_done(blend_wb_wr_done),
       .load_fault_valid(load_fault_valid),
       .load_fault_pass(load_fault_pass),
       .load_fault_addr(load_fault_addr),

@@ -46,6 +46,8 @@ module chd_wb_load (
     wb_zs_wr_quad_y,
     wb_zs_wr_data,
     wb_zs_wr_mask,
+    zs_wb_wr_done,
+    blend_wb_wr_done,
     load_fault_valid,
     load_fault_pass,
     load_fault_addr,
@@ -67,8 +69,14 @@ module chd_wb_load (
   localparam DEPTH_QUAD_W = QUAD_SAMPLES * 32;
   localparam BANKS = 2;
   localparam BX_W = PIXEL_BLOCK_W / 2;
-  localparam ROW_W = 2048;
-  localparam SETTLE = 8;
+  localparam ROW_BEATS = 2 * SAMPLES;
+  localparam ROW_W = ROW_BEATS * 256;
+  localparam PORTS = 2 * BANKS;
+  localparam COUNT_W = 6;
+  localparam PENDING = 4;
+  localparam HALF_COLOR_W = 4 * SAMPLES * 64;
+  localparam HALF_WORD_W = 4 * SAMPLES * 32;
+  localparam HALF_SHORT_W = 4 * SAMPLES * 16;
 
   // job record
   localparam J_SET = 0;
@@ -156,6 +164,8 @@ module chd_wb_load (
   output wire [BANKS*QUAD_COORD_W-1:0] wb_zs_wr_quad_y;
   output reg [BANKS*DEPTH_QUAD_W-1:0] wb_zs_wr_data;
   output reg [BANKS*QUAD_SAMPLES-1:0] wb_zs_wr_mask;
+  input wire [BANKS-1:0] zs_wb_wr_done;
+  input wire [BANKS-1:0] blend_wb_wr_done;
 
   output reg load_fault_valid;
   output reg [7:0] load_fault_pass;
@@ -379,6 +389,7 @@ module chd_wb_load (
   wire row_handover = r_burst_end & desc[D_ROW_END] & ~fe_abort;
   wire [2:0] r_beat_in_row = desc[D_FIRST_BEAT+:3] + r_beat[2:0];
   reg [ROW_W-1:0] row_next;
+  reg [ROW_BEATS-1:0] beat_select;
 
   reg out_of_reset;
 
@@ -393,12 +404,21 @@ module chd_wb_load (
   assign wb_rready = out_of_reset & ~(desc[D_ROW_END] & writer_busy & ~fe_abort &
                                       ({1'b0, r_beat[2:0]} + 4'd1 == desc[D_BEATS+:4]));
 
-  always @(*) begin
+  // a row that starts in the upper half of a beat is 16 bytes at most and
+  // fills the low quarter-beat of the row
+  always @(*) begin : row_merge
+    integer b;
+    for (b = 0; b < ROW_BEATS; b = b + 1) begin
+      beat_select[b] = ~desc[D_HALF] & (r_beat_in_row == b[2:0]);
+    end
     row_next = row;
     if (desc[D_HALF]) begin
       row_next[127:0] = wb_rdata[255:128];
-    end else begin
-      row_next[256*r_beat_in_row+:256] = wb_rdata;
+    end
+    for (b = 0; b < ROW_BEATS; b = b + 1) begin
+      if (beat_select[b]) begin
+        row_next[256*b+:256] = wb_rdata;
+      end
     end
   end
 
@@ -467,38 +487,53 @@ module chd_wb_load (
     end
   endgenerate
 
-  // quad data: the two pixels of this row, each sample from its place in
-  // the row bytes; the other row of the quad is masked
+  // the half of the row that the pair of quad columns covers, per element
+  // size; the quads then take their samples from fixed places in it
+  wire [HALF_COLOR_W-1:0] half_color = w_pair ? w_row[HALF_COLOR_W+:HALF_COLOR_W] :
+      w_row[0+:HALF_COLOR_W];
+  wire [HALF_WORD_W-1:0] half_word = w_pair ? w_row[HALF_WORD_W+:HALF_WORD_W] :
+      w_row[0+:HALF_WORD_W];
+  wire [HALF_SHORT_W-1:0] half_short = w_pair ? w_row[HALF_SHORT_W+:HALF_SHORT_W] :
+      w_row[0+:HALF_SHORT_W];
+
+  // columns of the half inside the block's extent
+  wire [3:0] w_column_in;
+
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_column
+      localparam [1:0] COLUMN = g;
+      assign w_column_in[g] = ({1'b0, w_pair, COLUMN} < w_nx);
+    end
+  endgenerate
+
+  // quad data: both pixel rows of a quad carry this row, and the mask keeps
+  // only the row being written
   always @(*) begin : quad_data
     integer i;
     integer s;
+    integer pixel;
     integer column;
     integer element;
-    integer pixel;
-    wb_blend_wr_data = {BANKS * COLOR_QUAD_W{1'b0}};
-    wb_zs_wr_data = {BANKS * DEPTH_QUAD_W{1'b0}};
-    wb_blend_wr_mask = {BANKS * QUAD_SAMPLES{1'b0}};
-    wb_zs_wr_mask = {BANKS * QUAD_SAMPLES{1'b0}};
     for (i = 0; i < BANKS; i = i + 1) begin
-      for (column = 0; column < 2; column = column + 1) begin
-        pixel = 2 * w_y[0] + column;
+      for (pixel = 0; pixel < 4; pixel = pixel + 1) begin
+        column = 2 * i + pixel % 2;
         for (s = 0; s < SAMPLES; s = s + 1) begin
-          element = (4 * w_pair + 2 * i + column) * SAMPLES + s;
-          if (4 * w_pair + 2 * i + column < w_nx) begin
-            wb_blend_wr_mask[i*QUAD_SAMPLES+pixel*SAMPLES+s] = 1'b1;
-            wb_zs_wr_mask[i*QUAD_SAMPLES+pixel*SAMPLES+s] = 1'b1;
-          end
-          wb_zs_wr_data[i*DEPTH_QUAD_W+(pixel*SAMPLES+s)*32+:32] = w_row[32*element+:32];
+          element = column * SAMPLES + s;
+          wb_blend_wr_mask[i*QUAD_SAMPLES+pixel*SAMPLES+s] = w_column_in[column] &
+              (w_y[0] == (pixel >= 2));
+          wb_zs_wr_mask[i*QUAD_SAMPLES+pixel*SAMPLES+s] = w_column_in[column] &
+              (w_y[0] == (pixel >= 2));
+          wb_zs_wr_data[i*DEPTH_QUAD_W+(pixel*SAMPLES+s)*32+:32] = half_word[32*element+:32];
           if (w_format == FMT_RGBA8) begin
             wb_blend_wr_data[i*COLOR_QUAD_W+(pixel*SAMPLES+s)*64+:64] = {
-              32'd0, w_row[32*element+:32]
+              32'd0, half_word[32*element+:32]
             };
           end else if (w_format == FMT_RGB565) begin
             wb_blend_wr_data[i*COLOR_QUAD_W+(pixel*SAMPLES+s)*64+:64] = {
-              48'd0, w_row[16*element+:16]
+              48'd0, half_short[16*element+:16]
             };
           end else begin
-            wb_blend_wr_data[i*COLOR_QUAD_W+(pixel*SAMPLES+s)*64+:64] = w_row[64*element+:64];
+            wb_blend_wr_data[i*COLOR_QUAD_W+(pixel*SAMPLES+s)*64+:64] = half_color[64*element+:64];
           end
         end
       end
@@ -539,36 +574,91 @@ module chd_wb_load (
     end
   end
 
-  // a block counts as loaded some cycles after its last write is taken, so
-  // that zs and blend have written it before rast can see the ready bit
-  reg [SETTLE-1:0] settle_valid;
-  reg settle_set[0:SETTLE-1];
-  reg [PIXEL_BLOCK_W-1:0] settle_block[0:SETTLE-1];
+  // landed writes: zs and blend pulse once per load write in the clock
+  // after it is in their ram, in the order they took them, so a block is
+  // loaded once every port has landed as many writes as it had taken by the
+  // block's last write
+  wire [PORTS-1:0] port_fire = {wb_zs_wr_valid & zs_wb_wr_ready, wb_blend_wr_valid & blend_wb_wr_ready};
+  wire [PORTS-1:0] port_done = {zs_wb_wr_done, blend_wb_wr_done};
+  reg [COUNT_W-1:0] taken[0:PORTS-1];
+  reg [COUNT_W-1:0] landed[0:PORTS-1];
+  reg [PORTS*COUNT_W-1:0] taken_next;
+  reg [PORTS-1:0] port_quiet;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(*) begin : port_counts
+    integer p;
+    for (p = 0; p < PORTS; p = p + 1) begin
+      taken_next[p*COUNT_W+:COUNT_W] = taken[p] + {{(COUNT_W - 1) {1'b0}}, port_fire[p]};
+      port_quiet[p] = (taken[p] == landed[p]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : port_track
+    integer p;
     if (!rst_n) begin
-      settle_valid <= {SETTLE{1'b0}};
+      for (p = 0; p < PORTS; p = p + 1) begin
+        taken[p]  <= {COUNT_W{1'b0}};
+        landed[p] <= {COUNT_W{1'b0}};
+      end
     end else begin
-      settle_valid <= {settle_valid[SETTLE-2:0], row_written & w_job_end & ~fe_abort};
+      for (p = 0; p < PORTS; p = p + 1) begin
+        taken[p] <= taken_next[p*COUNT_W+:COUNT_W];
+        if (port_done[p]) begin
+          landed[p] <= landed[p] + 1'b1;
+        end
+      end
     end
   end
 
-  always @(posedge clk) begin : settle_shift
-    integer i;
-    settle_set[0]   <= w_set;
-    settle_block[0] <= w_block;
-    for (i = 1; i < SETTLE; i = i + 1) begin
-      settle_set[i]   <= settle_set[i-1];
-      settle_block[i] <= settle_block[i-1];
+  // blocks whose last write is taken, waiting for it to land; an abort
+  // drops them, since the restart clears every block
+  localparam PEND_W = 1 + PIXEL_BLOCK_W + PORTS * COUNT_W;
+  wire block_written = row_written & w_job_end & ~fe_abort;
+  wire pending_valid;
+  wire pending_set;
+  wire [PIXEL_BLOCK_W-1:0] pending_block;
+  wire [PORTS*COUNT_W-1:0] pending_mark;
+  reg [PORTS-1:0] pending_landed;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the writer takes 32 clocks a block at least, so the queue never fills;
+  // the checker reads the flag
+  wire pending_push_ready;
+  wire [$clog2(PENDING):0] pending_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  chd_fifo #(
+      .WIDTH(PEND_W),
+      .DEPTH(PENDING)
+  ) u_pending (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(fe_abort),
+      .push_valid(block_written),
+      .push_ready(pending_push_ready),
+      .push_data({w_set, w_block, taken_next}),
+      .pop_valid(pending_valid),
+      .pop_ready(load_done_valid),
+      .pop_data({pending_set, pending_block, pending_mark}),
+      .level(pending_level)
+  );
+
+  // the difference is taken modulo the counter width and is never more than
+  // a few writes either way
+  always @(*) begin : landed_check
+    integer p;
+    reg [COUNT_W-1:0] behind;
+    for (p = 0; p < PORTS; p = p + 1) begin
+      behind = pending_mark[p*COUNT_W+:COUNT_W] - landed[p];
+      pending_landed[p] = (behind == {COUNT_W{1'b0}}) | behind[COUNT_W-1];
     end
   end
 
-  assign load_done_valid = settle_valid[SETTLE-1];
-  assign load_done_set = settle_set[SETTLE-1];
-  assign load_done_block = settle_block[SETTLE-1];
+  assign load_done_valid = pending_valid & (&pending_landed) & ~fe_abort;
+  assign load_done_set = pending_set;
+  assign load_done_block = pending_block;
 
   assign load_quiet = ~s1_valid & ~s2_valid & ~cur_valid & ~desc_valid & ~writer_busy &
-      ~|settle_valid;
-  assign load_progress = ar_fire | r_fire | (|w_fire);
+      ~pending_valid & (&port_quiet);
+  assign load_progress = ar_fire | r_fire | (|w_fire) | load_done_valid;
 
 endmodule

@@ -13,6 +13,17 @@ module chd_wb_tiles (
     zs_tile_buffer,
     zs_tile_final,
     zs_tile_rt,
+    walk_wb_tile_valid,
+    walk_wb_tile_ready,
+    walk_wb_tile_set,
+    walk_wb_tile_x,
+    walk_wb_tile_y,
+    walk_wb_tile_pass,
+    walk_wb_tile_first,
+    walk_wb_tile_last,
+    walk_wb_tile_buffer,
+    walk_wb_tile_final,
+    walk_wb_tile_rt,
     rast_tile_done_valid,
     rast_tile_done_set,
     zs_block_idle,
@@ -141,10 +152,12 @@ module chd_wb_tiles (
   input wire rst_n;
   input wire fe_abort;
 
-  // tile tokens as they enter zs
+  // tile tokens as they enter zs; wb needs only the ends, and the checker
+  // compares each begin with the tile that walk handed over
   input wire zs_tile_valid;
   input wire [1:0] zs_tile_kind;
   input wire zs_tile_set;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [TILE_COORD_W-1:0] zs_tile_x;
   input wire [TILE_COORD_W-1:0] zs_tile_y;
   input wire [7:0] zs_tile_pass;
@@ -153,6 +166,20 @@ module chd_wb_tiles (
   input wire zs_tile_buffer;
   input wire zs_tile_final;
   input wire [RT_STATE_W-1:0] zs_tile_rt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // tiles as walk opens them
+  input wire walk_wb_tile_valid;
+  output wire walk_wb_tile_ready;
+  input wire walk_wb_tile_set;
+  input wire [TILE_COORD_W-1:0] walk_wb_tile_x;
+  input wire [TILE_COORD_W-1:0] walk_wb_tile_y;
+  input wire [7:0] walk_wb_tile_pass;
+  input wire walk_wb_tile_first;
+  input wire walk_wb_tile_last;
+  input wire walk_wb_tile_buffer;
+  input wire walk_wb_tile_final;
+  input wire [RT_STATE_W-1:0] walk_wb_tile_rt;
 
   // rast and the blocks in flight
   input wire rast_tile_done_valid;
@@ -300,6 +327,7 @@ module chd_wb_tiles (
   reg [SLOTS-1:0] dep_slot;
   reg [SEQ_W-1:0] dep_seq[0:SLOTS-1];
   reg [SEQ_W-1:0] alloc_seq[0:1];
+  reg [SEQ_W-1:0] end_seq[0:1];
   reg [SEQ_W-1:0] done_count[0:1];
 
   assign tile_started = started;
@@ -311,40 +339,43 @@ module chd_wb_tiles (
   reg [1:0] final_seen;
   reg [LIVE_W-1:0] live_tiles[0:1];
 
-  // incoming tile
-  wire begin_token = zs_tile_valid & (zs_tile_kind == TTOK_TILE_BEGIN) & ~fe_abort;
+  // incoming tile: it takes the next slot of its set once the tile two
+  // before it in the set has completed
+  wire [1:0] take_index = {walk_wb_tile_set, alloc_seq[walk_wb_tile_set][0]};
+  wire tile_take = walk_wb_tile_valid & ~live[take_index] & ~fe_abort & ~restart;
   wire end_token = zs_tile_valid & (zs_tile_kind == TTOK_TILE_END) & ~fe_abort;
-  wire [1:0] begin_index = {zs_tile_set, alloc_seq[zs_tile_set][0]};
-  wire [1:0] end_index = {zs_tile_set, ~alloc_seq[zs_tile_set][0]};
-  wire [TILE_W-1:0] begin_tile;
+  wire [1:0] end_index = {zs_tile_set, end_seq[zs_tile_set][0]};
+  wire [TILE_W-1:0] take_tile;
 
-  assign begin_tile[T_X+:TILE_COORD_W] = zs_tile_x;
-  assign begin_tile[T_Y+:TILE_COORD_W] = zs_tile_y;
-  assign begin_tile[T_PASS+:8] = zs_tile_pass;
-  assign begin_tile[T_FIRST] = zs_tile_first;
-  assign begin_tile[T_LAST] = zs_tile_last;
-  assign begin_tile[T_BUFFER] = zs_tile_buffer;
-  assign begin_tile[T_WIDTH+:11] = zs_tile_rt[RT_SIZE_LSB+:11];
-  assign begin_tile[T_HEIGHT+:11] = zs_tile_rt[RT_SIZE_LSB+16+:11];
-  assign begin_tile[T_FORMAT+:2] = zs_tile_rt[RT_FORMAT_LSB+:2];
-  assign begin_tile[T_DEPTH_STORE] = zs_tile_rt[RT_FORMAT_LSB+2];
-  assign begin_tile[T_PITCH+:16] = zs_tile_rt[RT_PITCH_LSB+:16];
-  assign begin_tile[T_CLEAR_DEPTH+:32] = zs_tile_rt[RT_CLEAR_DEPTH_LSB+:32];
-  assign begin_tile[T_COLOR_BASE+:32] = zs_tile_rt[RT_COLOR_BASE_LSB+:32];
-  assign begin_tile[T_DEPTH_BASE+:32] = zs_tile_rt[RT_DEPTH_BASE_LSB+:32];
-  assign begin_tile[T_SCRATCH_COLOR+:32] = zs_tile_rt[RT_SCRATCH_COLOR_LSB+:32];
-  assign begin_tile[T_SCRATCH_DEPTH+:32] = zs_tile_rt[RT_SCRATCH_DEPTH_LSB+:32];
+  assign walk_wb_tile_ready = tile_take;
+
+  assign take_tile[T_X+:TILE_COORD_W] = walk_wb_tile_x;
+  assign take_tile[T_Y+:TILE_COORD_W] = walk_wb_tile_y;
+  assign take_tile[T_PASS+:8] = walk_wb_tile_pass;
+  assign take_tile[T_FIRST] = walk_wb_tile_first;
+  assign take_tile[T_LAST] = walk_wb_tile_last;
+  assign take_tile[T_BUFFER] = walk_wb_tile_buffer;
+  assign take_tile[T_WIDTH+:11] = walk_wb_tile_rt[RT_SIZE_LSB+:11];
+  assign take_tile[T_HEIGHT+:11] = walk_wb_tile_rt[RT_SIZE_LSB+16+:11];
+  assign take_tile[T_FORMAT+:2] = walk_wb_tile_rt[RT_FORMAT_LSB+:2];
+  assign take_tile[T_DEPTH_STORE] = walk_wb_tile_rt[RT_FORMAT_LSB+2];
+  assign take_tile[T_PITCH+:16] = walk_wb_tile_rt[RT_PITCH_LSB+:16];
+  assign take_tile[T_CLEAR_DEPTH+:32] = walk_wb_tile_rt[RT_CLEAR_DEPTH_LSB+:32];
+  assign take_tile[T_COLOR_BASE+:32] = walk_wb_tile_rt[RT_COLOR_BASE_LSB+:32];
+  assign take_tile[T_DEPTH_BASE+:32] = walk_wb_tile_rt[RT_DEPTH_BASE_LSB+:32];
+  assign take_tile[T_SCRATCH_COLOR+:32] = walk_wb_tile_rt[RT_SCRATCH_COLOR_LSB+:32];
+  assign take_tile[T_SCRATCH_DEPTH+:32] = walk_wb_tile_rt[RT_SCRATCH_DEPTH_LSB+:32];
 
   // the youngest live tile of the other set at the same position; the new
   // tile stores each block only after that tile has stored it, so that two
   // passes' writes of one tile reach memory in pass order
-  wire other_set = ~zs_tile_set;
+  wire other_set = ~walk_wb_tile_set;
   wire [1:0] other_slot0 = {other_set, 1'b0};
   wire [1:0] other_slot1 = {other_set, 1'b1};
-  wire same0 = live[other_slot0] & (tile[other_slot0][T_X+:TILE_COORD_W] == zs_tile_x) &
-      (tile[other_slot0][T_Y+:TILE_COORD_W] == zs_tile_y);
-  wire same1 = live[other_slot1] & (tile[other_slot1][T_X+:TILE_COORD_W] == zs_tile_x) &
-      (tile[other_slot1][T_Y+:TILE_COORD_W] == zs_tile_y);
+  wire same0 = live[other_slot0] & (tile[other_slot0][T_X+:TILE_COORD_W] == walk_wb_tile_x) &
+      (tile[other_slot0][T_Y+:TILE_COORD_W] == walk_wb_tile_y);
+  wire same1 = live[other_slot1] & (tile[other_slot1][T_X+:TILE_COORD_W] == walk_wb_tile_x) &
+      (tile[other_slot1][T_Y+:TILE_COORD_W] == walk_wb_tile_y);
   wire pick1 = same1 & (~same0 | (slot_seq[other_slot1] == alloc_seq[other_set] - SEQ_ONE));
   wire begin_dep_valid = same0 | same1;
   wire [SEQ_W-1:0] begin_dep_seq = pick1 ? slot_seq[other_slot1] : slot_seq[other_slot0];
@@ -379,9 +410,9 @@ module chd_wb_tiles (
       .clk(clk),
       .rst_n(rst_n),
       .flush(restart),
-      .push_valid(begin_token),
+      .push_valid(tile_take),
       .push_ready(check_push_ready),
-      .push_data({begin_index, begin_tile}),
+      .push_data({take_index, take_tile}),
       .pop_valid(check_valid),
       .pop_ready(check_ready),
       .pop_data({check_set, check_slot, check_tile}),
@@ -419,7 +450,7 @@ module chd_wb_tiles (
       order_copy <= 3'd0;
       order_out  <= 3'd0;
     end else begin
-      if (begin_token) begin
+      if (tile_take) begin
         order_in <= order_in + 3'd1;
       end
       if (copy_passed) begin
@@ -432,8 +463,8 @@ module chd_wb_tiles (
   end
 
   always @(posedge clk) begin
-    if (begin_token) begin
-      order_slot[order_in[1:0]] <= begin_index;
+    if (tile_take) begin
+      order_slot[order_in[1:0]] <= take_index;
     end
   end
 
@@ -589,6 +620,8 @@ module chd_wb_tiles (
       end
       alloc_seq[0]  <= {SEQ_W{1'b0}};
       alloc_seq[1]  <= {SEQ_W{1'b0}};
+      end_seq[0]    <= {SEQ_W{1'b0}};
+      end_seq[1]    <= {SEQ_W{1'b0}};
       done_count[0] <= {SEQ_W{1'b0}};
       done_count[1] <= {SEQ_W{1'b0}};
     end else if (restart) begin
@@ -600,27 +633,32 @@ module chd_wb_tiles (
       dep_valid     <= {SLOTS{1'b0}};
       alloc_seq[0]  <= {SEQ_W{1'b0}};
       alloc_seq[1]  <= {SEQ_W{1'b0}};
+      end_seq[0]    <= {SEQ_W{1'b0}};
+      end_seq[1]    <= {SEQ_W{1'b0}};
       done_count[0] <= {SEQ_W{1'b0}};
       done_count[1] <= {SEQ_W{1'b0}};
     end else begin
       if (rast_tile_done_valid && !fe_abort) begin
         done_count[rast_tile_done_set] <= done_count[rast_tile_done_set] + SEQ_ONE;
       end
-      if (begin_token) begin
-        alloc_seq[zs_tile_set] <= alloc_seq[zs_tile_set] + SEQ_ONE;
+      if (tile_take) begin
+        alloc_seq[walk_wb_tile_set] <= alloc_seq[walk_wb_tile_set] + SEQ_ONE;
+      end
+      if (end_token) begin
+        end_seq[zs_tile_set] <= end_seq[zs_tile_set] + SEQ_ONE;
       end
       for (i = 0; i < SLOTS; i = i + 1) begin
-        if (begin_token && begin_index == i[1:0]) begin
+        if (tile_take && take_index == i[1:0]) begin
           live[i] <= 1'b1;
           checked[i] <= 1'b0;
           failed[i] <= 1'b0;
           end_seen[i] <= 1'b0;
           started[i] <= 1'b0;
-          slot_seq[i] <= alloc_seq[zs_tile_set];
+          slot_seq[i] <= alloc_seq[walk_wb_tile_set];
           blocks_left[i] <= ALL_BLOCKS;
           unprepared[i] <= ALL_BLOCKS;
           blocks_taken[i] <= {COUNT_W{1'b0}};
-          fence[i] <= gen[~zs_tile_buffer] ^ open[~zs_tile_buffer];
+          fence[i] <= gen[~walk_wb_tile_buffer] ^ open[~walk_wb_tile_buffer];
           dep_valid[i] <= begin_dep_valid;
           dep_slot[i] <= pick1;
           dep_seq[i] <= begin_dep_seq;
@@ -653,8 +691,8 @@ module chd_wb_tiles (
   end
 
   always @(posedge clk) begin
-    if (begin_token) begin
-      tile[begin_index] <= begin_tile;
+    if (tile_take) begin
+      tile[take_index] <= take_tile;
     end
     if (check_done_valid) begin
       tile_addr[check_index] <= check_done_addr;
@@ -666,16 +704,16 @@ module chd_wb_tiles (
     if (!rst_n) begin
       wb_blend_ctx_valid <= 1'b0;
     end else begin
-      wb_blend_ctx_valid <= begin_token;
+      wb_blend_ctx_valid <= tile_take;
     end
   end
 
   always @(posedge clk) begin
-    if (begin_token) begin
-      wb_blend_ctx_set    <= zs_tile_set;
-      wb_blend_ctx_slot   <= begin_index[0];
-      wb_blend_ctx_format <= zs_tile_rt[RT_FORMAT_LSB+:2];
-      wb_blend_ctx_clear  <= zs_tile_rt[RT_CLEAR_COLOR_LSB+:64];
+    if (tile_take) begin
+      wb_blend_ctx_set    <= walk_wb_tile_set;
+      wb_blend_ctx_slot   <= take_index[0];
+      wb_blend_ctx_format <= walk_wb_tile_rt[RT_FORMAT_LSB+:2];
+      wb_blend_ctx_clear  <= walk_wb_tile_rt[RT_CLEAR_COLOR_LSB+:64];
     end
   end
 
@@ -733,11 +771,11 @@ module chd_wb_tiles (
       end
       for (i = 0; i < 2; i = i + 1) begin
         live_tiles[i] <= live_tiles[i] +
-            ((begin_token && zs_tile_buffer == i[0]) ? 8'd1 : 8'd0) -
+            ((tile_take && walk_wb_tile_buffer == i[0]) ? 8'd1 : 8'd0) -
             ((tile_complete_go && complete_buffer == i[0]) ? 8'd1 : 8'd0);
-        if (begin_token && zs_tile_buffer == i[0]) begin
+        if (tile_take && walk_wb_tile_buffer == i[0]) begin
           open[i] <= 1'b1;
-          if (zs_tile_final) begin
+          if (walk_wb_tile_final) begin
             final_seen[i] <= 1'b1;
           end
         end
@@ -769,7 +807,7 @@ module chd_wb_tiles (
 
   assign tiles_quiet = ~must_store & ~check_valid & ~load_valid & ~store_valid &
       ~wb_zs_clear_valid & ~wb_blend_ctx_valid;
-  assign tiles_progress = prep_fire | store_fire | begin_token | end_token;
+  assign tiles_progress = prep_fire | store_fire | tile_take | end_token;
 
   // the check queue never fills: a set holds at most two tiles
   wire unused_check_ready = check_push_ready;

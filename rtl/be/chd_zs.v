@@ -89,6 +89,7 @@ module chd_zs (
     wb_zs_wr_quad_y,
     wb_zs_wr_data,
     wb_zs_wr_mask,
+    zs_wb_wr_done,
     wb_zs_clear_valid,
     wb_zs_clear_set,
     wb_zs_clear_block,
@@ -249,6 +250,7 @@ module chd_zs (
   input wire [BANKS*QUAD_COORD_W-1:0] wb_zs_wr_quad_y;
   input wire [BANKS*ZS_QUAD_W-1:0] wb_zs_wr_data;
   input wire [BANKS*QUAD_SAMPLES-1:0] wb_zs_wr_mask;
+  output wire [BANKS-1:0] zs_wb_wr_done;
   input wire wb_zs_clear_valid;
   input wire wb_zs_clear_set;
   input wire [PIXEL_BLOCK_W-1:0] wb_zs_clear_block;
@@ -720,6 +722,7 @@ module chd_zs (
       .wb_zs_wr_quad_y(wb_zs_wr_quad_y),
       .wb_zs_wr_data(wb_zs_wr_data),
       .wb_zs_wr_mask(wb_zs_wr_mask),
+      .zs_wb_wr_done(zs_wb_wr_done),
       .wb_idle(wb_idle)
   );
 

@@ -29,6 +29,7 @@ module chd_zs_tiles (
     wb_zs_wr_quad_y,
     wb_zs_wr_data,
     wb_zs_wr_mask,
+    zs_wb_wr_done,
     wb_idle
 );
 
@@ -90,6 +91,7 @@ module chd_zs_tiles (
   input wire [BANKS*QUAD_COORD_W-1:0] wb_zs_wr_quad_y;
   input wire [BANKS*ZS_QUAD_W-1:0] wb_zs_wr_data;
   input wire [BANKS*QUAD_SAMPLES-1:0] wb_zs_wr_mask;
+  output reg [BANKS-1:0] zs_wb_wr_done;
   output wire wb_idle;
 
   genvar r;
@@ -201,6 +203,15 @@ module chd_zs_tiles (
 
   assign rd_s0_ready = wb_rd_grant;
   assign wr_s0_ready = wb_wr_grant;
+
+  // load writes in the ram, one pulse each in the clock after
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zs_wb_wr_done <= {BANKS{1'b0}};
+    end else begin
+      zs_wb_wr_done <= wb_wr_grant;
+    end
+  end
 
   generate
     for (r = 0; r < RAMS; r = r + 1) begin : g_ram
