@@ -18,6 +18,9 @@ module chd_wb_blocks (
     slot_seqs,
     slot_tiles,
     slot_addrs,
+    slot_nx,
+    slot_ny,
+    slot_widths,
     dep_valid,
     dep_slot,
     dep_seqs,
@@ -112,7 +115,7 @@ module chd_wb_blocks (
   localparam SET_BLOCKS = 2 * PIXEL_BLOCKS;
   localparam SET_BLOCK_W = PIXEL_BLOCK_W + 1;
   localparam SLOTS = 4;
-  localparam [11:0] TILE_EDGE = TILE_SIZE[11:0];
+  localparam EXTENT_W = 4 * PIXEL_BLOCKS_PER_AXIS;
   localparam [1:0] PHASE_WAIT = 2'd0;
   localparam [1:0] PHASE_LOAD = 2'd1;
   localparam [1:0] PHASE_READY = 2'd2;
@@ -141,6 +144,9 @@ module chd_wb_blocks (
   input wire [SLOTS*SEQ_W-1:0] slot_seqs;
   input wire [SLOTS*TILE_W-1:0] slot_tiles;
   input wire [SLOTS*4*32-1:0] slot_addrs;
+  input wire [SLOTS*EXTENT_W-1:0] slot_nx;
+  input wire [SLOTS*EXTENT_W-1:0] slot_ny;
+  input wire [SLOTS*6-1:0] slot_widths;
   input wire [SLOTS-1:0] dep_valid;
   input wire [SLOTS-1:0] dep_slot;
   input wire [SLOTS*SEQ_W-1:0] dep_seqs;
@@ -278,38 +284,6 @@ module chd_wb_blocks (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // pixels of a block inside the render target, 0 to 8 each way
-  function [3:0] extent;
-    input [TILE_COORD_W-1:0] tile_coord;
-    input [PIXEL_BLOCK_W/2:0] block_coord;
-    input [10:0] size_m1;
-    reg [11:0] start;
-    reg [11:0] room;
-    begin
-      start = ({1'b0, tile_coord, {TILE_SHIFT{1'b0}}}) + {{(12 - 3 - PIXEL_BLOCK_W / 2 - 1) {1'b0}},
-                                                           block_coord, 3'b000};
-      room = {1'b0, size_m1} + 12'd1 - start;
-      if (start > {1'b0, size_m1}) begin
-        extent = 4'd0;
-      end else if (room >= 12'd8) begin
-        extent = 4'd8;
-      end else begin
-        extent = room[3:0];
-      end
-    end
-  endfunction
-
-  // pixels of a tile row inside the render target
-  function [5:0] tile_width;
-    input [TILE_COORD_W-1:0] tile_coord;
-    input [10:0] size_m1;
-    reg [11:0] room;
-    begin
-      room = {1'b0, size_m1} + 12'd1 - {1'b0, tile_coord, {TILE_SHIFT{1'b0}}};
-      tile_width = (room >= TILE_EDGE) ? TILE_EDGE[5:0] : room[5:0];
-    end
-  endfunction
-
   // bytes per pixel as a shift
   function [2:0] format_bytes_log2;
     input [1:0] format;
@@ -317,6 +291,54 @@ module chd_wb_blocks (
       format_bytes_log2 = (format == FMT_RGBA8) ? 3'd2 : (format == FMT_RGB565) ? 3'd1 : 3'd3;
     end
   endfunction
+
+  // slot conditions that every block of the slot's tile shares
+  localparam SF_PREP = 0;
+  localparam SF_FENCE = 1;
+  localparam SF_END = 2;
+  localparam SF_CONTINUE = 3;
+  localparam SF_LOADED = 4;
+  localparam SF_DEP = 5;
+  localparam SF_FIRST = 6;
+  localparam SF_LAST = 7;
+  localparam SF_DEPTH_STORE = 8;
+  localparam SF_PAIR = 9;
+  localparam SF_W = 10;
+
+  // restart clears the slots in the cycle the abort ends, so nothing may be
+  // handed to the load or store unit in that cycle either
+  wire aborting = fe_abort | restart;
+  reg [SF_W-1:0] slot_flags[0:SLOTS-1];
+
+  always @(*) begin : slot_conditions
+    integer s;
+    reg [1:0] dep_index;
+    reg buffer;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      buffer = tile[s][T_BUFFER];
+      dep_index = {~s[1], dep_slot[s]};
+      slot_flags[s][SF_PREP] = live[s] & checked[s] & ~failed[s] & ~aborting;
+      slot_flags[s][SF_FENCE] = (gen[~buffer] == fence[s]);
+      slot_flags[s][SF_END] = end_seen[s];
+      slot_flags[s][SF_CONTINUE] = (~fe_abort | (started[s] & tile[s][T_LAST])) & ~restart;
+      // a render-target tile starts its store only once every block of it
+      // is prepared, so an abort can complete it without new clears or
+      // loads; and a 16-byte block row shares its beat with the next
+      // block's, so no block of a loading tile is stored before every block
+      // of it is loaded
+      slot_flags[s][SF_LOADED] = (tile[s][T_FIRST] & ~tile[s][T_LAST]) | slot_loaded[s];
+      // the older tile at this position in the other set, unless the abort
+      // drops it
+      slot_flags[s][SF_DEP] = dep_valid[s] & live[dep_index] &
+          (slot_seq[dep_index] == dep_seq[s]) &
+          (~fe_abort | (started[dep_index] & tile[dep_index][T_LAST]));
+      slot_flags[s][SF_FIRST] = tile[s][T_FIRST];
+      slot_flags[s][SF_LAST] = tile[s][T_LAST];
+      slot_flags[s][SF_DEPTH_STORE] = tile[s][T_DEPTH_STORE];
+      slot_flags[s][SF_PAIR] = ({1'b0, TILE_SIZE[7:0]} << format_bytes_log2(tile[s][T_FORMAT+:2])) >
+          9'd128;
+    end
+  end
 
   reg [SET_BLOCKS-1:0] prep_want;
   reg [SET_BLOCKS-1:0] prep_load;
@@ -330,62 +352,57 @@ module chd_wb_blocks (
   reg [JOB_W-1:0] store_job;
   wire load_free = ~load_valid | load_ready;
 
-  // restart clears the slots in the cycle the abort ends, so nothing may be
-  // handed to the load or store unit in that cycle either
-  wire aborting = fe_abort | restart;
   wire store_free = ~store_valid | store_ready;
+
+  // each block reads its owner's slot, which is one of the two of its set
+  wire [4*SET_BLOCKS-1:0] block_nx;
+  wire [4*SET_BLOCKS-1:0] block_ny;
 
   generate
     for (g = 0; g < SET_BLOCKS; g = g + 1) begin : g_want
-      localparam [SET_BLOCK_W-1:0] SB = g;
+      localparam SET_INDEX = g / PIXEL_BLOCKS;
+      localparam [0:0] SET = SET_INDEX[0];
       localparam BX_INDEX = g % PIXEL_BLOCKS_PER_AXIS;
       localparam BY_INDEX = (g % PIXEL_BLOCKS) / PIXEL_BLOCKS_PER_AXIS;
-      localparam [PIXEL_BLOCK_W/2:0] BX = BX_INDEX[PIXEL_BLOCK_W/2:0];
-      localparam [PIXEL_BLOCK_W/2:0] BY = BY_INDEX[PIXEL_BLOCK_W/2:0];
-      wire [1:0] slot = slot_index(SB, owner[g]);
-      wire [TILE_W-1:0] info = tile[slot];
-      wire owned = live[slot] & (slot_seq[slot] == owner[g]);
-      wire [3:0] nx = extent(info[T_X+:TILE_COORD_W], BX, info[T_WIDTH+:11]);
-      wire [3:0] ny = extent(info[T_Y+:TILE_COORD_W], BY, info[T_HEIGHT+:11]);
+      localparam OTHER = (g + PIXEL_BLOCKS) % SET_BLOCKS;
+      localparam SLOT0 = 2 * SET_INDEX;
+      localparam SLOT1 = 2 * SET_INDEX + 1;
+      wire odd = owner[g][0];
+      wire [SF_W-1:0] flags = odd ? slot_flags[SLOT1] : slot_flags[SLOT0];
+      wire [SEQ_W-1:0] seq = odd ? slot_seq[SLOT1] : slot_seq[SLOT0];
+      wire [SEQ_W-1:0] dep = odd ? dep_seq[SLOT1] : dep_seq[SLOT0];
+      wire live_slot = odd ? live[SLOT1] : live[SLOT0];
+      wire [3:0] nx = odd ? slot_nx[SLOT1*EXTENT_W+4*BX_INDEX+:4] :
+          slot_nx[SLOT0*EXTENT_W+4*BX_INDEX+:4];
+      wire [3:0] ny = odd ? slot_ny[SLOT1*EXTENT_W+4*BY_INDEX+:4] :
+          slot_ny[SLOT0*EXTENT_W+4*BY_INDEX+:4];
+      wire owned = live_slot & (seq == owner[g]);
       wire empty = (nx == 0) | (ny == 0);
-      wire buffer = info[T_BUFFER];
-      wire loads = ~info[T_FIRST] & ~empty;
-      wire fence_ok = (gen[~buffer] == fence[slot]);
-      wire ready_to_prep = owned & checked[slot] & ~failed[slot] & ~aborting;
-      wire rt_continue = (~fe_abort | (started[slot] & info[T_LAST])) & ~restart;
-
-      // the older tile at this position in the other set, unless the abort
-      // drops it
-      wire [1:0] dep_index = {~SB[SET_BLOCK_W-1], dep_slot[slot]};
-      wire [SEQ_W-1:0] dep_owner = owner[{~SB[SET_BLOCK_W-1], SB[PIXEL_BLOCK_W-1:0]}];
-      wire dep_live = dep_valid[slot] & live[dep_index] & (slot_seq[dep_index] == dep_seq[slot]) &
-          (~fe_abort | (started[dep_index] & tile[dep_index][T_LAST]));
-      wire dep_wait = dep_live & ((dep_owner == dep_seq[slot]) | (dep_owner == dep_seq[slot] - SEQ_ONE));
-
-      // a render-target tile starts its store only once every block of it is
-      // prepared, so an abort can complete it without new clears or loads;
-      // and a 16-byte block row shares its beat with the next block's, so no
-      // block of a loading tile is stored before every block of it is loaded
-      wire loads_done = (info[T_FIRST] & ~info[T_LAST]) | slot_loaded[slot];
+      wire loads = ~flags[SF_FIRST] & ~empty;
+      wire dep_wait = flags[SF_DEP] & ((owner[OTHER] == dep) | (owner[OTHER] == dep - SEQ_ONE));
 
       // a render-target block row holds a chunk per pixel row, or a pair for
       // rows of more than four beats, and leaves two chunks for depth rows
-      wire in_copy = copy_valid & (SB[SET_BLOCK_W-1] == copy_set) & (owner[g] == copy_seq);
+      wire in_copy = copy_valid & (SET == copy_set) & (owner[g] == copy_seq);
       wire row_open = rows_open[BY_INDEX] & (rows_tile == {copy_set, copy_seq});
-      wire pair = ({1'b0, TILE_SIZE[7:0]} << format_bytes_log2(info[T_FORMAT+:2])) > 9'd128;
-      wire [4:0] need = pair ? {ny, 1'b0} : {1'b0, ny};
-      wire [5:0] spare = info[T_DEPTH_STORE] ? 6'd2 : 6'd0;
-      wire room = ~info[T_LAST] | row_open | (chunk_credit >= {1'b0, need} + spare);
+      wire [4:0] need = flags[SF_PAIR] ? {ny, 1'b0} : {1'b0, ny};
+      wire [5:0] spare = flags[SF_DEPTH_STORE] ? 6'd2 : 6'd0;
+      wire room = ~flags[SF_LAST] | row_open | (chunk_credit >= {1'b0, need} + spare);
+      wire copy_ready = (phase[g] == PHASE_READY) & owned & in_copy & flags[SF_END] &
+          flags[SF_CONTINUE];
+
+      assign block_nx[4*g+:4] = nx;
+      assign block_ny[4*g+:4] = ny;
 
       always @(*) begin
         prep_load[g] = loads;
-        prep_want[g] = (phase[g] == PHASE_WAIT) & ready_to_prep & (~loads | (fence_ok & load_free));
-        skip_want[g] = (phase[g] == PHASE_READY) & owned & in_copy & end_seen[slot] & empty &
-            rt_continue;
-        store_want[g] = (phase[g] == PHASE_READY) & owned & in_copy & end_seen[slot] & ~empty &
-            zs_idle_q[g] & blend_idle_q[g] & rt_continue & loads_done & ~dep_wait & store_free & room;
+        prep_want[g] = (phase[g] == PHASE_WAIT) & owned & flags[SF_PREP] &
+            (~loads | (flags[SF_FENCE] & load_free));
+        skip_want[g] = copy_ready & empty;
+        store_want[g] = copy_ready & ~empty & zs_idle_q[g] & blend_idle_q[g] & flags[SF_LOADED] &
+            ~dep_wait & store_free & room;
         row_need[g] = need;
-        row_opens[g] = info[T_LAST] & ~row_open;
+        row_opens[g] = flags[SF_LAST] & ~row_open;
       end
     end
   endgenerate
@@ -457,17 +474,16 @@ module chd_wb_blocks (
     input [4*32-1:0] addr;
     input is_load;
     input [SEQ_W-1:0] seq;
+    input [3:0] nx;
+    input [3:0] ny;
+    input [5:0] tile_w;
     reg [JOB_W-1:0] job;
-    reg [PIXEL_BLOCK_W/2:0] bx;
-    reg [PIXEL_BLOCK_W/2:0] by;
     reg [11:0] padded;
     reg [2:0] format_log2;
     reg [2:0] sample_log2;
     reg resolve;
     begin
       job = {JOB_W{1'b0}};
-      bx = {1'b0, set_block[PIXEL_BLOCK_W/2-1:0]};
-      by = {1'b0, set_block[PIXEL_BLOCK_W-1:PIXEL_BLOCK_W/2]};
       padded = ({1'b0, info[T_WIDTH+:11]} | 12'h00F) + 12'd1;
       format_log2 = (info[T_FORMAT+:2] == FMT_RGBA8) ? 3'd2 :
           (info[T_FORMAT+:2] == FMT_RGB565) ? 3'd1 : 3'd3;
@@ -476,8 +492,8 @@ module chd_wb_blocks (
       job[J_SET] = set_block[SET_BLOCK_W-1];
       job[J_SLOT] = slot;
       job[J_BLOCK+:PIXEL_BLOCK_W] = set_block[PIXEL_BLOCK_W-1:0];
-      job[J_NX+:4] = extent(info[T_X+:TILE_COORD_W], bx, info[T_WIDTH+:11]);
-      job[J_NY+:4] = extent(info[T_Y+:TILE_COORD_W], by, info[T_HEIGHT+:11]);
+      job[J_NX+:4] = nx;
+      job[J_NY+:4] = ny;
       job[J_PASS+:8] = info[T_PASS+:8];
       job[J_BUFFER] = info[T_BUFFER];
       job[J_RT] = resolve;
@@ -492,7 +508,7 @@ module chd_wb_blocks (
       job[J_DEPTH_PITCH+:17] = {5'd0, padded} << (sample_log2 + 3'd2);
       job[J_DEPTH_LOG2+:3] = sample_log2 + 3'd2;
       job[J_SEQ+:SEQ_W] = seq;
-      job[J_TILE_W+:6] = tile_width(info[T_X+:TILE_COORD_W], info[T_WIDTH+:11]);
+      job[J_TILE_W+:6] = tile_w;
       job_of = job;
     end
   endfunction
@@ -545,11 +561,13 @@ module chd_wb_blocks (
     end
     if (prep_fire && prep_is_load) begin
       load_job <=
-          job_of(prep_sb, prep_slot[0], prep_info, tile_addr[prep_slot], 1'b1, owner[prep_sb]);
+          job_of(prep_sb, prep_slot[0], prep_info, tile_addr[prep_slot], 1'b1, owner[prep_sb],
+                 block_nx[4*prep_sb+:4], block_ny[4*prep_sb+:4], slot_widths[prep_slot*6+:6]);
     end
     if (store_fire) begin
       store_job <= job_of(store_sb, store_index[0], store_info, tile_addr[store_index], 1'b0,
-                          owner[store_sb]);
+                          owner[store_sb], block_nx[4*store_sb+:4], block_ny[4*store_sb+:4],
+                          slot_widths[store_index*6+:6]);
     end
   end
 

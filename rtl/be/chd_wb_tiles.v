@@ -147,6 +147,8 @@ module chd_wb_tiles (
   localparam COUNT_W = PIXEL_BLOCK_W + 1;
   localparam [COUNT_W-1:0] ALL_BLOCKS = PIXEL_BLOCKS[COUNT_W-1:0];
   localparam LIVE_W = 8;
+  localparam EXTENT_W = 4 * PIXEL_BLOCKS_PER_AXIS;
+  localparam [11:0] TILE_EDGE = TILE_SIZE[11:0];
 
   input wire clk;
   input wire rst_n;
@@ -323,6 +325,9 @@ module chd_wb_tiles (
   reg [COUNT_W-1:0] unprepared[0:SLOTS-1];
   reg [TILE_W-1:0] tile[0:SLOTS-1];
   reg [4*32-1:0] tile_addr[0:SLOTS-1];
+  reg [EXTENT_W-1:0] tile_nx[0:SLOTS-1];
+  reg [EXTENT_W-1:0] tile_ny[0:SLOTS-1];
+  reg [5:0] tile_width[0:SLOTS-1];
   reg [SLOTS-1:0] dep_valid;
   reg [SLOTS-1:0] dep_slot;
   reg [SEQ_W-1:0] dep_seq[0:SLOTS-1];
@@ -365,6 +370,41 @@ module chd_wb_tiles (
   assign take_tile[T_DEPTH_BASE+:32] = walk_wb_tile_rt[RT_DEPTH_BASE_LSB+:32];
   assign take_tile[T_SCRATCH_COLOR+:32] = walk_wb_tile_rt[RT_SCRATCH_COLOR_LSB+:32];
   assign take_tile[T_SCRATCH_DEPTH+:32] = walk_wb_tile_rt[RT_SCRATCH_DEPTH_LSB+:32];
+
+  // pixels of each block column and row inside the render target, 0 to 8,
+  // and of the tile row, worked out once as the tile is taken
+  function [3:0] extent;
+    input [TILE_COORD_W-1:0] tile_coord;
+    input [8:0] block_coord;
+    input [10:0] size_m1;
+    reg [11:0] start;
+    reg [11:0] room;
+    begin
+      start = {1'b0, tile_coord, {TILE_SHIFT{1'b0}}} + {block_coord[8:0], 3'b000};
+      room  = {1'b0, size_m1} + 12'd1 - start;
+      if (start > {1'b0, size_m1}) begin
+        extent = 4'd0;
+      end else if (room >= 12'd8) begin
+        extent = 4'd8;
+      end else begin
+        extent = room[3:0];
+      end
+    end
+  endfunction
+
+  reg [EXTENT_W-1:0] take_nx;
+  reg [EXTENT_W-1:0] take_ny;
+  wire [11:0] take_room = {1'b0, walk_wb_tile_rt[RT_SIZE_LSB+:11]} + 12'd1 -
+      {1'b0, walk_wb_tile_x, {TILE_SHIFT{1'b0}}};
+  wire [5:0] take_width = (take_room >= TILE_EDGE) ? TILE_EDGE[5:0] : take_room[5:0];
+
+  always @(*) begin : take_extents
+    integer k;
+    for (k = 0; k < PIXEL_BLOCKS_PER_AXIS; k = k + 1) begin
+      take_nx[4*k+:4] = extent(walk_wb_tile_x, k[8:0], walk_wb_tile_rt[RT_SIZE_LSB+:11]);
+      take_ny[4*k+:4] = extent(walk_wb_tile_y, k[8:0], walk_wb_tile_rt[RT_SIZE_LSB+16+:11]);
+    end
+  end
 
   // the youngest live tile of the other set at the same position; the new
   // tile stores each block only after that tile has stored it, so that two
@@ -482,6 +522,9 @@ module chd_wb_tiles (
   wire [SLOTS*TILE_W-1:0] slot_tiles;
   wire [SLOTS*4*32-1:0] slot_addrs;
   wire [SLOTS*SEQ_W-1:0] dep_seqs;
+  wire [SLOTS*EXTENT_W-1:0] slot_nx;
+  wire [SLOTS*EXTENT_W-1:0] slot_ny;
+  wire [SLOTS*6-1:0] slot_widths;
 
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
@@ -490,6 +533,9 @@ module chd_wb_tiles (
       assign slot_tiles[g*TILE_W+:TILE_W] = tile[g];
       assign slot_addrs[g*4*32+:4*32] = tile_addr[g];
       assign dep_seqs[g*SEQ_W+:SEQ_W] = dep_seq[g];
+      assign slot_nx[g*EXTENT_W+:EXTENT_W] = tile_nx[g];
+      assign slot_ny[g*EXTENT_W+:EXTENT_W] = tile_ny[g];
+      assign slot_widths[g*6+:6] = tile_width[g];
     end
   endgenerate
 
@@ -518,6 +564,9 @@ module chd_wb_tiles (
       .slot_seqs(slot_seqs),
       .slot_tiles(slot_tiles),
       .slot_addrs(slot_addrs),
+      .slot_nx(slot_nx),
+      .slot_ny(slot_ny),
+      .slot_widths(slot_widths),
       .dep_valid(dep_valid),
       .dep_slot(dep_slot),
       .dep_seqs(dep_seqs),
@@ -693,6 +742,9 @@ module chd_wb_tiles (
   always @(posedge clk) begin
     if (tile_take) begin
       tile[take_index] <= take_tile;
+      tile_nx[take_index] <= take_nx;
+      tile_ny[take_index] <= take_ny;
+      tile_width[take_index] <= take_width;
     end
     if (check_done_valid) begin
       tile_addr[check_index] <= check_done_addr;
