@@ -433,18 +433,59 @@ a clock from each buffer, one per parity bank, and its reads take the color
 buffer's read port ahead of blend's reads. The block is released (its ready
 bit for the next tile of the set rises) as soon as the last read of the copy
 has returned, so a release never waits for a burst or a write response. The
-next tile may enter the block once it is released and its clear flags are
-set or, in a later pass of the frame, once it is loaded. In a pass that
-loads, the copy of a tile starts only after the whole tile has been loaded.
+next tile may enter the block once it is released and prepared, as the next
+section describes. In a pass that loads, the copy of a tile starts only after
+the whole tile has been loaded.
 
-Tiles are copied in the order they began, and the blocks of a tile as they
-retire, lowest block first when several are ready. A tile's blocks are all
-taken before any block of the next tile. The copy and the store buffer keep
-that order, so the stores of one tile position from two passes reach memory
-in pass order. Tiles are numbered per set with four bits, because rast can
-pass up to four empty tiles of a set before wb sees them begin, and a
-narrower number would let a block's ready bit match a tile that rast has
-already left.
+Tiles are copied in the order walk opened them, and the blocks of a tile as
+they retire, lowest block first when several are ready. A tile's blocks are
+all taken before any block of the next tile. The copy and the store buffer
+keep that order, so the stores of one tile position from two passes reach
+memory in pass order. Tiles are numbered per set with four bits, more than
+the two tiles a set holds, so that a block's owner never aliases the tile
+that rast is on.
+
+Tile preparation
+~~~~~~~~~~~~~~~~
+
+walk hands every tile it opens to wb through a tile queue of two entries
+beside the ID stream. An entry holds the tile set, the tile position, the
+pass number, the pass buffer, the frame flags, the last-tile flag of the pass
+and the render-target state. wb takes the entry into a slot of its set once
+the tile two before it in that set has completed, which is normally while
+rast is still on earlier tiles. It then checks the tile against the
+render-target window and works out the pixel extent of every block. The begin
+token still travels with the IDs and orders the tile's quads in rast, zs and
+order, but wb does not act on it.
+
+A block is prepared for the new tile as soon as the previous tile of the set
+has released it and the new tile has passed its window check. A tile that
+starts from the clear values sets the block's clear flags in zs and blend,
+and the block is ready (its ready bit rises for rast) in the clock after
+that. A tile that loads sends a load job for the block, and the block is
+ready once zs and blend have both reported the last load write of the block
+in their buffers. No fixed delay is involved. zs and blend pulse
+``zs_wb_wr_done`` and ``blend_wb_wr_done`` once for every load write, per
+bank and in the order they took the writes, in the clock after the write is
+in the RAM. wb counts the writes taken and the pulses returned on each of the
+four ports, and a block is loaded when every port has returned as many pulses
+as it had taken writes up to the block's last write.
+
+Two rules keep preparation ahead of rast from overtaking memory or the copy:
+
+* the loads of a pass start only once the previous pass of the frame has
+  been released (see Copy and store), so a tile of the later pass may be
+  taken and checked early while its blocks wait;
+* a block is copied only once it has been prepared for its own tile, cleared
+  or loaded with its last write reported, so an empty tile that rast passes
+  in a few clocks cannot copy a block whose load is still on its way.
+
+A window fault is raised when the tile is checked, which can be while
+earlier tiles are still rendering. The failing tile is never prepared, so
+rast never enters it, and the earlier tiles finish under the abort rules.
+
+Copy and store
+~~~~~~~~~~~~~~
 
 The copy path has four stages:
 

@@ -1216,6 +1216,15 @@ every row of the tile on every surface it touches must lie inside
 raises a render-target-window fault. Every write of a pass region must lie
 inside the bin window.
 
+A tile is checked as soon as the back end opens it, which can be up to three
+tiles ahead of the tile being rendered. Its render-target-window fault can
+therefore be logged, and the abort start, while earlier tiles are still
+rendering, loading or storing. No burst of the failing tile is issued. The
+earlier tiles then end under the abort rules: in the last pass of a frame a
+tile whose resolve store has started completes it, and every other tile is
+dropped, so a tile between the one storing and the failing one may be left
+unwritten.
+
 Faults and abort
 ----------------
 
@@ -1334,7 +1343,10 @@ the abort, and the packets behind it raise nothing. A draw ahead of a bad
 packet whose beats never arrive holds the packet's fault back until the
 watchdog expires. Bus errors, render-target window faults, shader faults and
 the watchdog are raised when the block detects them, so their order against
-other faults depends on the timing of the block and of memory. A packet or
+other faults depends on the timing of the block and of memory. In
+particular, the order between a render-target window fault and a bus error on
+a load or store of a tile opened before the failing one is free, since the
+failing tile is checked while the earlier tiles are still in progress. A packet or
 framing fault that is still held back when such a fault starts the abort is
 not raised.
 

@@ -88,8 +88,9 @@ module chd_wb_tiles_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_done) tile_complete_go |->
     order_copy != order_out || copy_passed);
 
-  // rast may pass tiles of a set before wb begins them; the 4-bit tile
-  // sequence numbers stay unambiguous while it is fewer than 12 ahead
+  // rast passes a tile only after wb has taken it, except in a bench that
+  // hands tiles over with their begin tokens; the 4-bit tile sequence
+  // numbers stay unambiguous while rast is fewer than 12 ahead
   int rast_ahead[2];
 
   always_ff @(posedge clk or negedge rst_n) begin

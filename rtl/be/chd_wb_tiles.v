@@ -317,7 +317,7 @@ module chd_wb_tiles (
   reg [SLOTS-1:0] live;
   reg [SLOTS-1:0] checked;
   reg [SLOTS-1:0] failed;
-  reg [SLOTS-1:0] end_seen;
+  wire [SLOTS-1:0] end_seen;
   reg [SLOTS-1:0] started;
   reg [SLOTS-1:0] fence;
   reg [SEQ_W-1:0] slot_seq[0:SLOTS-1];
@@ -349,7 +349,6 @@ module chd_wb_tiles (
   wire [1:0] take_index = {walk_wb_tile_set, alloc_seq[walk_wb_tile_set][0]};
   wire tile_take = walk_wb_tile_valid & ~live[take_index] & ~fe_abort & ~restart;
   wire end_token = zs_tile_valid & (zs_tile_kind == TTOK_TILE_END) & ~fe_abort;
-  wire [1:0] end_index = {zs_tile_set, end_seq[zs_tile_set][0]};
   wire [TILE_W-1:0] take_tile;
 
   assign walk_wb_tile_ready = tile_take;
@@ -419,6 +418,15 @@ module chd_wb_tiles (
   wire pick1 = same1 & (~same0 | (slot_seq[other_slot1] == alloc_seq[other_set] - SEQ_ONE));
   wire begin_dep_valid = same0 | same1;
   wire [SEQ_W-1:0] begin_dep_seq = pick1 ? slot_seq[other_slot1] : slot_seq[other_slot0];
+
+  // a slot's tile has passed zs once the set has counted an end token past
+  // its number, which also holds where an end token arrives before the take
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_end
+      wire [SEQ_W-1:0] ends_past = end_seq[g/2] - slot_seq[g];
+      assign end_seen[g] = (ends_past != {SEQ_W{1'b0}}) & ~ends_past[SEQ_W-1];
+    end
+  endgenerate
 
   // window check queue, in tile order
   localparam CHECK_W = 2 + TILE_W;
@@ -655,7 +663,6 @@ module chd_wb_tiles (
       live      <= {SLOTS{1'b0}};
       checked   <= {SLOTS{1'b0}};
       failed    <= {SLOTS{1'b0}};
-      end_seen  <= {SLOTS{1'b0}};
       started   <= {SLOTS{1'b0}};
       fence     <= {SLOTS{1'b0}};
       dep_valid <= {SLOTS{1'b0}};
@@ -677,7 +684,6 @@ module chd_wb_tiles (
       live          <= {SLOTS{1'b0}};
       checked       <= {SLOTS{1'b0}};
       failed        <= {SLOTS{1'b0}};
-      end_seen      <= {SLOTS{1'b0}};
       started       <= {SLOTS{1'b0}};
       dep_valid     <= {SLOTS{1'b0}};
       alloc_seq[0]  <= {SEQ_W{1'b0}};
@@ -701,7 +707,6 @@ module chd_wb_tiles (
           live[i] <= 1'b1;
           checked[i] <= 1'b0;
           failed[i] <= 1'b0;
-          end_seen[i] <= 1'b0;
           started[i] <= 1'b0;
           slot_seq[i] <= alloc_seq[walk_wb_tile_set];
           blocks_left[i] <= ALL_BLOCKS;
@@ -712,9 +717,6 @@ module chd_wb_tiles (
           dep_slot[i] <= pick1;
           dep_seq[i] <= begin_dep_seq;
         end else begin
-          if (end_token && end_index == i[1:0]) begin
-            end_seen[i] <= 1'b1;
-          end
           if (check_done_valid && check_index == i[1:0]) begin
             checked[i] <= 1'b1;
             failed[i]  <= ~check_done_ok;

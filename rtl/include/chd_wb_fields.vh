@@ -13,8 +13,8 @@ localparam RT_SCRATCH_DEPTH_LSB = 192;
 localparam RT_CLEAR_COLOR_LSB = 224;
 localparam RT_CLEAR_DEPTH_LSB = 288;
 
-// tile sequence numbers per set; rast's block walk can pass up to four tiles
-// of a set that wb has not yet begun, so they are wide enough not to alias
+// tile sequence numbers per set, wider than the two tiles a set holds so that
+// a block's owner never aliases the tile rast is on
 localparam SEQ_W = 4;
 localparam [SEQ_W-1:0] SEQ_ONE = 1;
 
