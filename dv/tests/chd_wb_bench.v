@@ -325,7 +325,7 @@ module chd_wb_bench (
   /* verilator lint_on PINCONNECTEMPTY */
 
   // the bench's depth buffer takes a load write into its array at once
-  reg [BANKS-1:0] zs_wb_wr_done;
+  reg  [BANKS-1:0] zs_wb_wr_done;
   wire [BANKS-1:0] blend_wb_wr_done;
 
   always @(posedge clk or negedge rst_n) begin

@@ -308,7 +308,7 @@ module chd_wb_blocks (
   // restart clears the slots in the cycle the abort ends, so nothing may be
   // handed to the load or store unit in that cycle either
   wire aborting = fe_abort | restart;
-  reg [SF_W-1:0] slot_flags[0:SLOTS-1];
+  reg [SLOTS*SF_W-1:0] slot_flags;
 
   always @(*) begin : slot_conditions
     integer s;
@@ -317,26 +317,26 @@ module chd_wb_blocks (
     for (s = 0; s < SLOTS; s = s + 1) begin
       buffer = tile[s][T_BUFFER];
       dep_index = {~s[1], dep_slot[s]};
-      slot_flags[s][SF_PREP] = live[s] & checked[s] & ~failed[s] & ~aborting;
-      slot_flags[s][SF_FENCE] = (gen[~buffer] == fence[s]);
-      slot_flags[s][SF_END] = end_seen[s];
-      slot_flags[s][SF_CONTINUE] = (~fe_abort | (started[s] & tile[s][T_LAST])) & ~restart;
+      slot_flags[s*SF_W+SF_PREP] = live[s] & checked[s] & ~failed[s] & ~aborting;
+      slot_flags[s*SF_W+SF_FENCE] = (gen[~buffer] == fence[s]);
+      slot_flags[s*SF_W+SF_END] = end_seen[s];
+      slot_flags[s*SF_W+SF_CONTINUE] = (~fe_abort | (started[s] & tile[s][T_LAST])) & ~restart;
       // a render-target tile starts its store only once every block of it
       // is prepared, so an abort can complete it without new clears or
       // loads; and a 16-byte block row shares its beat with the next
       // block's, so no block of a loading tile is stored before every block
       // of it is loaded
-      slot_flags[s][SF_LOADED] = (tile[s][T_FIRST] & ~tile[s][T_LAST]) | slot_loaded[s];
+      slot_flags[s*SF_W+SF_LOADED] = (tile[s][T_FIRST] & ~tile[s][T_LAST]) | slot_loaded[s];
       // the older tile at this position in the other set, unless the abort
       // drops it
-      slot_flags[s][SF_DEP] = dep_valid[s] & live[dep_index] &
+      slot_flags[s*SF_W+SF_DEP] = dep_valid[s] & live[dep_index] &
           (slot_seq[dep_index] == dep_seq[s]) &
           (~fe_abort | (started[dep_index] & tile[dep_index][T_LAST]));
-      slot_flags[s][SF_FIRST] = tile[s][T_FIRST];
-      slot_flags[s][SF_LAST] = tile[s][T_LAST];
-      slot_flags[s][SF_DEPTH_STORE] = tile[s][T_DEPTH_STORE];
-      slot_flags[s][SF_PAIR] = ({1'b0, TILE_SIZE[7:0]} << format_bytes_log2(tile[s][T_FORMAT+:2])) >
-          9'd128;
+      slot_flags[s*SF_W+SF_FIRST] = tile[s][T_FIRST];
+      slot_flags[s*SF_W+SF_LAST] = tile[s][T_LAST];
+      slot_flags[s*SF_W+SF_DEPTH_STORE] = tile[s][T_DEPTH_STORE];
+      slot_flags[s*SF_W+SF_PAIR] = ({1'b0, TILE_SIZE[7:0]} <<
+                                    format_bytes_log2(tile[s][T_FORMAT+:2])) > 9'd128;
     end
   end
 
@@ -368,7 +368,7 @@ module chd_wb_blocks (
       localparam SLOT0 = 2 * SET_INDEX;
       localparam SLOT1 = 2 * SET_INDEX + 1;
       wire odd = owner[g][0];
-      wire [SF_W-1:0] flags = odd ? slot_flags[SLOT1] : slot_flags[SLOT0];
+      wire [SF_W-1:0] flags = odd ? slot_flags[SLOT1*SF_W+:SF_W] : slot_flags[SLOT0*SF_W+:SF_W];
       wire [SEQ_W-1:0] seq = odd ? slot_seq[SLOT1] : slot_seq[SLOT0];
       wire [SEQ_W-1:0] dep = odd ? dep_seq[SLOT1] : dep_seq[SLOT0];
       wire live_slot = odd ? live[SLOT1] : live[SLOT0];
@@ -560,14 +560,30 @@ module chd_wb_blocks (
       wb_blend_clear_load  <= prep_is_load;
     end
     if (prep_fire && prep_is_load) begin
-      load_job <=
-          job_of(prep_sb, prep_slot[0], prep_info, tile_addr[prep_slot], 1'b1, owner[prep_sb],
-                 block_nx[4*prep_sb+:4], block_ny[4*prep_sb+:4], slot_widths[prep_slot*6+:6]);
+      load_job <= job_of(
+          prep_sb,
+          prep_slot[0],
+          prep_info,
+          tile_addr[prep_slot],
+          1'b1,
+          owner[prep_sb],
+          block_nx[4*prep_sb+:4],
+          block_ny[4*prep_sb+:4],
+          slot_widths[prep_slot*6+:6]
+      );
     end
     if (store_fire) begin
-      store_job <= job_of(store_sb, store_index[0], store_info, tile_addr[store_index], 1'b0,
-                          owner[store_sb], block_nx[4*store_sb+:4], block_ny[4*store_sb+:4],
-                          slot_widths[store_index*6+:6]);
+      store_job <= job_of(
+          store_sb,
+          store_index[0],
+          store_info,
+          tile_addr[store_index],
+          1'b0,
+          owner[store_sb],
+          block_nx[4*store_sb+:4],
+          block_ny[4*store_sb+:4],
+          slot_widths[store_index*6+:6]
+      );
     end
   end
 

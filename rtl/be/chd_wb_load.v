@@ -578,7 +578,9 @@ module chd_wb_load (
   // after it is in their ram, in the order they took them, so a block is
   // loaded once every port has landed as many writes as it had taken by the
   // block's last write
-  wire [PORTS-1:0] port_fire = {wb_zs_wr_valid & zs_wb_wr_ready, wb_blend_wr_valid & blend_wb_wr_ready};
+  wire [PORTS-1:0] port_fire = {
+    wb_zs_wr_valid & zs_wb_wr_ready, wb_blend_wr_valid & blend_wb_wr_ready
+  };
   wire [PORTS-1:0] port_done = {zs_wb_wr_done, blend_wb_wr_done};
   reg [COUNT_W-1:0] taken[0:PORTS-1];
   reg [COUNT_W-1:0] landed[0:PORTS-1];

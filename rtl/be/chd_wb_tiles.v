@@ -810,13 +810,13 @@ module chd_wb_tiles (
       be_release_buffer <= 1'b0;
       release_next      <= 1'b0;
     end else if (restart) begin
-      release_next     <= 1'b0;
-      open             <= 2'b00;
-      gen              <= 2'b00;
-      final_seen       <= 2'b00;
-      live_tiles[0]    <= {LIVE_W{1'b0}};
-      live_tiles[1]    <= {LIVE_W{1'b0}};
-      release_sent     <= 1'b0;
+      release_next  <= 1'b0;
+      open          <= 2'b00;
+      gen           <= 2'b00;
+      final_seen    <= 2'b00;
+      live_tiles[0] <= {LIVE_W{1'b0}};
+      live_tiles[1] <= {LIVE_W{1'b0}};
+      release_sent  <= 1'b0;
     end else begin
       release_sent      <= |release_go;
       be_release_buffer <= release_pick;
