@@ -30,6 +30,17 @@ module chd_walk_checker #(
     input logic                                     walk_tok_set,
     input logic [                              7:0] walk_tok_pass,
     input logic                                     walk_tok_final_tile,
+    input logic                                     walk_wb_tile_valid,
+    input logic                                     walk_wb_tile_ready,
+    input logic                                     walk_wb_tile_set,
+    input logic [       $clog2(2048/TILE_SIZE)-1:0] walk_wb_tile_x,
+    input logic [       $clog2(2048/TILE_SIZE)-1:0] walk_wb_tile_y,
+    input logic [                              7:0] walk_wb_tile_pass,
+    input logic                                     walk_wb_tile_final,
+    input logic                                     tile_push,
+    input logic                                     set_next,
+    input logic [       $clog2(2048/TILE_SIZE)-1:0] cur_tile_x,
+    input logic [       $clog2(2048/TILE_SIZE)-1:0] cur_tile_y,
     input logic                                     walk_quiet,
     input logic [                              2:0] coarse_inflight,
     input logic [                              2:0] coarse_count
@@ -49,12 +60,18 @@ module chd_walk_checker #(
   // nothing offered or taken in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !fe_pass_ready && !be_coarse_req_valid &&
-      !walk_fine_valid && !walk_tok_valid && !pfetch_fine_ready);
+      !walk_fine_valid && !walk_tok_valid && !pfetch_fine_ready && !walk_wb_tile_valid);
 
   // handshakes
   a_coarse_hold :
   assert property (p_hold(
       be_coarse_req_valid, be_coarse_req_ready, {be_coarse_req_buffer, be_coarse_req_row}
+  ));
+  a_wb_tile_hold :
+  assert property (p_hold(
+      walk_wb_tile_valid,
+      walk_wb_tile_ready,
+      {walk_wb_tile_set, walk_wb_tile_x, walk_wb_tile_y, walk_wb_tile_pass, walk_wb_tile_final}
   ));
   a_fine_hold :
   assert property (p_hold(walk_fine_valid, walk_fine_ready, {walk_fine_addr, walk_fine_pass}));
@@ -87,7 +104,33 @@ module chd_walk_checker #(
   // quiet means nothing offered
   a_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    walk_quiet |-> !be_coarse_req_valid && !walk_fine_valid && !walk_tok_valid && coarse_inflight == 0);
+    walk_quiet |-> !be_coarse_req_valid && !walk_fine_valid && !walk_tok_valid &&
+    !walk_wb_tile_valid && coarse_inflight == 0);
+
+  // every tile enters wb's tile queue as it opens, before its begin token
+  // leaves, and in the same order
+  typedef struct packed {
+    logic set;
+    logic [TILE_COORD_W-1:0] x;
+    logic [TILE_COORD_W-1:0] y;
+  } tile_t;
+  tile_t opened[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || fe_abort) begin
+      opened.delete();
+    end else begin
+      if (walk_tok_valid && walk_tok_ready && walk_tok_kind == TTOK_TILE_BEGIN) begin
+        a_begin_opened : assert (opened.size() != 0);
+        if (opened.size() != 0) begin
+          a_begin_as_opened :
+          assert (opened[0] == {walk_tok_set, walk_tok_tile_x, walk_tok_tile_y});
+          void'(opened.pop_front());
+        end
+      end
+      if (tile_push) opened.push_back({set_next, cur_tile_x, cur_tile_y});
+    end
+  end
 
   // token order: begin, ids ascending, end; sets alternate
   logic in_tile;
