@@ -1346,9 +1346,9 @@ the watchdog are raised when the block detects them, so their order against
 other faults depends on the timing of the block and of memory. In
 particular, the order between a render-target window fault and a bus error on
 a load or store of a tile opened before the failing one is free, since the
-failing tile is checked while the earlier tiles are still in progress. A packet or
-framing fault that is still held back when such a fault starts the abort is
-not raised.
+failing tile is checked while the earlier tiles are still in progress. A
+packet or framing fault that is still held back when such a fault starts the
+abort is not raised.
 
 Pass and primitive of a record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
