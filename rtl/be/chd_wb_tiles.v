@@ -333,6 +333,7 @@ module chd_wb_tiles (
   reg [SEQ_W-1:0] dep_seq[0:SLOTS-1];
   reg [SEQ_W-1:0] alloc_seq[0:1];
   reg [SEQ_W-1:0] end_seq[0:1];
+  reg [SEQ_W-1:0] begin_seq[0:1];
   reg [SEQ_W-1:0] done_count[0:1];
 
   assign tile_started = started;
@@ -348,6 +349,7 @@ module chd_wb_tiles (
   // before it in the set has completed
   wire [1:0] take_index = {walk_wb_tile_set, alloc_seq[walk_wb_tile_set][0]};
   wire tile_take = walk_wb_tile_valid & ~live[take_index] & ~fe_abort & ~restart;
+  wire begin_token = zs_tile_valid & (zs_tile_kind == TTOK_TILE_BEGIN) & ~fe_abort;
   wire end_token = zs_tile_valid & (zs_tile_kind == TTOK_TILE_END) & ~fe_abort;
   wire [TILE_W-1:0] take_tile;
 
@@ -421,10 +423,16 @@ module chd_wb_tiles (
 
   // a slot's tile has passed zs once the set has counted an end token past
   // its number, which also holds where an end token arrives before the take
+  // a tile's loads wait for its begin token, so that they never meet the
+  // read traffic of the tiles that rast still has to fetch for
+  wire [SLOTS-1:0] begun;
+
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : g_end
       wire [SEQ_W-1:0] ends_past = end_seq[g/2] - slot_seq[g];
+      wire [SEQ_W-1:0] begins_past = begin_seq[g/2] - slot_seq[g];
       assign end_seen[g] = (ends_past != {SEQ_W{1'b0}}) & ~ends_past[SEQ_W-1];
+      assign begun[g] = (begins_past != {SEQ_W{1'b0}}) & ~begins_past[SEQ_W-1];
     end
   endgenerate
 
@@ -566,6 +574,7 @@ module chd_wb_tiles (
       .checked(checked),
       .failed(failed),
       .end_seen(end_seen),
+      .begun(begun),
       .started(started),
       .fence(fence),
       .slot_loaded(slot_loaded),
@@ -678,6 +687,8 @@ module chd_wb_tiles (
       alloc_seq[1]  <= {SEQ_W{1'b0}};
       end_seq[0]    <= {SEQ_W{1'b0}};
       end_seq[1]    <= {SEQ_W{1'b0}};
+      begin_seq[0]  <= {SEQ_W{1'b0}};
+      begin_seq[1]  <= {SEQ_W{1'b0}};
       done_count[0] <= {SEQ_W{1'b0}};
       done_count[1] <= {SEQ_W{1'b0}};
     end else if (restart) begin
@@ -690,6 +701,8 @@ module chd_wb_tiles (
       alloc_seq[1]  <= {SEQ_W{1'b0}};
       end_seq[0]    <= {SEQ_W{1'b0}};
       end_seq[1]    <= {SEQ_W{1'b0}};
+      begin_seq[0]  <= {SEQ_W{1'b0}};
+      begin_seq[1]  <= {SEQ_W{1'b0}};
       done_count[0] <= {SEQ_W{1'b0}};
       done_count[1] <= {SEQ_W{1'b0}};
     end else begin
@@ -701,6 +714,9 @@ module chd_wb_tiles (
       end
       if (end_token) begin
         end_seq[zs_tile_set] <= end_seq[zs_tile_set] + SEQ_ONE;
+      end
+      if (begin_token) begin
+        begin_seq[zs_tile_set] <= begin_seq[zs_tile_set] + SEQ_ONE;
       end
       for (i = 0; i < SLOTS; i = i + 1) begin
         if (tile_take && take_index == i[1:0]) begin
