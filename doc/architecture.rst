@@ -463,10 +463,8 @@ has released it and the new tile has passed its window check. A tile that
 starts from the clear values sets the block's clear flags in zs and blend,
 and the block is ready (its ready bit rises for rast) in the clock after
 that. A tile that loads sends a load job for the block once its begin token
-has also reached zs, because loads started earlier were seen to hold the
-read data of the back-end master while the tiles ahead still needed it. The
-block is then ready once zs and blend have both reported the last load write
-of the block in their buffers. No fixed delay is involved. zs and blend pulse
+has also reached zs. The block is then ready once zs and blend have both
+reported the last load write of the block in their buffers. No fixed delay is involved. zs and blend pulse
 ``zs_wb_wr_done`` and ``blend_wb_wr_done`` once for every load write, per
 bank and in the order they took the writes, in the clock after the write is
 in the RAM. wb counts the writes taken and the pulses returned on each of the

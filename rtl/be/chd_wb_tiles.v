@@ -423,8 +423,8 @@ module chd_wb_tiles (
 
   // a slot's tile has passed zs once the set has counted an end token past
   // its number, which also holds where an end token arrives before the take
-  // a tile's loads wait for its begin token, so that they never meet the
-  // read traffic of the tiles that rast still has to fetch for
+  // a tile's loads also wait for its begin token, because loads started at
+  // the window check were seen to hang with their read data not taken
   wire [SLOTS-1:0] begun;
 
   generate
