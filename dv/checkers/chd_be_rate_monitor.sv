@@ -50,6 +50,8 @@ module chd_be_rate_monitor #(
   longint unsigned count_w_beat;
   longint unsigned count_w_refused;
   longint unsigned count_w_empty_storing;
+  longint unsigned count_tiles;
+  longint unsigned count_start_ready;
   // tallies are kept per cycle and moved into the totals at each quad, so
   // the idle tail after the last quad is not counted
   longint unsigned run_zs_full;
@@ -57,6 +59,9 @@ module chd_be_rate_monitor #(
   longint unsigned run_block_ready;
   longint unsigned run_rast_busy;
   longint unsigned run_starved;
+  longint unsigned run_start_ready;
+  // a tile's begin token has left rast and none of its quads yet
+  logic tile_open;
 
   // per block: cycle of the last quad in, of the retire (both units idle),
   // of the copy job and of the release, when the copy's last read has
@@ -77,6 +82,8 @@ module chd_be_rate_monitor #(
   int sample_left;
 
   wire quad_out = rast_valid && rast_ready && rast_kind == 2'd0 && |rast_quad_valid;
+  wire begin_out = rast_valid && rast_ready && rast_kind == 2'd1;
+  wire end_out = rast_valid && rast_ready && rast_kind == 2'd2;
   wire [SET_BLOCKS-1:0] idle_now = zs_block_idle & blend_block_idle;
 
   function automatic int block_of(input int lane);
@@ -98,6 +105,10 @@ module chd_be_rate_monitor #(
       count_w_beat <= 0;
       count_w_refused <= 0;
       count_w_empty_storing <= 0;
+      count_tiles <= 0;
+      count_start_ready <= 0;
+      run_start_ready <= 0;
+      tile_open <= 1'b0;
       run_zs_full <= 0;
       run_credit <= 0;
       run_block_ready <= 0;
@@ -128,6 +139,8 @@ module chd_be_rate_monitor #(
         count_block_ready <= count_block_ready + run_block_ready;
         count_rast_busy <= count_rast_busy + run_rast_busy;
         count_starved <= count_starved + run_starved;
+        count_start_ready <= count_start_ready + run_start_ready;
+        run_start_ready <= 0;
         run_zs_full <= 0;
         run_credit <= 0;
         run_block_ready <= 0;
@@ -136,10 +149,20 @@ module chd_be_rate_monitor #(
       end else if (first_quad != 0) begin
         if (rast_valid && !rast_ready) run_zs_full <= run_zs_full + 1;
         else if (rast_begin_blocked) run_credit <= run_credit + 1;
-        else if (rast_block_waiting) run_block_ready <= run_block_ready + 1;
-        else if (rast_block_busy) run_rast_busy <= run_rast_busy + 1;
+        else if (rast_block_waiting) begin
+          run_block_ready <= run_block_ready + 1;
+          if (tile_open) run_start_ready <= run_start_ready + 1;
+        end else if (rast_block_busy) run_rast_busy <= run_rast_busy + 1;
         else run_starved <= run_starved + 1;
       end
+      // tile starts
+      if (begin_out) begin
+        tile_open   <= 1'b1;
+        count_tiles <= count_tiles + 1;
+      end else if (quad_out || end_out) begin
+        tile_open <= 1'b0;
+      end
+
       if (first_quad != 0) begin
         if (m_be_wvalid && m_be_wready) count_w_beat <= count_w_beat + 1;
         else if (m_be_wvalid) count_w_refused <= count_w_refused + 1;
@@ -183,6 +206,9 @@ module chd_be_rate_monitor #(
       $display(
           "RATE rast stalls: zs full %0d, tile credit %0d, block ready %0d, rast busy %0d, starved %0d",
           count_zs_full, count_credit, count_block_ready, count_rast_busy, count_starved);
+      $display(
+          "RATE tile starts: %0d tiles, rast waits %0d cycles at them (tile credit %0d, block ready before the first quad %0d)",
+          count_tiles, count_credit + count_start_ready, count_credit, count_start_ready);
       $display("RATE write data: beats %0d, refused %0d, no beat while storing %0d", count_w_beat,
                count_w_refused, count_w_empty_storing);
       if (blocks_done != 0) begin

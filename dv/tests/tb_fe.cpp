@@ -1121,8 +1121,10 @@ int test_binner_rate(FeBench& b) {
   b.env.figure("binner_tiles_per_triangle", strf("%.2f", c.prims ? (double)tile_marks / c.prims : 0.0));
   b.env.figure("binner_cycles", strf("%.0f (from the first vertex to the last pass handed over; %llu with setup)",
                                      cycles, (unsigned long long)(last - start_cycle)));
-  b.env.figure("binner_rate", strf("%.3f triangles per clock, %.2f clocks per triangle (target 1 per 3 clocks)%s",
-                                   rate, rate > 0 ? 1.0 / rate : 0.0, rate >= 1.0 / 3.0 ? "" : " TARGET MISSED"));
+  b.env.figure("binner_rate", strf("%.3f triangles per clock, %.2f clocks per triangle (target 1 per 3 clocks)", rate,
+                                   rate > 0 ? 1.0 / rate : 0.0));
+  if (rate < 1.0 / 3.0)
+    b.env.error(strf("binner takes %.2f clocks per triangle, above the target of 3", rate > 0 ? 1.0 / rate : 0.0));
   return b.env.finish();
 }
 

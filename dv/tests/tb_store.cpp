@@ -120,6 +120,9 @@ class StoreMonitor : public Component {
   uint64_t early_loads = 0, loads_checked = 0;
   std::function<void(const WriteBurst&, int surface)> on_burst;  // at the address handshake
   std::function<void(const WriteBurst&, int beat, int surface)> on_beat;
+  std::function<void(uint64_t addr, int surface)> on_load;  // at the address handshake
+  int loads_open = 0;  // load bursts with beats still to come
+  uint64_t first_load_cycle = 0, last_load_cycle = 0;
 
   int surface_of(uint64_t byte) const {
     for (size_t i = 0; i < surfaces.size(); ++i) {
@@ -166,6 +169,7 @@ class StoreMonitor : public Component {
 
   void reset() override {
     b_count = b_base = 0;
+    loads_open = 0;
     pending_.clear();
     beats_.clear();
   }
@@ -205,13 +209,20 @@ class StoreMonitor : public Component {
       last_b_cycle = env_.cycle;
       if (top_->m_be_bresp) ++b_errors;
     }
+    if (top_->m_be_rvalid && top_->m_be_rready && top_->m_be_rlast && ((top_->m_be_rid >> 2) & 3u) == 1u &&
+        loads_open > 0)
+      --loads_open;
     if (top_->m_be_arvalid && top_->m_be_arready && ((top_->m_be_arid >> 2) & 3u) == 0u &&
         (!fetch_filter || fetch_filter(top_->m_be_araddr)))
       last_fetch_cycle = env_.cycle;
     if (top_->m_be_arvalid && top_->m_be_arready && ((top_->m_be_arid >> 2) & 3u) == 1u) {
       ++loads;
+      ++loads_open;
       const uint64_t a = top_->m_be_araddr;
+      if (!first_load_cycle) first_load_cycle = env_.cycle;
+      last_load_cycle = env_.cycle;
       check_load(a);
+      if (on_load) on_load(a, surface_of(a));
       for (size_t i = 0; i < surfaces.size(); ++i) {
         const StoreSurface& s = surfaces[i];
         if (s.resolve || a < s.base || a >= s.end()) continue;
@@ -530,6 +541,8 @@ class StoreBench {
       s->cfg.write_latency = latency;
       s->randomize(p, p);
     }
+    be_axi->cfg.read_latency = (int)env.args.num("read_latency", latency);
+    be_axi->cfg.write_latency = (int)env.args.num("write_latency", latency);
     hold->p_bvalid = p;
     const uint32_t region = build.region_bytes();
     for (uint32_t base : {kPassBase0, kPassBase1}) {
@@ -1741,6 +1754,332 @@ int test_many_faults(StoreBench& b) {
   return b.env.finish();
 }
 
+
+// scratch surfaces of every frame filled with random bytes, as another
+// frame's samples would leave them
+void prefill_scratch(StoreBench& b, const md::Model& model) {
+  for (const auto& f : model.frames())
+    for (const md::Surface* s : {&f.scratch_color, &f.scratch_depth}) {
+      if (!s->valid) continue;
+      for (int y = 0; y < s->rows; ++y) b.mem.fill_random(s->base + (uint64_t)y * s->pitch, s->row_bytes, b.env.rng);
+    }
+}
+
+// the model's passes of a scene, run apart from the bench's own model
+std::unique_ptr<md::Model> trial_model(StoreBench& b, const Scene& s, uint32_t rt_lo, uint32_t rt_hi) {
+  std::unique_ptr<md::Model> m(new md::Model(b.build));
+  md::Registers r;
+  r.ring_size = b.ring_size;
+  r.pass_base[0] = kPassBase0;
+  r.pass_base[1] = kPassBase1;
+  r.bin_win_base = kBinWinBase;
+  r.bin_win_limit = kBinWinLimit;
+  r.rt_win_base = rt_lo;
+  r.rt_win_limit = rt_hi;
+  r.context = kContext;
+  m->set_registers(r);
+  m->set_keep_requests(false);
+  m->run(s.dwords, b.ring_tail, s.beats);
+  m->render();
+  return m;
+}
+
+// the tile of a load or store address on a sample surface
+std::pair<int, int> sample_tile(const StoreBench& b, uint64_t addr, int surface) {
+  const StoreSurface& x = b.monitor->surfaces[(size_t)surface];
+  const int ts = b.build.tile_size;
+  const uint64_t off = addr - x.base;
+  return {(int)((off % x.pitch) / ((uint64_t)ts * x.unit)), (int)(off / x.pitch) / ts};
+}
+
+// a two-pass frame whose scratch surfaces hold other samples beforehand and
+// whose write responses are held back in long spans; pass 1's loads must
+// wait for every response of pass 0, and every surface match the model
+int test_prep_loads(StoreBench& b) {
+  const int ts = b.build.tile_size;
+  const int tiles_x = (int)b.env.args.num("tiles_x", 1), tiles_y = (int)b.env.args.num("tiles_y", 1);
+  TargetSetup t = b.target_for(0, tiles_x * ts, tiles_y * ts, (int)b.env.args.num("format", 0));
+  t.depth_store = true;
+  Scene s;
+  two_pass_frame(b, s, t, (int)b.env.args.num("prims", 3000));
+  b.irq_enable = reg::kIrqFrameDone;
+  b.hold->random = true;
+  b.hold->hold_min = (int)b.env.args.num("hold_min", 200);
+  b.hold->hold_max = (int)b.env.args.num("hold_max", 1500);
+  b.program();
+  prefill_scratch(b, *trial_model(b, s, b.rt_win_base, b.rt_win_limit));
+  b.snapshot_counts();
+  b.submit(s);
+  if (passes_of_frame(b, 0) != 2) b.env.error(strf("test scene: %d passes, expected 2", passes_of_frame(b, 0)));
+  const size_t pass0_bursts = b.monitor->pass_ranges.empty() ? 0 : b.monitor->pass_ranges[0].second;
+  uint64_t pass0_answered = 0;
+  b.monitor->on_load = [&](uint64_t, int) {
+    if (!pass0_answered && b.monitor->b_count - b.monitor->b_base >= pass0_bursts) pass0_answered = b.monitor->last_b_cycle;
+  };
+  if (b.wait_done(40000000)) b.check_all();
+  b.env.figure("tiles", strf("%d (%dx%d)", tiles_x * tiles_y, tiles_x, tiles_y));
+  b.env.figure("loads", strf("%llu, %llu checked against every write response of pass 0",
+                             (unsigned long long)b.monitor->loads, (unsigned long long)b.monitor->loads_checked));
+  b.env.figure("responses_held", strf("%llu cycles", (unsigned long long)b.hold->held_cycles));
+  if (pass0_answered && b.monitor->first_load_cycle)
+    b.env.figure("first_load_after_pass0_responses",
+                 strf("%lld cycles", (long long)b.monitor->first_load_cycle - (long long)pass0_answered));
+  if (!b.env.stopped() && !b.monitor->loads_checked) b.env.error("test scene: no load of pass 1 was checked");
+  return b.env.finish();
+}
+
+// a two-pass frame whose first pass is full of small triangles and whose
+// second holds one small triangle, so rast passes the empty tiles of pass 1
+// in a few clocks each while their loads come back late
+int test_prep_empty_tiles(StoreBench& b) {
+  Rng& rng = b.env.scene_rng;
+  const int width = (int)b.env.args.num("width", 512), height = (int)b.env.args.num("height", 512);
+  TargetSetup t = b.target_for(0, width, height, (int)b.env.args.num("format", 0));
+  Scene s;
+  s.set_state(0, t.words());
+  for (int made = 0; made < b.build.pass_prims;) {
+    draw_state(s, rng);
+    const int n = std::min(b.build.pass_prims - made, (int)rng.range(20, 200));
+    StoreBench::small_triangles(s, rng, t, n, 0, 0, t.width, t.height, 12.0);
+    made += n;
+  }
+  draw_state(s, rng);
+  const double x = rng.uniform(8.0, width - 8.0), y = rng.uniform(8.0, height - 8.0);
+  s.draw(kTriList, {pixel_vertex(x - 3, y - 3, 0.3, t), pixel_vertex(x + 3, y - 2, 0.3, t), pixel_vertex(x, y + 3, 0.3, t)});
+  s.end_frame();
+  b.irq_enable = reg::kIrqFrameDone;
+  b.program();
+  prefill_scratch(b, *trial_model(b, s, b.rt_win_base, b.rt_win_limit));
+  b.snapshot_counts();
+  b.submit(s);
+  const auto& passes = b.model->passes();
+  if (passes.size() != 2 || (int)passes[0].prims.size() != b.build.pass_prims || passes[1].prims.size() != 1)
+    b.env.error(strf("test scene: %zu passes with %zu and %zu primitives, expected %d and 1", passes.size(),
+                     passes.empty() ? (size_t)0 : passes[0].prims.size(),
+                     passes.size() < 2 ? (size_t)0 : passes[1].prims.size(), b.build.pass_prims));
+  int empty = 0;
+  const int ts = b.build.tile_size;
+  if (passes.size() == 2)
+    for (int ty = 0; ty * ts < height; ++ty)
+      for (int tx = 0; tx * ts < width; ++tx) empty += passes[1].tile_ids(b.build, tx, ty).empty() ? 1 : 0;
+  b.env.figure("empty_tiles_of_pass1", strf("%d", empty));
+  b.env.figure("memory", strf("read latency %d, write latency %d", b.be_axi->cfg.read_latency, b.be_axi->cfg.write_latency));
+  if (b.wait_done(80000000)) b.check_all();
+  return b.env.finish();
+}
+
+// a render-target window that ends 32 bytes short of the surface written
+// last, so the last tile of the frame fails its check while the tile ahead
+// of it renders: in the last pass (where=last, the colour surface placed
+// last) or in the first of two passes (where=earlier, scratch depth last)
+int test_window_ahead(StoreBench& b) {
+  const bool last_pass = b.env.args.str("where", "last") == "last";
+  const int ts = b.build.tile_size;
+  TargetSetup t = b.target_for(0, (int)b.env.args.num("width", 128), (int)b.env.args.num("height", 64),
+                               (int)b.env.args.num("format", 2));
+  t.depth_store = true;
+  const int tiles_x = (t.width + ts - 1) / ts, tiles_y = (t.height + ts - 1) / ts;
+  if (tiles_x > 4 || tiles_y > 2) b.env.error("test scene: the target must fit in one block of tiles");
+  if (last_pass) t.color_base = t.scratch_depth_base + 0x01000000;
+  Scene s;
+  two_pass_frame(b, s, t, b.build.pass_prims + (int)b.env.args.num("extra", 300), 3);
+
+  // the surfaces from the model, then the window around them
+  const std::unique_ptr<md::Model> wide = trial_model(b, s, kSurfaceBase, 0xf0000000u);
+  if (wide->frames().empty() || wide->frames()[0].passes.size() != 2) {
+    b.env.error("test scene: the frame does not span two passes");
+    return b.env.finish();
+  }
+  const md::Frame& wf = wide->frames()[0];
+  auto end_of = [](const md::Surface& x) { return x.base + (uint32_t)(x.rows - 1) * x.pitch + x.row_bytes; };
+  const uint32_t lo = std::min({wf.color.base, wf.depth.base, wf.scratch_color.base, wf.scratch_depth.base});
+  const uint32_t hi = (last_pass ? end_of(wf.color) : end_of(wf.scratch_depth)) - 32;
+  const std::unique_ptr<md::Model> narrow = trial_model(b, s, lo, hi);
+  const int fault_pass = last_pass ? 1 : 0;
+  if (narrow->faults().empty() || narrow->faults()[0].code != 6 ||
+      narrow->faults()[0].pass != (uint8_t)wide->passes()[(size_t)fault_pass].number) {
+    b.env.error(strf("test scene: the model under the short window gives %s, expected a window fault in pass %d",
+                     narrow->faults().empty()
+                         ? "no fault"
+                         : strf("code %u in pass %u", narrow->faults()[0].code, narrow->faults()[0].pass).c_str(),
+                     fault_pass));
+    return b.env.finish();
+  }
+  const md::Fault want = narrow->faults()[0];
+
+  b.irq_enable = reg::kIrqFault;
+  b.be_axi->cfg.p_wready = 0.75;
+  b.shader->latency_min = 128;
+  b.shader->latency_max = 256;
+  b.rt_win_base = lo;
+  b.rt_win_limit = hi;
+  b.program();
+  b.rt_win_base = kSurfaceBase;
+  b.rt_win_limit = 0xf0000000u;
+  b.model->run(s.dwords, b.ring_tail, s.beats);
+  b.model->render();
+  const OldBytes old = prefill(b);
+  b.new_model();
+  std::vector<AxiWriteEvent> outside;
+  b.be_axi->on_write = [&](const AxiWriteEvent& ev) {
+    for (int i = 0; i < 32; ++i)
+      if (((ev.strb >> i) & 1u) && (ev.addr + (uint64_t)i < lo || ev.addr + (uint64_t)i >= hi)) {
+        outside.push_back(ev);
+        break;
+      }
+  };
+  // render-target tiles whose store has begun when the fault is logged
+  std::set<std::pair<int, int>> begun;
+  b.monitor->on_burst = [&](const WriteBurst& w, int surface) {
+    if (surface >= 0 && b.monitor->surfaces[(size_t)surface].resolve) begun.insert(tile_of(b, w, surface));
+  };
+  b.probe->arm();
+  b.submit(s);
+  const std::string what = strf("window fault on the last tile in the %s pass", last_pass ? "last" : "first");
+  if (!b.env.run_until([&] { return b.probe->logged_by != 0; }, 8000000, "the window fault")) return b.env.finish();
+  const uint64_t fault = b.probe->clear_before;
+  const size_t begun_at_fault = begun.size();
+  b.env.info(strf("%s logged between cycles %llu and %llu, %zu resolve stores begun, %d write bursts outstanding",
+                  what.c_str(), (unsigned long long)b.probe->clear_before, (unsigned long long)b.probe->logged_by,
+                  begun_at_fault, b.be_axi->outstanding_writes()));
+  b.env.figure("stores_begun_at_fault", strf("%zu of %d tiles", begun_at_fault, tiles_x * tiles_y));
+  if (!b.await_abort(fault, what)) return b.env.finish();
+  const StoreBench::Record r = b.read_record();
+  if ((r.status & 0xf) != 1 || r.code != 6 || r.addr != want.addr || r.prim != kNoPrim || r.pass != want.pass ||
+      r.context != kContext)
+    b.env.error(strf("%s: record %s with %u held, expected one record code 6 pass %u prim 0x%x addr 0x%08x",
+                     what.c_str(), r.text().c_str(), r.status & 0xf, want.pass, kNoPrim, want.addr));
+  b.env.ticks(300);
+  if (!outside.empty())
+    b.env.error(strf("%zu write beats outside the render-target window, the first at 0x%08llx", outside.size(),
+                     (unsigned long long)outside.front().addr));
+  b.be_axi->on_write = nullptr;
+  check_after_abort(b, old, {}, last_pass);
+  const int surface = b.color_surface(0);
+  if (b.monitor->tile_begun(surface, ts, tiles_x - 1, tiles_y - 1))
+    b.env.error("the tile that failed its window check was stored");
+  if (!last_pass && !begun.empty())
+    b.env.error(strf("%zu colour tiles stored in a frame aborted in its first pass", begun.size()));
+  if (b.regs->read_now(reg::kFrameCount) != 0) b.env.error("FRAME_COUNT advanced by an aborted frame");
+  b.restart(what);
+  return b.env.finish();
+}
+
+// a wrong shader tag in the last pass of a two-pass frame once the load of
+// tile number tile has issued, so later tiles are prepared and their loads
+// in flight when the abort begins; then a restart checked against the model
+int test_abort_loads(StoreBench& b) {
+  const int ts = b.build.tile_size;
+  TargetSetup t = b.target_for(0, (int)b.env.args.num("width", 128), (int)b.env.args.num("height", 64),
+                               (int)b.env.args.num("format", 2));
+  t.depth_store = true;
+  Scene s;
+  two_pass_frame(b, s, t, b.build.pass_prims + 300, 3);
+  const int tile = (int)b.env.args.num("tile", 2);
+  const int tiles_x = (t.width + ts - 1) / ts;
+  b.irq_enable = reg::kIrqFault;
+  b.be_axi->cfg.p_wready = 0.75;
+  b.shader->latency_min = 128;
+  b.shader->latency_max = 256;
+  b.program();
+  b.model->run(s.dwords, b.ring_tail, s.beats);
+  b.model->render();
+  const OldBytes old = prefill(b);
+  b.new_model();
+  // walk order inside one block of 4x2 tiles
+  auto walk_index = [&](std::pair<int, int> xy) { return (xy.second / 2) * 8 * ((tiles_x + 3) / 4) + (xy.first / 4) * 8 + (xy.second % 2) * 4 + xy.first % 4; };
+  uint64_t armed = 0;
+  int loads_at_arm = 0;
+  b.monitor->on_load = [&](uint64_t a, int surface) {
+    if (armed || surface < 0 || b.monitor->surfaces[(size_t)surface].resolve) return;
+    if (walk_index(sample_tile(b, a, surface)) < tile) return;
+    armed = b.env.cycle;
+    loads_at_arm = b.monitor->loads_open;
+    b.shader->mislabel_skip = 0;
+    b.shader->mislabel_count = 1;
+  };
+  b.submit(s);
+  if (passes_of_frame(b, 0) != 2) b.env.error("test scene: the frame does not span two passes");
+  if (!b.env.run_until([&] { return armed != 0; }, 8000000, strf("the first load of tile %d", tile))) return b.env.finish();
+  int open_at_fault = 0;
+  if (!b.env.run_until([&] {
+        open_at_fault = b.monitor->loads_open;
+        return !b.shader->mislabel_events.empty();
+      }, 2000, "the wrong tag"))
+    return b.env.finish();
+  const uint64_t fault = b.shader->mislabel_events.front().first;
+  const uint32_t tag = b.shader->mislabel_events.front().second;
+  const std::string what = strf("wrong tag with the load of tile %d issued", tile);
+  b.env.info(strf("%s: load at cycle %llu with %d loads open, wrong tag %u at cycle %llu with %d loads open", what.c_str(),
+                  (unsigned long long)armed, loads_at_arm, tag, (unsigned long long)fault, open_at_fault));
+  b.env.figure("loads_open_at_fault", strf("%d", open_at_fault));
+  if (open_at_fault == 0) b.env.error("test scene: no load in flight when the wrong tag was taken");
+  if (!b.await_abort(fault, what)) return b.env.finish();
+  const StoreBench::Record r = b.read_record();
+  const uint32_t pass = (uint32_t)b.model->passes().back().number;
+  if ((r.status & 0xf) < 1 || r.code != 9 || r.addr != tag || r.prim != kNoPrim || r.context != kContext || r.pass != pass)
+    b.env.error(strf("%s: record %s, expected code 9 pass %u prim 0x%x addr %u", what.c_str(), r.text().c_str(), pass,
+                     kNoPrim, tag));
+  b.env.ticks(300);
+  check_after_abort(b, old, {});
+  if (b.regs->read_now(reg::kFrameCount) != 0) b.env.error("FRAME_COUNT advanced by an aborted frame");
+  b.restart(what);
+  return b.env.finish();
+}
+
+// reset once the load of tile number tile of the last pass has issued, so
+// the tile queue holds tiles that rast has not reached; a register read and
+// a stream beat in the first cycle after it, then a frame that must match
+// the model
+int test_reset_queue(StoreBench& b) {
+  Rng& rng = b.env.scene_rng;
+  const int ts = b.build.tile_size;
+  TargetSetup t = b.target_for(0, (int)b.env.args.num("width", 256), (int)b.env.args.num("height", 64), 0);
+  t.depth_store = true;
+  Scene s;
+  two_pass_frame(b, s, t, b.build.pass_prims + 300, 2);
+  const int tile = (int)b.env.args.num("tile", 3);
+  const int tiles_x = (t.width + ts - 1) / ts;
+  b.program();
+  b.snapshot_counts();
+  auto walk_index = [&](std::pair<int, int> xy) { return (xy.second / 2) * 8 * ((tiles_x + 3) / 4) + (xy.first / 4) * 8 + (xy.second % 2) * 4 + xy.first % 4; };
+  bool hit = false;
+  b.monitor->on_load = [&](uint64_t a, int surface) {
+    if (surface >= 0 && !b.monitor->surfaces[(size_t)surface].resolve && walk_index(sample_tile(b, a, surface)) >= tile)
+      hit = true;
+  };
+  b.submit(s);
+  if (!b.env.run_until([&] { return hit; }, 8000000, strf("the first load of tile %d", tile))) return b.env.finish();
+  b.env.ticks((uint64_t)rng.range(0, 30));
+  b.monitor->on_load = nullptr;
+  b.env.info(strf("reset with %d loads and %d write bursts outstanding, %d quads at the shader", b.monitor->loads_open,
+                  b.be_axi->outstanding_writes(), b.shader->outstanding_count()));
+
+  Scene s2;
+  TargetSetup t2 = b.target_for(1, 100, 70, 2);
+  t2.depth_store = true;
+  s2.set_state(0, t2.words());
+  for (int i = 0; i < 3; ++i) {
+    draw_state(s2, rng);
+    StoreBench::small_triangles(s2, rng, t2, 40, 0, 0, t2.width, t2.height, 20.0);
+  }
+  s2.end_frame();
+
+  b.env.assert_reset();
+  b.stream->flush();
+  first_access_after_reset(b.env, *b.stream, *b.regs, s2.beats[0], 6, 2);
+  const uint32_t status = b.regs->read_now(reg::kStatus);
+  if (status != reg::kStatusIdle) b.env.error(strf("STATUS after reset 0x%x, expected 0x2", status));
+  if (b.regs->read_now(reg::kFrameCount) != 0) b.env.error("FRAME_COUNT not cleared by reset");
+  b.snapshot_counts();
+  b.ring_head = 0;
+  b.new_model();
+  b.program();
+  b.submit(s2, 1);
+  if (b.wait_done(8000000)) b.check_all();
+  return b.env.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1759,6 +2098,11 @@ int main(int argc, char** argv) {
   if (env.test == "window_row") return test_window_row(bench);
   if (env.test == "reset_store") return test_reset_store(bench);
   if (env.test == "many_faults") return test_many_faults(bench);
+  if (env.test == "prep_loads") return test_prep_loads(bench);
+  if (env.test == "prep_empty_tiles") return test_prep_empty_tiles(bench);
+  if (env.test == "window_ahead") return test_window_ahead(bench);
+  if (env.test == "abort_loads") return test_abort_loads(bench);
+  if (env.test == "reset_queue") return test_reset_queue(bench);
   env.error("unknown test '" + env.test + "'");
   return env.finish();
 }

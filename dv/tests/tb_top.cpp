@@ -794,11 +794,22 @@ int test_rate(TopBench& b) {
                             : 1;
   const double rate = (double)b.shader->covered_pixels / (double)span;
   const double peak = 4.0 * b.build.quads_per_clock;
+  const double target = peak * 7.0 / 8.0;
+  // one write beat carries 32 bytes of resolved pixels, each written once for every layer drawn over it
+  const double bytes = format == 2 ? 8.0 : format == 1 ? 2.0 : 4.0;
+  const double write_bound = 32.0 / bytes * layers * b.be_axi->cfg.p_wready;
+  const bool has_target = !b.env.args.has("no_target");
   b.env.figure("backend_pixels", strf("%llu", (unsigned long long)b.shader->covered_pixels));
   b.env.figure("backend_cycles", strf("%llu (first to last shader request)", (unsigned long long)span));
-  b.env.figure("backend_rate",
-               strf("%.2f pixels per clock, format %d, %dx%d, %d layers (target %.0f of %.0f)%s", rate, format, width,
-                    height, layers, peak * 7.0 / 8.0, peak, rate >= peak * 7.0 / 8.0 ? "" : " TARGET MISSED"));
+  if (has_target)
+    b.env.figure("backend_rate", strf("%.2f pixels per clock, format %d, %dx%d, %d layers (target %.1f of %.0f, write "
+                                      "bound %.1f)",
+                                      rate, format, width, height, layers, target, peak, write_bound));
+  else
+    b.env.figure("backend_rate", strf("%.2f pixels per clock, format %d, %dx%d, %d layers (write bound %.1f, no target)",
+                                      rate, format, width, height, layers, write_bound));
+  if (has_target && rate < target)
+    b.env.error(strf("back-end rate %.2f pixels per clock, below the target of %.1f", rate, target));
   const AxiConfig& m = b.be_axi->cfg;
   b.env.figure("backend_memory",
                strf("write latency %d, awready %.2f, wready %.2f, bvalid %.2f, %d bursts outstanding at most",
