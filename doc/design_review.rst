@@ -5,8 +5,9 @@ The plan was reviewed against the requirements before design work began,
 and each finding below was shown with a concrete failing case. The
 architecture was changed as the Fix column states. A second review of the
 changed architecture found the cases R2-1 to R2-6, and a review of the store
-buffer, which releases tile-buffer blocks on copy, found R3-1 to R3-5. The
-last column gives the state of the test or run that covers each finding.
+buffer, which releases tile-buffer blocks on copy, found R3-1 to R3-5, and a
+review of preparing tiles ahead of rast found R4-1 and R4-2. The last column
+gives the state of the test or run that covers each finding.
 
 .. list-table::
    :header-rows: 1
@@ -281,3 +282,36 @@ last column gives the state of the test or run that covers each finding.
        store at ``TILE_SIZE`` 16, 4x), ``top_t16_multipass`` and
        ``store_t16_two_pass``.
      - tests pass
+   * - R4-1
+     - A one-tile target with 3,000 triangles. walk opens the tile of pass 1
+       on the other set while pass 0 still renders it, its blocks are
+       released, and wb starts the scratch loads at once. No burst of that
+       tile is in the store buffer yet, so the loads read the samples of
+       the previous frame. With an odd tile count the same position falls
+       in the other set in every pass.
+     - high, data corruption
+     - The loads of a pass start only once the previous pass is released,
+       which waits for every copy, an empty store buffer and the last write
+       response.
+     - ``store_prep_loads_one_tile`` (the R3-2 frame) and
+       ``store_prep_loads_odd`` (a two-pass RGBA16F frame of three tiles),
+       with the scratch surfaces filled with random samples beforehand and
+       write responses held back in spans of 200 to 1,500 cycles. Every
+       surface is compared with the model, and every load is checked
+       against the write responses of the pass before it.
+     - RESULT_R41
+   * - R4-2
+     - A 512x512 RGBA8 frame at 4x with 2,049 triangles, so pass 1 holds
+       one small triangle and 255 empty tiles. rast passes an empty tile in
+       a few clocks without waiting for a ready bit, copies run at the store
+       rate while a tile's loads need 1,024 read beats, and by tile 3 a block
+       is copied before its load lands. The late data then arrive in a block
+       already released to a later tile.
+     - high, data corruption
+     - A block is copied only once it has been prepared for its own tile,
+       that is cleared, or loaded with zs and blend signalling its last
+       write.
+     - ``store_prep_empty_tiles``: that frame with a read latency of 400
+       cycles and the scratch surfaces filled with random samples
+       beforehand, compared with the model.
+     - RESULT_R42

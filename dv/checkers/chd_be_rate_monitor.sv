@@ -155,6 +155,7 @@ module chd_be_rate_monitor #(
         end else if (rast_block_busy) run_rast_busy <= run_rast_busy + 1;
         else run_starved <= run_starved + 1;
       end
+
       // tile starts
       if (begin_out) begin
         tile_open   <= 1'b1;
