@@ -169,6 +169,20 @@ Test plan
        clocks, more than the log holds, every record checked and the lost
        count exact
      - ``store_many_faults``
+   * - tiles prepared ahead of rast: two-pass frames of one tile and of
+       three tiles whose scratch surfaces hold other samples beforehand,
+       with write responses held back, and a two-pass frame whose last pass
+       holds one small triangle among empty tiles, with the read latency
+       raised to 400 cycles
+     - ``store_prep_loads_one_tile``, ``store_prep_loads_odd``,
+       ``store_prep_empty_tiles``, ``store_prep_empty_tiles_512`` (``make
+       test-full``)
+   * - a render-target window fault on the tile after the one rendering,
+       in the last pass and in the first of two passes, a wrong shader tag
+       while loads of later tiles are in flight, and a reset while tiles
+       are queued ahead of rast with an access in the first cycle after it
+     - ``store_window_ahead_last``, ``store_window_ahead_first``,
+       ``store_abort_loads``, ``store_reset_queue``
    * - the primitive a front-end bus error names, alignment bits, RING_HEAD
        refused while fetching is enabled
      - ``fe_fault_mask_write``, ``fe_fault_record_write``,
@@ -198,7 +212,8 @@ Test plan
        primitives go to the clipper
      - ``fe_geom_mix_*``, ``fe_t16_geom_mix``, ``fe_p512_geom_mix``,
        ``geom_random_*``, ``geom_s1_random``, ``geom_t16_p512_q1_random``
-   * - binner and back-end rates
+   * - binner and back-end rates, each failing below its target, and the
+       two-layer RGBA16F rate printed beside its write bound
      - ``fe_binner_rate``, ``top_rate_rgba8``, ``top_rate_rgb565``,
        ``top_rate_rgba16f``, ``top_rate_rgba16f_layers4``, ``top_q1_rate``
 
