@@ -2324,6 +2324,18 @@ int test_wb_pair(FaultBench& b) {
     const auto depth_rows = tile_rows(b, t, t.scratch_depth_base, depth_pitch, samples * 4, ahead_x, ahead_y,
                                       ts - error_rows);
     rows.insert(rows.end(), depth_rows.begin(), depth_rows.end());
+    // with block=k only the rows of 8x8 block k of that tile, in raster order
+    const int block = (int)b.env.args.num("block", -1);
+    if (block >= 0) {
+      rows.clear();
+      const int x0 = ahead_x * ts + block % (ts / 8) * 8, y0 = ahead_y * ts + block / (ts / 8) * 8;
+      for (int y = y0; y < std::min(t.height, y0 + 8); ++y) {
+        const uint64_t color_row = t.scratch_color_base + (uint64_t)y * color_pitch;
+        const uint64_t depth_row = t.scratch_depth_base + (uint64_t)y * depth_pitch;
+        rows.push_back({color_row + (uint64_t)(x0 * samples * t.bytes()), color_row + (uint64_t)((x0 + 8) * samples * t.bytes())});
+        rows.push_back({depth_row + (uint64_t)(x0 * samples * 4), depth_row + (uint64_t)((x0 + 8) * samples * 4)});
+      }
+    }
     for (const auto& r : rows) {
       AxiErrorRule rule;
       rule.requester = 1;

@@ -1965,9 +1965,10 @@ int test_window_ahead(StoreBench& b) {
   return b.env.finish();
 }
 
-// a wrong shader tag in the last pass of a two-pass frame once the load of
-// tile number tile has issued, so later tiles are prepared and their loads
-// in flight when the abort begins; then a restart checked against the model
+// a wrong shader tag in the last pass of a two-pass frame at a load of tile
+// number tile or later issued while quads of earlier tiles are at the
+// shader, so tiles ahead of rast are prepared and their loads in flight when
+// the abort begins; then a restart checked against the model
 int test_abort_loads(StoreBench& b) {
   const int ts = b.build.tile_size;
   TargetSetup t = b.target_for(0, (int)b.env.args.num("width", 128), (int)b.env.args.num("height", 64),
@@ -1992,7 +1993,8 @@ int test_abort_loads(StoreBench& b) {
   int loads_at_arm = 0;
   b.monitor->on_load = [&](uint64_t a, int surface) {
     if (armed || surface < 0 || b.monitor->surfaces[(size_t)surface].resolve) return;
-    if (walk_index(sample_tile(b, a, surface)) < tile) return;
+    // the wrong tag needs quads of an earlier tile at the shader
+    if (walk_index(sample_tile(b, a, surface)) < tile || b.shader->answerable_count() < 4) return;
     armed = b.env.cycle;
     loads_at_arm = b.monitor->loads_open;
     b.shader->mislabel_skip = 0;
@@ -2000,7 +2002,9 @@ int test_abort_loads(StoreBench& b) {
   };
   b.submit(s);
   if (passes_of_frame(b, 0) != 2) b.env.error("test scene: the frame does not span two passes");
-  if (!b.env.run_until([&] { return armed != 0; }, 8000000, strf("the first load of tile %d", tile))) return b.env.finish();
+  if (!b.env.run_until([&] { return armed != 0; }, 8000000,
+                       strf("a load of tile %d or later with quads at the shader", tile)))
+    return b.env.finish();
   int open_at_fault = 0;
   if (!b.env.run_until([&] {
         open_at_fault = b.monitor->loads_open;
