@@ -2282,6 +2282,7 @@ int test_wb_pair(FaultBench& b) {
   const int tiles_x = (t.width + ts - 1) / ts, tiles_y = (t.height + ts - 1) / ts;
   const uint32_t window_hi = b.setup.rt_hi;
   uint32_t window_addr = 0;
+  int ahead_x = -1, ahead_y = -1;
 
   BurstWatch* watch = new BurstWatch(b.env, b.top);
   watch->requester = 1;
@@ -2318,7 +2319,8 @@ int test_wb_pair(FaultBench& b) {
     const int last_x = tiles_x - 1, last_y = tiles_y - 1;
     window_addr = t.scratch_depth_base + (uint32_t)(t.height - 1) * depth_pitch + (uint32_t)(last_x * ts * samples * 4);
     const int ahead = tiles_x * last_y + last_x - (int)b.env.args.num("ahead", 1);
-    const int ahead_x = ahead % tiles_x, ahead_y = ahead / tiles_x;
+    ahead_x = ahead % tiles_x;
+    ahead_y = ahead / tiles_x;
     std::vector<std::pair<uint64_t, uint64_t>> rows =
         tile_rows(b, t, t.scratch_color_base, color_pitch, samples * t.bytes(), ahead_x, ahead_y, ts - error_rows);
     const auto depth_rows = tile_rows(b, t, t.scratch_depth_base, depth_pitch, samples * 4, ahead_x, ahead_y,
@@ -2360,9 +2362,19 @@ int test_wb_pair(FaultBench& b) {
   // kept and applied before the whole-tile check, which asks whether every
   // burst of a started tile was issued
   std::vector<AxiWriteEvent> failed_beats;
+  // first write response of each 8x8 block of the tile ahead's scratch colour, to retune the scene
+  std::vector<uint64_t> block_answered((size_t)(ts / 8) * (ts / 8), 0);
   auto scratch_count = b.be_axi->on_write;
   b.be_axi->on_write = [&, scratch_count](const AxiWriteEvent& ev) {
     if (scratch_count) scratch_count(ev);
+    if (ahead_x >= 0 && ev.addr >= t.scratch_color_base && ev.addr < t.scratch_color_base + (uint64_t)color_pitch * t.height) {
+      const uint64_t off = ev.addr - t.scratch_color_base;
+      const int x = (int)(off % color_pitch) / (samples * t.bytes()) - ahead_x * ts, y = (int)(off / color_pitch) - ahead_y * ts;
+      if (x >= 0 && x < ts && y >= 0 && y < ts) {
+        uint64_t& first_answer = block_answered[(size_t)(y / 8 * (ts / 8) + x / 8)];
+        if (!first_answer) first_answer = ev.cycle;
+      }
+    }
     if (ev.resp) failed_beats.push_back(ev);
     if (ev.strb && (ev.addr < window_lo || ev.addr + 32 > window_end)) {
       for (int i = 0; i < 32; ++i) {
@@ -2466,6 +2478,13 @@ int test_wb_pair(FaultBench& b) {
       const long long d = y.cycle < lo ? (long long)(lo - y.cycle) : (y.cycle > hi ? (long long)(y.cycle - hi) : 0);
       if (gap < 0 || d < gap) gap = d;
     }
+  }
+  if (ahead_x >= 0) {
+    std::string answered;
+    for (size_t k = 0; k < block_answered.size(); ++k)
+      if (block_answered[k]) answered += strf(" %zu:%llu", k, (unsigned long long)block_answered[k]);
+    b.env.info(strf("first write response of each block of tile %d,%d, by block:%s", ahead_x, ahead_y,
+                    answered.empty() ? " none" : answered.c_str()));
   }
   b.env.figure("fault_sources", strf("%d load errors, %d write-response errors, %d window faults", reads, writes,
                                      window_faults));
