@@ -223,9 +223,9 @@ gives the state of the test or run that covers each finding.
      - ``top_rate_rgba8``, ``top_rate_rgb565``, ``top_rate_rgba16f`` and
        ``top_rate_rgba16f_layers4``, with the per-block retire, copy,
        release and ready times printed by the rate monitor.
-     - run: 6.91 (RGBA8) and 6.91 (RGB565) pixels per clock against 7,
-       target missed and listed; 5.61 on two RGBA16F layers, at its write
-       bound of 5.6; 7.21 on four RGBA16F layers
+     - run: 7.04 (RGBA8) and 7.04 (RGB565) pixels per clock against 7;
+       5.61 on two RGBA16F layers, at its write bound of 5.6; 7.14 on four
+       RGBA16F layers
    * - R3-2
      - A one-tile target with 3,000 triangles: the scratch loads of pass 1
        issue while pass 0's last blocks sit in the store buffer with their
@@ -299,7 +299,8 @@ gives the state of the test or run that covers each finding.
        write responses held back in spans of 200 to 1,500 cycles. Every
        surface is compared with the model, and every load is checked
        against the write responses of the pass before it.
-     - RESULT_R41
+     - tests pass, the first load of pass 1 issued 10 and 11 cycles after
+       the last write response of pass 0
    * - R4-2
      - A 512x512 RGBA8 frame at 4x with 2,049 triangles, so pass 1 holds
        one small triangle and 255 empty tiles. rast passes an empty tile in
@@ -311,7 +312,10 @@ gives the state of the test or run that covers each finding.
      - A block is copied only once it has been prepared for its own tile,
        that is cleared, or loaded with zs and blend signalling its last
        write.
-     - ``store_prep_empty_tiles``: that frame with a read latency of 400
-       cycles and the scratch surfaces filled with random samples
-       beforehand, compared with the model.
-     - RESULT_R42
+     - ``store_prep_empty_tiles_512``: that frame with a read latency of
+       400 cycles and the scratch surfaces filled with random samples
+       beforehand, compared with the model. ``store_prep_empty_tiles`` runs
+       the same case on a 256x128 target in every landing.
+     - test passes on a 256x128 target (31 empty tiles in pass 1); the
+       whole 512x512 frame (``store_prep_empty_tiles_512``, ``make
+       test-full``) has not been run on the present design

@@ -2247,7 +2247,8 @@ std::vector<std::pair<uint64_t, uint64_t>> tile_rows(const FaultBench& b, const 
 // pair=window_store the window ends 32 bytes short of the scratch depth
 // surface, so the last tile of the first pass fails its check, while the
 // scratch stores of the tile ahead of it are answered SLVERR (of its last
-// rows pixel rows, the whole tile by default). With pair=window_last the colour surface goes last and the window
+// rows pixel rows, the whole tile by default, or with block=k only 8x8 block k
+// of it). With pair=window_last the colour surface goes last and the window
 // ends 32 bytes short of it, so the last tile fails its check in the last
 // pass, and loads and stores are answered SLVERR for span cycles from the
 // first resolve store of tile number tile (arm=store). The memory latency
