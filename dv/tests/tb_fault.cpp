@@ -2247,7 +2247,8 @@ std::vector<std::pair<uint64_t, uint64_t>> tile_rows(const FaultBench& b, const 
 // pair=window_store the window ends 32 bytes short of the scratch depth
 // surface, so the last tile of the first pass fails its check, while the
 // scratch stores of the tile ahead of it are answered SLVERR (of its last
-// rows pixel rows, the whole tile by default). With pair=window_last the colour surface goes last and the window
+// rows pixel rows, the whole tile by default, or with block=k only 8x8 block k
+// of it). With pair=window_last the colour surface goes last and the window
 // ends 32 bytes short of it, so the last tile fails its check in the last
 // pass, and loads and stores are answered SLVERR for span cycles from the
 // first resolve store of tile number tile (arm=store). The memory latency
@@ -2282,6 +2283,7 @@ int test_wb_pair(FaultBench& b) {
   const int tiles_x = (t.width + ts - 1) / ts, tiles_y = (t.height + ts - 1) / ts;
   const uint32_t window_hi = b.setup.rt_hi;
   uint32_t window_addr = 0;
+  int ahead_x = -1, ahead_y = -1;
 
   BurstWatch* watch = new BurstWatch(b.env, b.top);
   watch->requester = 1;
@@ -2318,12 +2320,25 @@ int test_wb_pair(FaultBench& b) {
     const int last_x = tiles_x - 1, last_y = tiles_y - 1;
     window_addr = t.scratch_depth_base + (uint32_t)(t.height - 1) * depth_pitch + (uint32_t)(last_x * ts * samples * 4);
     const int ahead = tiles_x * last_y + last_x - (int)b.env.args.num("ahead", 1);
-    const int ahead_x = ahead % tiles_x, ahead_y = ahead / tiles_x;
+    ahead_x = ahead % tiles_x;
+    ahead_y = ahead / tiles_x;
     std::vector<std::pair<uint64_t, uint64_t>> rows =
         tile_rows(b, t, t.scratch_color_base, color_pitch, samples * t.bytes(), ahead_x, ahead_y, ts - error_rows);
     const auto depth_rows = tile_rows(b, t, t.scratch_depth_base, depth_pitch, samples * 4, ahead_x, ahead_y,
                                       ts - error_rows);
     rows.insert(rows.end(), depth_rows.begin(), depth_rows.end());
+    // with block=k only the rows of 8x8 block k of that tile, in raster order
+    const int block = (int)b.env.args.num("block", -1);
+    if (block >= 0) {
+      rows.clear();
+      const int x0 = ahead_x * ts + block % (ts / 8) * 8, y0 = ahead_y * ts + block / (ts / 8) * 8;
+      for (int y = y0; y < std::min(t.height, y0 + 8); ++y) {
+        const uint64_t color_row = t.scratch_color_base + (uint64_t)y * color_pitch;
+        const uint64_t depth_row = t.scratch_depth_base + (uint64_t)y * depth_pitch;
+        rows.push_back({color_row + (uint64_t)(x0 * samples * t.bytes()), color_row + (uint64_t)((x0 + 8) * samples * t.bytes())});
+        rows.push_back({depth_row + (uint64_t)(x0 * samples * 4), depth_row + (uint64_t)((x0 + 8) * samples * 4)});
+      }
+    }
     for (const auto& r : rows) {
       AxiErrorRule rule;
       rule.requester = 1;
@@ -2348,9 +2363,19 @@ int test_wb_pair(FaultBench& b) {
   // kept and applied before the whole-tile check, which asks whether every
   // burst of a started tile was issued
   std::vector<AxiWriteEvent> failed_beats;
+  // first write response of each 8x8 block of the tile ahead's scratch colour, to retune the scene
+  std::vector<uint64_t> block_answered((size_t)(ts / 8) * (ts / 8), 0);
   auto scratch_count = b.be_axi->on_write;
   b.be_axi->on_write = [&, scratch_count](const AxiWriteEvent& ev) {
     if (scratch_count) scratch_count(ev);
+    if (ahead_x >= 0 && ev.addr >= t.scratch_color_base && ev.addr < t.scratch_color_base + (uint64_t)color_pitch * t.height) {
+      const uint64_t off = ev.addr - t.scratch_color_base;
+      const int x = (int)(off % color_pitch) / (samples * t.bytes()) - ahead_x * ts, y = (int)(off / color_pitch) - ahead_y * ts;
+      if (x >= 0 && x < ts && y >= 0 && y < ts) {
+        uint64_t& first_answer = block_answered[(size_t)(y / 8 * (ts / 8) + x / 8)];
+        if (!first_answer) first_answer = ev.cycle;
+      }
+    }
     if (ev.resp) failed_beats.push_back(ev);
     if (ev.strb && (ev.addr < window_lo || ev.addr + 32 > window_end)) {
       for (int i = 0; i < 32; ++i) {
@@ -2454,6 +2479,13 @@ int test_wb_pair(FaultBench& b) {
       const long long d = y.cycle < lo ? (long long)(lo - y.cycle) : (y.cycle > hi ? (long long)(y.cycle - hi) : 0);
       if (gap < 0 || d < gap) gap = d;
     }
+  }
+  if (ahead_x >= 0) {
+    std::string answered;
+    for (size_t k = 0; k < block_answered.size(); ++k)
+      if (block_answered[k]) answered += strf(" %zu:%llu", k, (unsigned long long)block_answered[k]);
+    b.env.info(strf("first write response of each block of tile %d,%d, by block:%s", ahead_x, ahead_y,
+                    answered.empty() ? " none" : answered.c_str()));
   }
   b.env.figure("fault_sources", strf("%d load errors, %d write-response errors, %d window faults", reads, writes,
                                      window_faults));
