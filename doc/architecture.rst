@@ -385,6 +385,58 @@ becomes empty. The depth and stencil buffers
 are double-buffered so that the late quads of one tile can finish while the
 next tile starts.
 
+Each of the two depth and stencil buffers is split into two banks by quad
+column parity, so zs holds four tile RAMs, each with one read and one write
+port. A test reads the stored quad in its first stage and writes the result
+from a write register per RAM one clock after its second stage, so every
+macro mask pin is driven by a register of its own group. The second stage
+sees the clear value of a cleared quad or the RAM word, under the write in
+the write register and the write of the clock before, which the read could
+not see. Quads that pass the early test wait for order in an eight-entry
+queue held in a RAM, which is read one clock ahead so that its output is the
+head.
+
+wb reaches the tile RAMs through one read and one write port per bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``wb_zs_rd_valid``, ``zs_wb_rd_ready``, ``wb_zs_rd_set``,
+       ``wb_zs_rd_quad_x``, ``wb_zs_rd_quad_y``
+     - in, per bank
+     - copy read of one quad
+   * - ``zs_wb_rd_valid``, ``zs_wb_rd_data``
+     - out, per bank
+     - copy read data, three clocks after the read is accepted
+   * - ``wb_zs_wr_valid``, ``zs_wb_wr_ready``, ``wb_zs_wr_set``,
+       ``wb_zs_wr_quad_x``, ``wb_zs_wr_quad_y``, ``wb_zs_wr_data``,
+       ``wb_zs_wr_mask``
+     - in, per bank
+     - load write of one quad under a per-sample mask
+   * - ``zs_wb_wr_done``
+     - out, per bank
+     - one pulse per load write once it is in the tile RAM
+   * - ``wb_zs_clear_valid``, ``wb_zs_clear_set``, ``wb_zs_clear_block``,
+       ``wb_zs_clear_load``, ``wb_zs_clear_value``
+     - in
+     - block prepared from the clear value, or to be loaded
+
+A copy read takes the read port of its RAM in the clock after it is
+accepted, and an early beat or a retiring late quad that needs the same RAM
+waits for that clock. The copy reads a block whose quads have all retired,
+and the next tile of the set waits for that block's release, so serving the
+copy first never holds back a quad that could otherwise go on. A load write
+takes the write port of its RAM in a clock in which no test owns it.
+
+Bit b of ``zs_wb_wr_done`` pulses for one clock once for every load write
+accepted on bank b (``wb_zs_wr_valid`` and ``zs_wb_wr_ready``), in acceptance
+order, in the clock after the write is in the tile RAM. A read issued in the
+pulse's clock therefore sees the write. The pulse comes at least three
+clocks after the write is accepted, later while tests hold the write port.
+
 Ordered retire
 ~~~~~~~~~~~~~~
 

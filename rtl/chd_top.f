@@ -86,6 +86,7 @@ be/chd_wb_store.v
 be/chd_wb_tiles.v
 be/chd_wb_blocks.v
 be/chd_zs.v
+be/chd_zs_early.v
 be/chd_zs_blend_out.v
 be/chd_zs_blocks.v
 be/chd_zs_lane.v

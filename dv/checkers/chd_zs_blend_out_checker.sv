@@ -7,14 +7,24 @@ module chd_zs_blend_out_checker #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [QUADS_PER_CLOCK-1:0] retire_fire,
     input logic [QUADS_PER_CLOCK-1:0] in_valid,
-    input logic [QUADS_PER_CLOCK-1:0] blend_push_ready
+    input logic [QUADS_PER_CLOCK-1:0] payload_push_ready,
+    input logic [QUADS_PER_CLOCK-1:0] coverage_push_ready,
+    input logic [QUADS_PER_CLOCK-1:0] payload_valid,
+    input logic [QUADS_PER_CLOCK-1:0] zs_blend_valid
 );
   /* verilator lint_on UNUSEDPARAM */
 
   // the queues never see a push they cannot take, because room is reserved
-  a_blend_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (in_valid & ~blend_push_ready) == 0);
+  a_payload_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (retire_fire & ~payload_push_ready) == 0);
+  a_coverage_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (in_valid & ~coverage_push_ready) == 0);
+
+  // a quad's coverage never leaves without its payload
+  a_payload_first :
+  assert property (@(posedge clk) disable iff (!rst_n) (zs_blend_valid & ~payload_valid) == 0);
 
 endmodule
 

@@ -10,15 +10,28 @@ module chd_zs_order_out_checker #(
     input logic in_go,
     input logic room,
     input logic early_push,
-    input logic early_push_ready
+    input logic early_pop,
+    input logic [3:0] early_level,
+    input logic head_valid
 );
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam QUEUE_DEPTH = 8;
+
   // the queue never sees a push it cannot take, because room is reserved
   a_early_room :
-  assert property (@(posedge clk) disable iff (!rst_n) early_push |-> early_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) early_push |-> early_level < QUEUE_DEPTH ||
+    early_pop);
   a_go_room :
   assert property (@(posedge clk) disable iff (!rst_n) in_go |-> room);
+
+  // the head is read as soon as it is written, and a pop never finds the queue empty
+  a_head_read :
+  assert property (@(posedge clk) disable iff (!rst_n) early_level != 0 && !early_pop |=> head_valid);
+  a_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) early_pop |-> early_level != 0);
+  a_level_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) early_level <= QUEUE_DEPTH);
 
 endmodule
 

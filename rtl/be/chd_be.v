@@ -725,6 +725,10 @@ module chd_be (
       .wb_zs_wr_quad_y(wb_zs_wr_quad_y),
       .wb_zs_wr_data(wb_zs_wr_data),
       .wb_zs_wr_mask(wb_zs_wr_mask),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // wb does not count the load writes yet
+      .zs_wb_wr_done(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .wb_zs_clear_valid(wb_zs_clear_valid),
       .wb_zs_clear_set(wb_zs_clear_set),
       .wb_zs_clear_block(wb_zs_clear_block),

@@ -89,6 +89,7 @@ module chd_zs (
     wb_zs_wr_quad_y,
     wb_zs_wr_data,
     wb_zs_wr_mask,
+    zs_wb_wr_done,
     wb_zs_clear_valid,
     wb_zs_clear_set,
     wb_zs_clear_block,
@@ -131,19 +132,13 @@ module chd_zs (
   localparam SET_BLOCKS = 2 * PIXEL_BLOCKS;
   localparam BLEND_CONST_W = 64;
   localparam LATE_COUNT_W = 4;
-  localparam [LATE_COUNT_W-1:0] LATE_COUNT_MAX = {LATE_COUNT_W{1'b1}};
 
   // beat and lane layouts
-  localparam HEADER_W = 2 + 1 + 2 * TILE_COORD_W + 8 + 2 + PRIM_ID_W + SR_USED_W + BLEND_CONST_W;
-  localparam QUAD_W = 2 * QUAD_COORD_W + QUAD_COVERAGE_W + QUAD_DEPTHS_W + QUAD_BARY_W;
+  localparam HEADER_W = 2 + 1 + 2 * TILE_COORD_W + 8 + PRIM_ID_W + SR_USED_W + BLEND_CONST_W;
   localparam RT_STATE_W = 10 * 32;
-  localparam RAST_W = HEADER_W + 2 + RT_STATE_W + 1 + LANES + LANES * QUAD_W;
   localparam EARLY_PAYLOAD_W = 1 + 2 * QUAD_COORD_W + QUAD_BARY_W;
   localparam RETIRE_PAYLOAD_W = 1 + 2 * QUAD_COORD_W + QUAD_COLOR_W + SR_USED_W + BLEND_CONST_W;
   localparam PIPES = 2 * LANES;
-  localparam QUAD_Y_LSB = LANES * (QUAD_COVERAGE_W + QUAD_DEPTHS_W + QUAD_BARY_W);
-  localparam QUAD_X_LSB = QUAD_Y_LSB + LANES * QUAD_COORD_W;
-  localparam FWD_SOURCES = 2 * PIPES;
 
   input wire clk;
   input wire rst_n;
@@ -249,6 +244,7 @@ module chd_zs (
   input wire [BANKS*QUAD_COORD_W-1:0] wb_zs_wr_quad_y;
   input wire [BANKS*ZS_QUAD_W-1:0] wb_zs_wr_data;
   input wire [BANKS*QUAD_SAMPLES-1:0] wb_zs_wr_mask;
+  output wire [BANKS-1:0] zs_wb_wr_done;
   input wire wb_zs_clear_valid;
   input wire wb_zs_clear_set;
   input wire [PIXEL_BLOCK_W-1:0] wb_zs_clear_block;
@@ -256,17 +252,17 @@ module chd_zs (
   input wire [ZS_SAMPLE_W-1:0] wb_zs_clear_value;
 
   // tile tokens as they enter, and blocks with quads in flight
-  output reg zs_tile_valid;
-  output reg [1:0] zs_tile_kind;
-  output reg zs_tile_set;
-  output reg [TILE_COORD_W-1:0] zs_tile_x;
-  output reg [TILE_COORD_W-1:0] zs_tile_y;
-  output reg [7:0] zs_tile_pass;
-  output reg zs_tile_first;
-  output reg zs_tile_last;
-  output reg zs_tile_buffer;
-  output reg zs_tile_final;
-  output reg [RT_STATE_W-1:0] zs_tile_rt;
+  output wire zs_tile_valid;
+  output wire [1:0] zs_tile_kind;
+  output wire zs_tile_set;
+  output wire [TILE_COORD_W-1:0] zs_tile_x;
+  output wire [TILE_COORD_W-1:0] zs_tile_y;
+  output wire [7:0] zs_tile_pass;
+  output wire zs_tile_first;
+  output wire zs_tile_last;
+  output wire zs_tile_buffer;
+  output wire zs_tile_final;
+  output wire [RT_STATE_W-1:0] zs_tile_rt;
   output wire [SET_BLOCKS-1:0] zs_block_idle;
   output wire zs_quiet;
   output reg zs_progress;
@@ -274,16 +270,7 @@ module chd_zs (
   genvar l;
   integer k;
 
-  function automatic [POS_W-1:0] position;
-    input set;
-    input [QUAD_COORD_W-1:0] quad_x;
-    input [QUAD_COORD_W-1:0] quad_y;
-    begin
-      position = {set, quad_y, quad_x};
-    end
-  endfunction
-
-  // blocks and ram words take only some of the coordinate bits
+  // blocks take only some of the coordinate bits
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic [PIXEL_BLOCK_W-1:0] block_of;
     input [QUAD_COORD_W-1:0] quad_x;
@@ -292,173 +279,121 @@ module chd_zs (
       block_of = {quad_y[QUAD_COORD_W-1:2], quad_x[QUAD_COORD_W-1:2]};
     end
   endfunction
-
-  function automatic [ZS_ADDR_W-1:0] ram_addr;
-    input [QUAD_COORD_W-1:0] quad_x;
-    input [QUAD_COORD_W-1:0] quad_y;
-    begin
-      ram_addr = {quad_y, quad_x[QUAD_COORD_W-1:1]};
-    end
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // per-position state
+  // per-position state and the buffers' claims
+  wire lookup_load;
+  wire [LANES*POS_W-1:0] lookup_pos;
   wire [LANES*LATE_COUNT_W-1:0] e_lane_count;
   wire [POSITIONS-1:0] clear_flag;
   wire [SET_BLOCKS*ZS_SAMPLE_W-1:0] block_clear_value;
-
-  // input skid
-  wire s_valid;
-  wire s_ready;
-  wire [RAST_W-1:0] s_data;
+  wire [RAMS-1:0] wb_read_claim;
 
   // stage e, a beat and the late counts at its quad positions
-  reg e_valid;
-  reg [RAST_W-1:0] e_data;
-  wire [1:0] e_kind;
+  wire early_room;
+  wire early_busy;
+  wire early_progress;
+  wire e_go;
+  wire [HEADER_W-1:0] e_header;
   wire e_set;
-  wire [TILE_COORD_W-1:0] e_tile_x;
-  wire [TILE_COORD_W-1:0] e_tile_y;
-  wire [7:0] e_pass;
-  wire e_first;
-  wire e_last;
-  wire e_buffer;
-  wire e_final_tile;
-  wire [RT_STATE_W-1:0] e_rt;
-  wire [PRIM_ID_W-1:0] e_prim;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the test takes the depth and stencil fields only
   wire [SR_USED_W-1:0] e_state;
-  wire [BLEND_CONST_W-1:0] e_blend_const;
-  wire e_late;
-  wire [LANES-1:0] e_quad_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LANES-1:0] e_lane_go;
+  wire [LANES-1:0] e_lane_late;
+  wire [LANES-1:0] e_lane_test;
+  wire [LANES-1:0] e_lane_bank;
+  wire [LANES*POS_W-1:0] e_lane_pos;
+  wire [LANES*PIXEL_BLOCK_W-1:0] e_lane_block;
+  wire [LANES*ZS_ADDR_W-1:0] e_lane_addr;
   wire [LANES*QUAD_COORD_W-1:0] e_quad_x;
   wire [LANES*QUAD_COORD_W-1:0] e_quad_y;
   wire [LANES*QUAD_COVERAGE_W-1:0] e_coverage;
   wire [LANES*QUAD_DEPTHS_W-1:0] e_depth;
   wire [LANES*QUAD_BARY_W-1:0] e_bary;
+  reg [RAMS-1:0] r_ram_use;
 
-  chd_skid #(
-      .WIDTH(RAST_W)
-  ) u_rast_skid (
+  chd_zs_early #(
+      .TILE_SIZE(TILE_SIZE),
+      .PASS_PRIMS(PASS_PRIMS),
+      .SAMPLES(SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) u_early (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(rast_valid),
-      .in_ready(rast_ready),
-      .in_data({
-        rast_kind,
-        rast_set,
-        rast_tile_x,
-        rast_tile_y,
-        rast_pass,
-        rast_first,
-        rast_last,
-        rast_buffer,
-        rast_final_tile,
-        rast_rt,
-        rast_prim,
-        rast_state,
-        rast_blend_const,
-        rast_late,
-        rast_quad_valid,
-        rast_quad_x,
-        rast_quad_y,
-        rast_coverage,
-        rast_depth,
-        rast_bary
-      }),
-      .out_valid(s_valid),
-      .out_ready(s_ready),
-      .out_data(s_data)
+      .fe_abort(fe_abort),
+      .rast_valid(rast_valid),
+      .rast_ready(rast_ready),
+      .rast_kind(rast_kind),
+      .rast_set(rast_set),
+      .rast_tile_x(rast_tile_x),
+      .rast_tile_y(rast_tile_y),
+      .rast_pass(rast_pass),
+      .rast_first(rast_first),
+      .rast_last(rast_last),
+      .rast_buffer(rast_buffer),
+      .rast_final_tile(rast_final_tile),
+      .rast_rt(rast_rt),
+      .rast_quad_valid(rast_quad_valid),
+      .rast_quad_x(rast_quad_x),
+      .rast_quad_y(rast_quad_y),
+      .rast_coverage(rast_coverage),
+      .rast_depth(rast_depth),
+      .rast_bary(rast_bary),
+      .rast_prim(rast_prim),
+      .rast_state(rast_state),
+      .rast_blend_const(rast_blend_const),
+      .rast_late(rast_late),
+      .lookup_load(lookup_load),
+      .lookup_pos(lookup_pos),
+      .lane_count(e_lane_count),
+      .retire_claim(r_ram_use),
+      .wb_read_claim(wb_read_claim),
+      .room(early_room),
+      .go(e_go),
+      .header(e_header),
+      .set(e_set),
+      .state(e_state),
+      .lane_go(e_lane_go),
+      .lane_late(e_lane_late),
+      .lane_test(e_lane_test),
+      .lane_bank(e_lane_bank),
+      .lane_pos(e_lane_pos),
+      .lane_block(e_lane_block),
+      .lane_addr(e_lane_addr),
+      .lane_x(e_quad_x),
+      .lane_y(e_quad_y),
+      .coverage(e_coverage),
+      .depth(e_depth),
+      .bary(e_bary),
+      .zs_tile_valid(zs_tile_valid),
+      .zs_tile_kind(zs_tile_kind),
+      .zs_tile_set(zs_tile_set),
+      .zs_tile_x(zs_tile_x),
+      .zs_tile_y(zs_tile_y),
+      .zs_tile_pass(zs_tile_pass),
+      .zs_tile_first(zs_tile_first),
+      .zs_tile_last(zs_tile_last),
+      .zs_tile_buffer(zs_tile_buffer),
+      .zs_tile_final(zs_tile_final),
+      .zs_tile_rt(zs_tile_rt),
+      .busy(early_busy),
+      .progress(early_progress)
   );
 
-  // the late counts are read as a beat enters stage e and kept current while
-  // it waits there, which keeps the count table out of the e_fire path
-  wire e_fire;
-  wire s_take = s_valid & s_ready;
-  wire [LANES*POS_W-1:0] s_lane_pos;
-
-  assign s_ready = ~e_valid | e_fire;
-
-  generate
-    for (l = 0; l < LANES; l = l + 1) begin : g_lookup
-      assign s_lane_pos[l*POS_W+:POS_W] = position(
-          s_data[RAST_W-3],
-          s_data[QUAD_X_LSB+l*QUAD_COORD_W+:QUAD_COORD_W],
-          s_data[QUAD_Y_LSB+l*QUAD_COORD_W+:QUAD_COORD_W]
-      );
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      e_valid <= 1'b0;
-    end else if (s_ready) begin
-      e_valid <= s_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s_take) begin
-      e_data <= s_data;
-    end
-  end
-
-  assign {
-        e_kind,
-        e_set,
-        e_tile_x,
-        e_tile_y,
-        e_pass,
-        e_first,
-        e_last,
-        e_buffer,
-        e_final_tile,
-        e_rt,
-        e_prim,
-        e_state,
-        e_blend_const,
-        e_late,
-        e_quad_valid,
-        e_quad_x,
-        e_quad_y,
-        e_coverage,
-        e_depth,
-        e_bary
-      } = e_data;
-
-  wire e_quads = (e_kind == TTOK_PRIM);
-  wire e_needs_test = e_state[SR_DEPTH_TEST_EN] | e_state[SR_STENCIL_EN];
-
-  // early stage 0: late decision and ram claim
-  wire [LANES-1:0] e_lane_quad;
-  wire [LANES-1:0] e_lane_late;
-  wire [LANES-1:0] e_lane_full;
-  wire [LANES-1:0] e_lane_test;
-  wire [LANES-1:0] e_lane_bank;
-  wire [LANES*POS_W-1:0] e_lane_pos;
-  wire [LANES*PIXEL_BLOCK_W-1:0] e_lane_block;
-
-  // retire stage 0
+  // retire stage 0; lane l holds quad column parity l when there are two
   wire [LANES-1:0] r_fire;
   wire [LANES-1:0] r_lane_test;
   wire [LANES-1:0] r_lane_bank;
+  wire [LANES-1:0] r_lane_hold;
   wire [LANES*POS_W-1:0] r_lane_pos;
   wire [LANES*QUAD_COVERAGE_W-1:0] r_lane_coverage;
   wire [LANES*QUAD_DEPTHS_W-1:0] r_lane_depth;
 
   generate
-    for (l = 0; l < LANES; l = l + 1) begin : g_stage0
-      wire [QUAD_COORD_W-1:0] quad_x = e_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W];
-      wire [QUAD_COORD_W-1:0] quad_y = e_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W];
-      wire [POS_W-1:0] pos = position(e_set, quad_x, quad_y);
-      wire [LATE_COUNT_W-1:0] count = e_lane_count[l*LATE_COUNT_W+:LATE_COUNT_W];
-
-      assign e_lane_quad[l] = e_valid & e_quads & e_quad_valid[l];
-      assign e_lane_late[l] = e_late | (count != 0);
-      assign e_lane_full[l] = e_lane_quad[l] & e_lane_late[l] & (count == LATE_COUNT_MAX);
-      assign e_lane_test[l] = e_lane_quad[l] & ~e_lane_late[l] & e_needs_test;
-      assign e_lane_bank[l] = quad_x[0];
-      assign e_lane_pos[l*POS_W+:POS_W] = pos;
-      assign e_lane_block[l*PIXEL_BLOCK_W+:PIXEL_BLOCK_W] = block_of(quad_x, quad_y);
+    for (l = 0; l < LANES; l = l + 1) begin : g_retire
+      localparam [0:0] BANK = l[0];
 
       wire [QUAD_COORD_W-1:0] ret_x = ord_ret_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W];
       wire [QUAD_COORD_W-1:0] ret_y = ord_ret_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W];
@@ -466,6 +401,7 @@ module chd_zs (
       wire ret_late = ord_ret_late[l];
       wire [QUAD_COVERAGE_W-1:0] ret_coverage = ord_ret_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W];
       wire [QUAD_PIXELS-1:0] kill = ord_ret_kill[l*QUAD_PIXELS+:QUAD_PIXELS];
+      wire ret_test = ret_late & (ret_state[SR_DEPTH_TEST_EN] | ret_state[SR_STENCIL_EN]);
       reg [QUAD_COVERAGE_W-1:0] kill_mask;
       reg [QUAD_DEPTHS_W-1:0] shader_depth;
       integer p;
@@ -484,124 +420,74 @@ module chd_zs (
       assign r_lane_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W] =
           (ret_late & ret_state[SR_SHADER_DEPTH]) ?
           shader_depth : ord_ret_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W];
-      assign r_lane_test[l] = r_fire[l] & ret_late &
-          (ret_state[SR_DEPTH_TEST_EN] | ret_state[SR_STENCIL_EN]);
-      assign r_lane_bank[l] = ret_x[0];
-      assign r_lane_pos[l*POS_W+:POS_W] = position(ord_ret_set[l], ret_x, ret_y);
+      assign r_lane_test[l] = r_fire[l] & ret_test;
+      assign r_lane_bank[l] = (LANES > 1) ? BANK : ret_x[0];
+      assign r_lane_hold[l] = ret_test & wb_read_claim[{ord_ret_set[l], r_lane_bank[l]}];
+      assign r_lane_pos[l*POS_W+:POS_W] = {ord_ret_set[l], ret_y, ret_x};
     end
   endgenerate
 
-  // ram claims: retire first, then the early beat as a whole, then wb
-  reg [RAMS-1:0] r_ram_use;
-  reg [RAMS-1:0] e_ram_need;
   always @(*) begin
-    r_ram_use  = {RAMS{1'b0}};
-    e_ram_need = {RAMS{1'b0}};
+    r_ram_use = {RAMS{1'b0}};
     for (k = 0; k < LANES; k = k + 1) begin
       if (r_lane_test[k]) r_ram_use[{ord_ret_set[k], r_lane_bank[k]}] = 1'b1;
-      if (e_lane_test[k]) e_ram_need[{e_set, e_lane_bank[k]}] = 1'b1;
     end
   end
 
-  wire early_room;
-  wire e_conflict = |(r_ram_use & e_ram_need);
-  assign e_fire = e_valid & (fe_abort | (early_room & ~e_conflict & ~|e_lane_full));
-  wire e_go = e_fire & ~fe_abort;
-  wire [LANES-1:0] e_lane_go = e_lane_quad & {LANES{e_go}};
-
-  // tile tokens for wb
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zs_tile_valid <= 1'b0;
-    end else begin
-      zs_tile_valid <= e_fire & ~e_quads;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (e_fire && !e_quads) begin
-      zs_tile_kind <= e_kind;
-      zs_tile_set <= e_set;
-      zs_tile_x <= e_tile_x;
-      zs_tile_y <= e_tile_y;
-      zs_tile_pass <= e_pass;
-      zs_tile_first <= e_first;
-      zs_tile_last <= e_last;
-      zs_tile_buffer <= e_buffer;
-      zs_tile_final <= e_final_tile;
-      zs_tile_rt <= e_rt;
-    end
-  end
-
-  // test pipelines: early lanes first, then retire lanes
+  // test pipes: early lanes first, then retire lanes, whose payload goes
+  // straight to the blend queues
   wire [PIPES-1:0] p_in_valid;
   wire [PIPES-1:0] p_in_test;
   wire [PIPES-1:0] p_in_set;
   wire [PIPES-1:0] p_in_bank;
   wire [PIPES*ZS_ADDR_W-1:0] p_in_addr;
-  wire [PIPES*POS_W-1:0] p_in_pos;
-  wire [PIPES*QUAD_COVERAGE_W-1:0] p_in_coverage;
-  wire [PIPES*QUAD_DEPTHS_W-1:0] p_in_depth;
-  wire [PIPES*ZS_STATE_W-1:0] p_in_state;
+  wire [PIPES-1:0] p_s1_test;
   wire [PIPES-1:0] p_s1_set;
   wire [PIPES-1:0] p_s1_bank;
+  wire [PIPES-1:0] p_s1_write;
+  wire [PIPES*ZS_QUAD_W-1:0] p_s1_data;
+  wire [PIPES*QUAD_SAMPLES-1:0] p_s1_mask;
   wire [PIPES-1:0] p_out_valid;
   wire [PIPES*QUAD_COVERAGE_W-1:0] p_out_coverage;
   /* verilator lint_off UNUSEDSIGNAL */
   // retire lanes leave their depths behind
   wire [PIPES*QUAD_DEPTHS_W-1:0] p_out_depth;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [PIPES-1:0] p_wr_valid;
-  wire [PIPES-1:0] p_wr_set;
-  wire [PIPES-1:0] p_wr_bank;
-  wire [PIPES*ZS_ADDR_W-1:0] p_wr_addr;
-  wire [PIPES*ZS_QUAD_W-1:0] p_wr_data;
-  wire [PIPES*QUAD_SAMPLES-1:0] p_wr_mask;
-  wire [PIPES-1:0] p_old_valid;
-  wire [PIPES-1:0] p_old_set;
-  wire [PIPES-1:0] p_old_bank;
-  wire [PIPES*ZS_ADDR_W-1:0] p_old_addr;
-  wire [PIPES*ZS_QUAD_W-1:0] p_old_data;
-  wire [PIPES*QUAD_SAMPLES-1:0] p_old_mask;
-  wire [RAMS*ZS_QUAD_W-1:0] ram_rd_data;
-
-  // writes not yet visible to a stage 1 read, older first
-  wire [FWD_SOURCES-1:0] fwd_valid = {p_wr_valid, p_old_valid};
-  wire [FWD_SOURCES-1:0] fwd_set = {p_wr_set, p_old_set};
-  wire [FWD_SOURCES-1:0] fwd_bank = {p_wr_bank, p_old_bank};
-  wire [FWD_SOURCES*ZS_ADDR_W-1:0] fwd_addr = {p_wr_addr, p_old_addr};
-  wire [FWD_SOURCES*ZS_QUAD_W-1:0] fwd_data = {p_wr_data, p_old_data};
-  wire [FWD_SOURCES*QUAD_SAMPLES-1:0] fwd_mask = {p_wr_mask, p_old_mask};
-
+  wire [RAMS*ZS_QUAD_W-1:0] ram_view;
   wire [LANES*EARLY_PAYLOAD_W-1:0] e_out_payload;
-  wire [LANES*RETIRE_PAYLOAD_W-1:0] r_out_payload;
+  wire [LANES*RETIRE_PAYLOAD_W-1:0] r_payload;
 
   generate
     for (l = 0; l < PIPES; l = l + 1) begin : g_pipe
       localparam RETIRE = (l >= LANES);
       localparam LANE = RETIRE ? l - LANES : l;
-      localparam PAYLOAD_W = RETIRE ? RETIRE_PAYLOAD_W : EARLY_PAYLOAD_W;
+      localparam PAYLOAD_W = RETIRE ? 1 : EARLY_PAYLOAD_W;
+      localparam [0:0] BANK = LANE[0];
 
-      wire [QUAD_COORD_W-1:0] quad_x;
-      wire [QUAD_COORD_W-1:0] quad_y;
+      wire [QUAD_COVERAGE_W-1:0] coverage;
+      wire [QUAD_DEPTHS_W-1:0] depth;
+      wire [ZS_STATE_W-1:0] state;
       wire [PAYLOAD_W-1:0] payload;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // retiring quads keep their payload in the blend queue instead
       wire [PAYLOAD_W-1:0] out_payload;
-      wire [POS_W-1:0] pos = p_in_pos[l*POS_W+:POS_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire s1_bank;
 
       if (RETIRE) begin : g_retire
-        assign quad_x = ord_ret_quad_x[LANE*QUAD_COORD_W+:QUAD_COORD_W];
-        assign quad_y = ord_ret_quad_y[LANE*QUAD_COORD_W+:QUAD_COORD_W];
+        wire [QUAD_COORD_W-1:0] quad_x = ord_ret_quad_x[LANE*QUAD_COORD_W+:QUAD_COORD_W];
+        wire [QUAD_COORD_W-1:0] quad_y = ord_ret_quad_y[LANE*QUAD_COORD_W+:QUAD_COORD_W];
+
         assign p_in_valid[l] = r_fire[LANE];
         assign p_in_test[l] = r_lane_test[LANE];
         assign p_in_set[l] = ord_ret_set[LANE];
         assign p_in_bank[l] = r_lane_bank[LANE];
-        assign p_in_pos[l*POS_W+:POS_W] = r_lane_pos[LANE*POS_W+:POS_W];
-        assign p_in_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W] =
-            r_lane_coverage[LANE*QUAD_COVERAGE_W+:QUAD_COVERAGE_W];
-        assign p_in_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W] =
-            r_lane_depth[LANE*QUAD_DEPTHS_W+:QUAD_DEPTHS_W];
-        assign p_in_state[l*ZS_STATE_W+:ZS_STATE_W] = ord_ret_state[LANE*SR_USED_W+:ZS_STATE_W];
-        assign payload = {
+        assign p_in_addr[l*ZS_ADDR_W+:ZS_ADDR_W] = {quad_y, quad_x[QUAD_COORD_W-1:1]};
+        assign coverage = r_lane_coverage[LANE*QUAD_COVERAGE_W+:QUAD_COVERAGE_W];
+        assign depth = r_lane_depth[LANE*QUAD_DEPTHS_W+:QUAD_DEPTHS_W];
+        assign state = ord_ret_state[LANE*SR_USED_W+:ZS_STATE_W];
+        assign payload = 1'b0;
+        assign r_payload[LANE*RETIRE_PAYLOAD_W+:RETIRE_PAYLOAD_W] = {
           ord_ret_set[LANE],
           quad_x,
           quad_y,
@@ -609,33 +495,33 @@ module chd_zs (
           ord_ret_state[LANE*SR_USED_W+:SR_USED_W],
           ord_ret_blend_const[LANE*BLEND_CONST_W+:BLEND_CONST_W]
         };
-        assign r_out_payload[LANE*RETIRE_PAYLOAD_W+:RETIRE_PAYLOAD_W] = out_payload;
       end else begin : g_early
-        assign quad_x = e_quad_x[LANE*QUAD_COORD_W+:QUAD_COORD_W];
-        assign quad_y = e_quad_y[LANE*QUAD_COORD_W+:QUAD_COORD_W];
         assign p_in_valid[l] = e_lane_go[LANE];
         assign p_in_test[l] = e_lane_test[LANE];
         assign p_in_set[l] = e_set;
         assign p_in_bank[l] = e_lane_bank[LANE];
-        assign p_in_pos[l*POS_W+:POS_W] = e_lane_pos[LANE*POS_W+:POS_W];
-        assign p_in_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W] =
-            e_coverage[LANE*QUAD_COVERAGE_W+:QUAD_COVERAGE_W];
-        assign p_in_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W] =
-            e_depth[LANE*QUAD_DEPTHS_W+:QUAD_DEPTHS_W];
-        assign p_in_state[l*ZS_STATE_W+:ZS_STATE_W] = e_state[ZS_STATE_W-1:0];
-        assign payload = {e_lane_late[LANE], quad_x, quad_y, e_bary[LANE*QUAD_BARY_W+:QUAD_BARY_W]};
+        assign p_in_addr[l*ZS_ADDR_W+:ZS_ADDR_W] = e_lane_addr[LANE*ZS_ADDR_W+:ZS_ADDR_W];
+        assign coverage = e_coverage[LANE*QUAD_COVERAGE_W+:QUAD_COVERAGE_W];
+        assign depth = e_depth[LANE*QUAD_DEPTHS_W+:QUAD_DEPTHS_W];
+        assign state = e_state[ZS_STATE_W-1:0];
+        assign payload = {
+          e_lane_late[LANE],
+          e_quad_x[LANE*QUAD_COORD_W+:QUAD_COORD_W],
+          e_quad_y[LANE*QUAD_COORD_W+:QUAD_COORD_W],
+          e_bary[LANE*QUAD_BARY_W+:QUAD_BARY_W]
+        };
         assign e_out_payload[LANE*EARLY_PAYLOAD_W+:EARLY_PAYLOAD_W] = out_payload;
       end
 
-      assign p_in_addr[l*ZS_ADDR_W+:ZS_ADDR_W] = ram_addr(quad_x, quad_y);
+      // the bank of a pipe is fixed when there are two lanes
+      assign p_s1_bank[l] = (LANES > 1) ? BANK : s1_bank;
 
       chd_zs_lane #(
           .TILE_SIZE(TILE_SIZE),
           .PASS_PRIMS(PASS_PRIMS),
           .SAMPLES(SAMPLES),
           .QUADS_PER_CLOCK(QUADS_PER_CLOCK),
-          .PAYLOAD_W(PAYLOAD_W),
-          .FWD_SOURCES(FWD_SOURCES)
+          .PAYLOAD_W(PAYLOAD_W)
       ) u_lane (
           .clk(clk),
           .rst_n(rst_n),
@@ -643,46 +529,29 @@ module chd_zs (
           .in_test(p_in_test[l]),
           .in_set(p_in_set[l]),
           .in_bank(p_in_bank[l]),
-          .in_addr(p_in_addr[l*ZS_ADDR_W+:ZS_ADDR_W]),
-          .in_coverage(p_in_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W]),
-          .in_depth(p_in_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W]),
-          .in_state(p_in_state[l*ZS_STATE_W+:ZS_STATE_W]),
-          .in_clear(clear_flag[pos]),
-          .in_clear_value(block_clear_value[{p_in_set[l], block_of(
-              quad_x, quad_y
-          )}*ZS_SAMPLE_W+:ZS_SAMPLE_W]),
+          .in_coverage(coverage),
+          .in_depth(depth),
+          .in_state(state),
           .in_payload(payload),
+          .s1_test(p_s1_test[l]),
           .s1_set(p_s1_set[l]),
-          .s1_bank(p_s1_bank[l]),
-          .ram_rd_data(ram_rd_data[{p_s1_set[l], p_s1_bank[l]}*ZS_QUAD_W+:ZS_QUAD_W]),
-          .fwd_valid(fwd_valid),
-          .fwd_set(fwd_set),
-          .fwd_bank(fwd_bank),
-          .fwd_addr(fwd_addr),
-          .fwd_data(fwd_data),
-          .fwd_mask(fwd_mask),
+          .s1_bank(s1_bank),
+          .stored(ram_view[{p_s1_set[l], p_s1_bank[l]}*ZS_QUAD_W+:ZS_QUAD_W]),
+          .s1_write(p_s1_write[l]),
+          .s1_write_data(p_s1_data[l*ZS_QUAD_W+:ZS_QUAD_W]),
+          .s1_write_mask(p_s1_mask[l*QUAD_SAMPLES+:QUAD_SAMPLES]),
           .out_valid(p_out_valid[l]),
           .out_coverage(p_out_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W]),
           .out_depth(p_out_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W]),
-          .out_payload(out_payload),
-          .wr_valid(p_wr_valid[l]),
-          .wr_set(p_wr_set[l]),
-          .wr_bank(p_wr_bank[l]),
-          .wr_addr(p_wr_addr[l*ZS_ADDR_W+:ZS_ADDR_W]),
-          .wr_data(p_wr_data[l*ZS_QUAD_W+:ZS_QUAD_W]),
-          .wr_mask(p_wr_mask[l*QUAD_SAMPLES+:QUAD_SAMPLES]),
-          .old_valid(p_old_valid[l]),
-          .old_set(p_old_set[l]),
-          .old_bank(p_old_bank[l]),
-          .old_addr(p_old_addr[l*ZS_ADDR_W+:ZS_ADDR_W]),
-          .old_data(p_old_data[l*ZS_QUAD_W+:ZS_QUAD_W]),
-          .old_mask(p_old_mask[l*QUAD_SAMPLES+:QUAD_SAMPLES])
+          .out_payload(out_payload)
       );
     end
   endgenerate
 
   // tile buffers and the wb port
   wire wb_idle;
+  wire [RAMS-1:0] write_test;
+  wire [RAMS*ZS_ADDR_W-1:0] write_addr;
 
   chd_zs_tiles #(
       .TILE_SIZE(TILE_SIZE),
@@ -697,13 +566,16 @@ module chd_zs (
       .p_in_set(p_in_set),
       .p_in_bank(p_in_bank),
       .p_in_addr(p_in_addr),
-      .p_wr_valid(p_wr_valid),
-      .p_wr_set(p_wr_set),
-      .p_wr_bank(p_wr_bank),
-      .p_wr_addr(p_wr_addr),
-      .p_wr_data(p_wr_data),
-      .p_wr_mask(p_wr_mask),
-      .ram_rd_data(ram_rd_data),
+      .p_s1_test(p_s1_test),
+      .p_s1_set(p_s1_set),
+      .p_s1_bank(p_s1_bank),
+      .p_s1_write(p_s1_write),
+      .p_s1_data(p_s1_data),
+      .p_s1_mask(p_s1_mask),
+      .ram_view(ram_view),
+      .wb_read_claim(wb_read_claim),
+      .write_test(write_test),
+      .write_addr(write_addr),
       .clear_flag(clear_flag),
       .block_clear_value(block_clear_value),
       .wb_zs_rd_valid(wb_zs_rd_valid),
@@ -720,6 +592,7 @@ module chd_zs (
       .wb_zs_wr_quad_y(wb_zs_wr_quad_y),
       .wb_zs_wr_data(wb_zs_wr_data),
       .wb_zs_wr_mask(wb_zs_wr_mask),
+      .zs_wb_wr_done(zs_wb_wr_done),
       .wb_idle(wb_idle)
   );
 
@@ -735,8 +608,8 @@ module chd_zs (
   ) u_positions (
       .clk(clk),
       .rst_n(rst_n),
-      .lookup_load(s_take),
-      .lookup_pos(s_lane_pos),
+      .lookup_load(lookup_load),
+      .lookup_pos(lookup_pos),
       .early_pos(e_lane_pos),
       .early_count(e_lane_count),
       .late_inc(e_late_inc),
@@ -746,10 +619,8 @@ module chd_zs (
       .drop_set(ord_drop_set),
       .drop_quad_x(ord_drop_quad_x),
       .drop_quad_y(ord_drop_quad_y),
-      .wr_valid(p_wr_valid),
-      .wr_set(p_wr_set),
-      .wr_bank(p_wr_bank),
-      .wr_addr(p_wr_addr),
+      .wr_valid(write_test),
+      .wr_addr(write_addr),
       .clear_valid(wb_zs_clear_valid),
       .clear_set(wb_zs_clear_set),
       .clear_block(wb_zs_clear_block),
@@ -818,9 +689,7 @@ module chd_zs (
       .clk(clk),
       .rst_n(rst_n),
       .in_go(e_go),
-      .in_header({
-        e_kind, e_set, e_tile_x, e_tile_y, e_pass, e_first, e_last, e_prim, e_state, e_blend_const
-      }),
+      .in_header(e_header),
       .room(early_room),
       .lane_valid(p_out_valid[LANES-1:0]),
       .lane_coverage(p_out_coverage[LANES*QUAD_COVERAGE_W-1:0]),
@@ -862,10 +731,11 @@ module chd_zs (
       .rst_n(rst_n),
       .ord_ret_valid(ord_ret_valid),
       .zs_ret_ready(zs_ret_ready),
+      .retire_hold(r_lane_hold),
       .retire_fire(r_fire),
+      .retire_payload(r_payload),
       .in_valid(p_out_valid[PIPES-1:LANES]),
       .in_coverage(p_out_coverage[PIPES*QUAD_COVERAGE_W-1:LANES*QUAD_COVERAGE_W]),
-      .in_payload(r_out_payload),
       .zs_blend_valid(zs_blend_valid),
       .blend_ready(blend_ready),
       .zs_blend_set(zs_blend_set),
@@ -881,13 +751,13 @@ module chd_zs (
   );
 
   // quiet and progress
-  assign zs_quiet = ~s_valid & ~e_valid & ~order_busy & ~blend_busy & wb_idle;
+  assign zs_quiet = ~early_busy & ~order_busy & ~blend_busy & wb_idle;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       zs_progress <= 1'b0;
     end else begin
-      zs_progress <= e_fire | (|r_fire) | (|blend_pop);
+      zs_progress <= early_progress | (|r_fire) | (|blend_pop);
     end
   end
 

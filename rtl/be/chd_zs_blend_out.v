@@ -3,10 +3,11 @@ module chd_zs_blend_out (
     rst_n,
     ord_ret_valid,
     zs_ret_ready,
+    retire_hold,
     retire_fire,
+    retire_payload,
     in_valid,
     in_coverage,
-    in_payload,
     zs_blend_valid,
     blend_ready,
     zs_blend_set,
@@ -36,21 +37,21 @@ module chd_zs_blend_out (
   localparam LEVEL_W = $clog2(QUEUE_DEPTH) + 1;
   localparam [LEVEL_W-1:0] QUEUE_ROOM = QUEUE_DEPTH;
   localparam RETIRE_PAYLOAD_W = 1 + 2 * QUAD_COORD_W + QUAD_COLOR_W + SR_USED_W + BLEND_CONST_W;
-  localparam BLEND_W = 1 + 2 * QUAD_COORD_W + QUAD_COVERAGE_W + QUAD_COLOR_W + SR_USED_W +
-      BLEND_CONST_W;
 
   input wire clk;
   input wire rst_n;
 
-  // retire handshake, with room reserved for every quad in the test pipes
+  // retire handshake, with room reserved for every quad in the test pipes,
+  // held while a copy read takes the quad's buffer
   input wire [LANES-1:0] ord_ret_valid;
   output wire [LANES-1:0] zs_ret_ready;
+  input wire [LANES-1:0] retire_hold;
   output wire [LANES-1:0] retire_fire;
+  input wire [LANES*RETIRE_PAYLOAD_W-1:0] retire_payload;
 
   // retire lanes leaving the test pipes
   input wire [LANES-1:0] in_valid;
   input wire [LANES*QUAD_COVERAGE_W-1:0] in_coverage;
-  input wire [LANES*RETIRE_PAYLOAD_W-1:0] in_payload;
 
   // retired quads to blend
   output wire [LANES-1:0] zs_blend_valid;
@@ -69,9 +70,11 @@ module chd_zs_blend_out (
 
   reg  [LANES-1:0] r_s1_valid;
   reg  [LANES-1:0] r_s2_valid;
+  wire [LANES-1:0] payload_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // room was reserved at the retire input
-  wire [LANES-1:0] blend_push_ready;
+  wire [LANES-1:0] payload_push_ready;
+  wire [LANES-1:0] coverage_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
@@ -84,41 +87,56 @@ module chd_zs_blend_out (
     end
   end
 
+  // The payload waits in its queue from the retire, beside the test pipes,
+  // and leaves with the coverage that the test gives two clocks later.
   genvar l;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_blend
       wire [LEVEL_W-1:0] level;
-      wire [RETIRE_PAYLOAD_W-1:0] payload = in_payload[l*RETIRE_PAYLOAD_W+:RETIRE_PAYLOAD_W];
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [LEVEL_W-1:0] coverage_level;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-      assign zs_ret_ready[l] = (level + r_s1_valid[l] + r_s2_valid[l]) < QUEUE_ROOM;
+      assign zs_ret_ready[l] = (level < QUEUE_ROOM) & ~retire_hold[l];
       assign retire_fire[l]  = ord_ret_valid[l] & zs_ret_ready[l];
 
       chd_fifo #(
-          .WIDTH(BLEND_W),
+          .WIDTH(RETIRE_PAYLOAD_W),
           .DEPTH(QUEUE_DEPTH)
-      ) u_blend_queue (
+      ) u_payload_queue (
           .clk(clk),
           .rst_n(rst_n),
           .flush(1'b0),
-          .push_valid(in_valid[l]),
-          .push_ready(blend_push_ready[l]),
-          .push_data({
-            payload[RETIRE_PAYLOAD_W-1-:1+2*QUAD_COORD_W],
-            in_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W],
-            payload[QUAD_COLOR_W+SR_USED_W+BLEND_CONST_W-1:0]
-          }),
-          .pop_valid(zs_blend_valid[l]),
-          .pop_ready(blend_ready[l]),
+          .push_valid(retire_fire[l]),
+          .push_ready(payload_push_ready[l]),
+          .push_data(retire_payload[l*RETIRE_PAYLOAD_W+:RETIRE_PAYLOAD_W]),
+          .pop_valid(payload_valid[l]),
+          .pop_ready(blend_pop[l]),
           .pop_data({
             zs_blend_set[l],
             zs_blend_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W],
             zs_blend_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W],
-            zs_blend_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W],
             zs_blend_color[l*QUAD_COLOR_W+:QUAD_COLOR_W],
             zs_blend_state[l*SR_USED_W+:SR_USED_W],
             zs_blend_blend_const[l*BLEND_CONST_W+:BLEND_CONST_W]
           }),
           .level(level)
+      );
+
+      chd_fifo #(
+          .WIDTH(QUAD_COVERAGE_W),
+          .DEPTH(QUEUE_DEPTH)
+      ) u_coverage_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .flush(1'b0),
+          .push_valid(in_valid[l]),
+          .push_ready(coverage_push_ready[l]),
+          .push_data(in_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W]),
+          .pop_valid(zs_blend_valid[l]),
+          .pop_ready(blend_pop[l]),
+          .pop_data(zs_blend_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W]),
+          .level(coverage_level)
       );
 
       assign blend_pop[l] = zs_blend_valid[l] & blend_ready[l];
@@ -129,6 +147,6 @@ module chd_zs_blend_out (
     end
   endgenerate
 
-  assign busy = (|r_s1_valid) | (|r_s2_valid) | (|zs_blend_valid);
+  assign busy = (|r_s1_valid) | (|r_s2_valid) | (|payload_valid);
 
 endmodule

@@ -5,38 +5,21 @@ module chd_zs_lane (
     in_test,
     in_set,
     in_bank,
-    in_addr,
     in_coverage,
     in_depth,
     in_state,
-    in_clear,
-    in_clear_value,
     in_payload,
+    s1_test,
     s1_set,
     s1_bank,
-    ram_rd_data,
-    fwd_valid,
-    fwd_set,
-    fwd_bank,
-    fwd_addr,
-    fwd_data,
-    fwd_mask,
+    stored,
+    s1_write,
+    s1_write_data,
+    s1_write_mask,
     out_valid,
     out_coverage,
     out_depth,
-    out_payload,
-    wr_valid,
-    wr_set,
-    wr_bank,
-    wr_addr,
-    wr_data,
-    wr_mask,
-    old_valid,
-    old_set,
-    old_bank,
-    old_addr,
-    old_data,
-    old_mask
+    out_payload
 );
 
   parameter TILE_SIZE = 32;
@@ -44,7 +27,6 @@ module chd_zs_lane (
   parameter SAMPLES = 4;
   parameter QUADS_PER_CLOCK = 2;
   parameter PAYLOAD_W = 1;
-  parameter FWD_SOURCES = 1;
 
   /* verilator lint_off UNUSEDPARAM */
   `include "chd_params.vh"
@@ -54,7 +36,6 @@ module chd_zs_lane (
   localparam ZS_SAMPLE_W = DEPTH_W + STENCIL_W;
   localparam ZS_QUAD_W = QUAD_SAMPLES * ZS_SAMPLE_W;
   localparam ZS_STATE_W = SR_DEPTH_PASS_OP_LSB + 3;
-  localparam ZS_ADDR_W = 2 * QUAD_COORD_W - 1;
 
   input wire clk;
   input wire rst_n;
@@ -64,46 +45,26 @@ module chd_zs_lane (
   input wire in_test;
   input wire in_set;
   input wire in_bank;
-  input wire [ZS_ADDR_W-1:0] in_addr;
   input wire [QUAD_COVERAGE_W-1:0] in_coverage;
   input wire [QUAD_DEPTHS_W-1:0] in_depth;
   input wire [ZS_STATE_W-1:0] in_state;
-  input wire in_clear;
-  input wire [ZS_SAMPLE_W-1:0] in_clear_value;
   input wire [PAYLOAD_W-1:0] in_payload;
 
-  // stage 1, read data of the ram named by s1_set and s1_bank
+  // stage 1: the stored quad of the buffer named by s1_set and s1_bank, and
+  // the write that goes back to it
+  output reg s1_test;
   output reg s1_set;
   output reg s1_bank;
-  input wire [ZS_QUAD_W-1:0] ram_rd_data;
+  input wire [ZS_QUAD_W-1:0] stored;
+  output wire s1_write;
+  output wire [ZS_QUAD_W-1:0] s1_write_data;
+  output wire [QUAD_SAMPLES-1:0] s1_write_mask;
 
-  // writes not yet seen by the stage 1 read, older first
-  input wire [FWD_SOURCES-1:0] fwd_valid;
-  input wire [FWD_SOURCES-1:0] fwd_set;
-  input wire [FWD_SOURCES-1:0] fwd_bank;
-  input wire [FWD_SOURCES*ZS_ADDR_W-1:0] fwd_addr;
-  input wire [FWD_SOURCES*ZS_QUAD_W-1:0] fwd_data;
-  input wire [FWD_SOURCES*QUAD_SAMPLES-1:0] fwd_mask;
-
-  // stage 2 result and write
+  // stage 2 result
   output reg out_valid;
   output wire [QUAD_COVERAGE_W-1:0] out_coverage;
   output reg [QUAD_DEPTHS_W-1:0] out_depth;
   output reg [PAYLOAD_W-1:0] out_payload;
-  output reg wr_valid;
-  output reg wr_set;
-  output reg wr_bank;
-  output reg [ZS_ADDR_W-1:0] wr_addr;
-  output reg [ZS_QUAD_W-1:0] wr_data;
-  output reg [QUAD_SAMPLES-1:0] wr_mask;
-
-  // stage 3, the write of the cycle before
-  output reg old_valid;
-  output reg old_set;
-  output reg old_bank;
-  output reg [ZS_ADDR_W-1:0] old_addr;
-  output reg [ZS_QUAD_W-1:0] old_data;
-  output reg [QUAD_SAMPLES-1:0] old_mask;
 
   // coverage bits 4p+s against ram samples
   function automatic [QUAD_SAMPLES-1:0] to_samples;
@@ -151,13 +112,9 @@ module chd_zs_lane (
 
   // stage 1 registers
   reg s1_valid;
-  reg s1_test;
-  reg [ZS_ADDR_W-1:0] s1_addr;
   reg [QUAD_SAMPLES-1:0] s1_coverage;
   reg [QUAD_DEPTHS_W-1:0] s1_depth;
   reg [ZS_STATE_W-1:0] s1_state;
-  reg s1_clear;
-  reg [ZS_SAMPLE_W-1:0] s1_clear_value;
   reg [PAYLOAD_W-1:0] s1_payload;
 
   always @(posedge clk or negedge rst_n) begin
@@ -174,36 +131,14 @@ module chd_zs_lane (
     if (in_valid) begin
       s1_set <= in_set;
       s1_bank <= in_bank;
-      s1_addr <= in_addr;
       s1_coverage <= to_samples(in_coverage);
       s1_depth <= in_depth;
       s1_state <= in_state;
-      s1_clear <= in_clear;
-      s1_clear_value <= in_clear_value;
       s1_payload <= in_payload;
     end
   end
 
-  // stored quad: clear value or ram, then the newer writes on top
-  integer f;
-  integer s;
-  reg [ZS_QUAD_W-1:0] stored;
-
-  always @(*) begin
-    stored = s1_clear ? {QUAD_SAMPLES{s1_clear_value}} : ram_rd_data;
-    for (f = 0; f < FWD_SOURCES; f = f + 1) begin
-      for (s = 0; s < QUAD_SAMPLES; s = s + 1) begin
-        if (fwd_valid[f] && fwd_set[f] == s1_set && fwd_bank[f] == s1_bank &&
-            fwd_addr[f*ZS_ADDR_W+:ZS_ADDR_W] == s1_addr && fwd_mask[f*QUAD_SAMPLES+s]) begin
-          stored[ZS_SAMPLE_W*s+:ZS_SAMPLE_W] = fwd_data[f*ZS_QUAD_W+ZS_SAMPLE_W*s+:ZS_SAMPLE_W];
-        end
-      end
-    end
-  end
-
   wire [QUAD_SAMPLES-1:0] tested_coverage;
-  wire [ZS_QUAD_W-1:0] test_data;
-  wire [QUAD_SAMPLES-1:0] test_mask;
 
   chd_zs_test #(
       .TILE_SIZE(TILE_SIZE),
@@ -216,13 +151,11 @@ module chd_zs_lane (
       .depth(sample_depths(s1_depth)),
       .state(s1_state),
       .coverage_out(tested_coverage),
-      .write_data(test_data),
-      .write_mask(test_mask)
+      .write_data(s1_write_data),
+      .write_mask(s1_write_mask)
   );
 
-  // a write to a cleared quad fills all of it, so its clear flag can go
-  wire s1_write = s1_test & (|test_mask);
-  wire [QUAD_SAMPLES-1:0] s1_mask = s1_clear ? {QUAD_SAMPLES{1'b1}} : test_mask;
+  assign s1_write = s1_test & (|s1_write_mask);
 
   // stage 2
   reg [QUAD_SAMPLES-1:0] s2_coverage;
@@ -230,12 +163,8 @@ module chd_zs_lane (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
-      wr_valid  <= 1'b0;
-      old_valid <= 1'b0;
     end else begin
       out_valid <= s1_valid;
-      wr_valid  <= s1_write;
-      old_valid <= wr_valid;
     end
   end
 
@@ -244,20 +173,6 @@ module chd_zs_lane (
       s2_coverage <= s1_test ? tested_coverage : s1_coverage;
       out_depth   <= s1_depth;
       out_payload <= s1_payload;
-    end
-    if (s1_write) begin
-      wr_set  <= s1_set;
-      wr_bank <= s1_bank;
-      wr_addr <= s1_addr;
-      wr_data <= test_data;
-      wr_mask <= s1_mask;
-    end
-    if (wr_valid) begin
-      old_set  <= wr_set;
-      old_bank <= wr_bank;
-      old_addr <= wr_addr;
-      old_data <= wr_data;
-      old_mask <= wr_mask;
     end
   end
 

@@ -42,10 +42,11 @@ module chd_zs_order_out (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam BLEND_CONST_W = 64;
-  localparam QUEUE_DEPTH = 4;
-  localparam LEVEL_W = $clog2(QUEUE_DEPTH) + 1;
+  localparam QUEUE_DEPTH = 8;
+  localparam QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
+  localparam LEVEL_W = QUEUE_ADDR_W + 1;
   localparam [LEVEL_W-1:0] QUEUE_ROOM = QUEUE_DEPTH;
-  localparam HEADER_W = 2 + 1 + 2 * TILE_COORD_W + 8 + 2 + PRIM_ID_W + SR_USED_W + BLEND_CONST_W;
+  localparam HEADER_W = 2 + 1 + 2 * TILE_COORD_W + 8 + PRIM_ID_W + SR_USED_W + BLEND_CONST_W;
   localparam QUAD_W = 2 * QUAD_COORD_W + QUAD_COVERAGE_W + QUAD_DEPTHS_W + QUAD_BARY_W;
   localparam ORDER_QUAD_W = 1 + 1 + QUAD_W;
   localparam ORDER_W = HEADER_W + LANES * ORDER_QUAD_W;
@@ -97,7 +98,7 @@ module chd_zs_order_out (
   reg e_s2_valid;
   reg [HEADER_W-1:0] e_s1_header;
   reg [HEADER_W-1:0] e_s2_header;
-  wire [LEVEL_W-1:0] early_level;
+  reg [LEVEL_W-1:0] early_level;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,34 +149,49 @@ module chd_zs_order_out (
     end
   endgenerate
 
+  // the early queue ram is read one clock ahead of the pop, so its output is the head
   wire early_push = e_s2_valid & ((e_s2_kind != TTOK_PRIM) | (|keep));
-  /* verilator lint_off UNUSEDSIGNAL */
-  // room was reserved when the beat entered, so the push never waits
-  wire early_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire early_pop = zs_ord_valid & zs_ord_ready;
+  reg [QUEUE_ADDR_W-1:0] write_ptr;
+  reg [QUEUE_ADDR_W-1:0] read_ptr;
+  reg head_valid;
+  wire [QUEUE_ADDR_W-1:0] head_ptr = read_ptr + early_pop;
+  wire [LEVEL_W-1:0] written_level = early_level - early_pop;
+  wire head_read = (written_level != 0);
   wire [ORDER_W-1:0] early_pop_data;
 
-  chd_fifo #(
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr <= {QUEUE_ADDR_W{1'b0}};
+      read_ptr <= {QUEUE_ADDR_W{1'b0}};
+      early_level <= {LEVEL_W{1'b0}};
+      head_valid <= 1'b0;
+    end else begin
+      write_ptr <= write_ptr + early_push;
+      read_ptr <= head_ptr;
+      early_level <= written_level + early_push;
+      head_valid <= head_read;
+    end
+  end
+
+  chd_ram_1r1w #(
       .WIDTH(ORDER_W),
-      .DEPTH(QUEUE_DEPTH)
+      .DEPTH(QUEUE_DEPTH),
+      .LANE_WIDTH(ORDER_W)
   ) u_early_queue (
       .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .push_valid(early_push),
-      .push_ready(early_push_ready),
-      .push_data({e_s2_header, out_quads}),
-      .pop_valid(zs_ord_valid),
-      .pop_ready(zs_ord_ready),
-      .pop_data(early_pop_data),
-      .level(early_level)
+      .wr_en(early_push),
+      .wr_addr(write_ptr),
+      .wr_data({e_s2_header, out_quads}),
+      .wr_mask(1'b1),
+      .rd_en(head_read),
+      .rd_addr(head_ptr),
+      .rd_data(early_pop_data)
   );
 
+  assign zs_ord_valid = head_valid;
+
   // order side fields
-  /* verilator lint_off UNUSEDSIGNAL */
-  // frame flags are for wb, which takes them from zs_tile_*
-  wire [1:0] order_frame;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [LANES*ORDER_QUAD_W-1:0] order_quads;
 
   assign {
@@ -184,7 +200,6 @@ module chd_zs_order_out (
     zs_ord_tile_x,
     zs_ord_tile_y,
     zs_ord_pass,
-    order_frame,
     zs_ord_prim,
     zs_ord_state,
     zs_ord_blend_const,
@@ -205,6 +220,6 @@ module chd_zs_order_out (
     end
   endgenerate
 
-  assign busy = e_s1_valid | e_s2_valid | zs_ord_valid;
+  assign busy = e_s1_valid | e_s2_valid | (early_level != 0);
 
 endmodule

@@ -13,8 +13,6 @@ module chd_zs_positions (
     drop_quad_x,
     drop_quad_y,
     wr_valid,
-    wr_set,
-    wr_bank,
     wr_addr,
     clear_valid,
     clear_set,
@@ -36,8 +34,9 @@ module chd_zs_positions (
   localparam ZS_ADDR_W = 2 * QUAD_COORD_W - 1;
   localparam POS_W = 1 + 2 * QUAD_COORD_W;
   localparam POSITIONS = 2 * TILE_QUADS;
-  localparam PIPES = 2 * LANES;
+  localparam RAMS = 4;
   localparam LATE_COUNT_W = 4;
+  localparam CHANGE_W = $clog2(3 * LANES + 1);
 
   input wire clk;
   input wire rst_n;
@@ -58,11 +57,9 @@ module chd_zs_positions (
   input wire [LANES*QUAD_COORD_W-1:0] drop_quad_x;
   input wire [LANES*QUAD_COORD_W-1:0] drop_quad_y;
 
-  // test writes, which take a position out of the cleared state
-  input wire [PIPES-1:0] wr_valid;
-  input wire [PIPES-1:0] wr_set;
-  input wire [PIPES-1:0] wr_bank;
-  input wire [PIPES*ZS_ADDR_W-1:0] wr_addr;
+  // test writes to each buffer, which take a position out of the cleared state
+  input wire [RAMS-1:0] wr_valid;
+  input wire [RAMS*ZS_ADDR_W-1:0] wr_addr;
 
   // block clears and loads from wb
   input wire clear_valid;
@@ -132,23 +129,29 @@ module chd_zs_positions (
       wire [PIXEL_BLOCK_W:0] set_block = {
         POS[POS_W-1], POS[2*QUAD_COORD_W-1:QUAD_COORD_W+2], POS[QUAD_COORD_W-1:2]
       };
-      reg [LATE_COUNT_W-1:0] next_count;
+      reg [CHANGE_W-1:0] inc_hits;
+      reg [CHANGE_W-1:0] dec_hits;
+      wire [LATE_COUNT_W-1:0] next_count;
       reg written;
       integer m;
 
+      // the hits are counted apart and applied in one add
       always @(*) begin
-        next_count = late_count[r];
+        inc_hits = {CHANGE_W{1'b0}};
+        dec_hits = {CHANGE_W{1'b0}};
         for (m = 0; m < LANES; m = m + 1) begin
-          if (late_inc[m] && early_pos[m*POS_W+:POS_W] == POS) next_count = next_count + 1'b1;
-          if (late_dec[m] && retire_pos[m*POS_W+:POS_W] == POS) next_count = next_count - 1'b1;
-          if (drop_valid[m] && drop_pos[m*POS_W+:POS_W] == POS) next_count = next_count - 1'b1;
+          if (late_inc[m] && early_pos[m*POS_W+:POS_W] == POS) inc_hits = inc_hits + 1'b1;
+          if (late_dec[m] && retire_pos[m*POS_W+:POS_W] == POS) dec_hits = dec_hits + 1'b1;
+          if (drop_valid[m] && drop_pos[m*POS_W+:POS_W] == POS) dec_hits = dec_hits + 1'b1;
         end
         written = 1'b0;
-        for (m = 0; m < PIPES; m = m + 1) begin
-          if (wr_valid[m] && {wr_set[m], wr_addr[m*ZS_ADDR_W+:ZS_ADDR_W], wr_bank[m]} == POS)
-            written = 1'b1;
+        for (m = 0; m < RAMS; m = m + 1) begin
+          if (wr_valid[m] && {m[1], wr_addr[m*ZS_ADDR_W+:ZS_ADDR_W], m[0]} == POS) written = 1'b1;
         end
       end
+
+      assign next_count = late_count[r] + {{(LATE_COUNT_W - CHANGE_W) {1'b0}}, inc_hits} -
+          {{(LATE_COUNT_W - CHANGE_W) {1'b0}}, dec_hits};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
