@@ -43,8 +43,9 @@ module chd_zs_order_out (
 
   localparam BLEND_CONST_W = 64;
   localparam QUEUE_DEPTH = 8;
-  localparam QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
-  localparam LEVEL_W = QUEUE_ADDR_W + 1;
+  localparam QUEUE_WORDS = 2 * QUEUE_DEPTH;
+  localparam QUEUE_ADDR_W = $clog2(QUEUE_WORDS);
+  localparam LEVEL_W = $clog2(QUEUE_DEPTH) + 1;
   localparam [LEVEL_W-1:0] QUEUE_ROOM = QUEUE_DEPTH;
   localparam HEADER_W = 2 + 1 + 2 * TILE_COORD_W + 8 + PRIM_ID_W + SR_USED_W + BLEND_CONST_W;
   localparam QUAD_W = 2 * QUAD_COORD_W + QUAD_COVERAGE_W + QUAD_DEPTHS_W + QUAD_BARY_W;
@@ -149,7 +150,10 @@ module chd_zs_order_out (
     end
   endgenerate
 
-  // the early queue ram is read one clock ahead of the pop, so its output is the head
+  // The early queue ram is read one clock ahead of the pop, so its output is
+  // the head. It is written and read in every clock, which keeps its enables,
+  // each on 33 macros, off the control paths. The word at the write pointer
+  // never holds a queued beat, because the queue holds eight in sixteen words.
   wire early_push = e_s2_valid & ((e_s2_kind != TTOK_PRIM) | (|keep));
   wire early_pop = zs_ord_valid & zs_ord_ready;
   reg [QUEUE_ADDR_W-1:0] write_ptr;
@@ -157,7 +161,6 @@ module chd_zs_order_out (
   reg head_valid;
   wire [QUEUE_ADDR_W-1:0] head_ptr = read_ptr + early_pop;
   wire [LEVEL_W-1:0] written_level = early_level - early_pop;
-  wire head_read = (written_level != 0);
   wire [ORDER_W-1:0] early_pop_data;
 
   always @(posedge clk or negedge rst_n) begin
@@ -170,21 +173,21 @@ module chd_zs_order_out (
       write_ptr <= write_ptr + early_push;
       read_ptr <= head_ptr;
       early_level <= written_level + early_push;
-      head_valid <= head_read;
+      head_valid <= (written_level != 0);
     end
   end
 
   chd_ram_1r1w #(
       .WIDTH(ORDER_W),
-      .DEPTH(QUEUE_DEPTH),
+      .DEPTH(QUEUE_WORDS),
       .LANE_WIDTH(ORDER_W)
   ) u_early_queue (
       .clk(clk),
-      .wr_en(early_push),
+      .wr_en(1'b1),
       .wr_addr(write_ptr),
       .wr_data({e_s2_header, out_quads}),
       .wr_mask(1'b1),
-      .rd_en(head_read),
+      .rd_en(1'b1),
       .rd_addr(head_ptr),
       .rd_data(early_pop_data)
   );
