@@ -335,6 +335,8 @@ module chd_zs_tiles (
         end
       end
 
+      // the write registers load on the owner alone, not on the test result
+      wire next_load = read_pipe | wb_write;
       wire next_en = read_pipe ? pipe_write : wb_write;
       wire [QUAD_SAMPLES-1:0] next_mask =
           read_pipe ? pipe_mask : wr_s0_mask[BANK*QUAD_SAMPLES+:QUAD_SAMPLES];
@@ -350,7 +352,7 @@ module chd_zs_tiles (
       end
 
       always @(posedge clk) begin
-        if (next_en) begin
+        if (next_load) begin
           write_from_test <= read_pipe;
           write_word <= read_pipe ? read_addr : wb_wr_addr;
           write_data <= read_pipe ? pipe_data : wr_s0_data[BANK*ZS_QUAD_W+:ZS_QUAD_W];
@@ -387,7 +389,7 @@ module chd_zs_tiles (
           always @(posedge clk or negedge rst_n) begin
             if (!rst_n) begin
               mask_reset <= (c == 2) ? {QUAD_SAMPLES{1'b0}} : {QUAD_SAMPLES{1'b1}};
-            end else if (next_en) begin
+            end else if (next_load) begin
               mask_reset <= next_mask;
             end
           end
