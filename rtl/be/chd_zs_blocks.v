@@ -76,6 +76,11 @@ module chd_zs_blocks (
 
   reg [BLOCK_COUNT_W-1:0] count[0:SET_BLOCKS-1];
 
+  // The widening compares against a cleared block's new bounds are made once,
+  // beside the per-block ones, so that the clear inputs only steer a select.
+  wire widen_below_clear = widen_min < clear_value[DEPTH_W-1:0];
+  wire widen_above_clear = widen_max > clear_value[DEPTH_W-1:0];
+
   genvar b;
   generate
     for (b = 0; b < SET_BLOCKS; b = b + 1) begin : g_block
@@ -91,6 +96,11 @@ module chd_zs_blocks (
       integer k;
 
       // narrowed only at a clear; a block to be loaded takes the full range
+      wire below_old = widen_min < bound_min[b*DEPTH_W+:DEPTH_W];
+      wire above_old = widen_max > bound_max[b*DEPTH_W+:DEPTH_W];
+      wire below = clear_hit ? ~clear_load & widen_below_clear : below_old;
+      wire above = clear_hit ? ~clear_load & widen_above_clear : above_old;
+
       always @(*) begin
         next_min = bound_min[b*DEPTH_W+:DEPTH_W];
         next_max = bound_max[b*DEPTH_W+:DEPTH_W];
@@ -98,10 +108,8 @@ module chd_zs_blocks (
           next_min = clear_load ? {DEPTH_W{1'b0}} : clear_value[DEPTH_W-1:0];
           next_max = clear_load ? DEPTH_MAX : clear_value[DEPTH_W-1:0];
         end
-        if (widen_hit) begin
-          if (widen_min < next_min) next_min = widen_min;
-          if (widen_max > next_max) next_max = widen_max;
-        end
+        if (widen_hit && below) next_min = widen_min;
+        if (widen_hit && above) next_max = widen_max;
       end
 
       // the hits are counted on few bits and applied in one add, because a
