@@ -451,13 +451,22 @@ The copy path has four stages:
 * a job pipeline computes the block's row addresses, and the tile row's, from
   the tile's surfaces;
 * the reader fetches the block a quad row at a time into four staging
-  registers, color and depth/stencil together, and starts a row in the cycle
+  buffers, color and depth/stencil together, and starts a row in the cycle
   the previous one issues its last reads;
 * the sequencer takes each pixel row of a staged quad row, color before
   depth, through the format and resolve pipeline, which writes one 256-bit
   beat a clock into the store buffer;
 * the drain forms the bursts, reads their beats back and issues them on the
   back-end master with one AXI ID.
+
+The staging buffers are held in eight one-read one-write RAMs of four
+entries, one for the color and one for the depth/stencil of each quad of a
+quad row, so the two quads that arrive in a clock from each tile buffer are
+written to different RAMs. The sequencer reads all eight at the buffer it
+takes next, a clock ahead of its first beat. A buffer is therefore handed to
+the sequencer one clock after its last quad is written, because a read in
+the clock of that write returns the old entry. The clock is lost only while
+the sequencer waits on the copy, so it adds latency but not throughput.
 
 Copy time per block, with the read ports and the store buffer free, is set
 by the larger of the reads (8 clocks) and the beats written (8 for RGB565 and
@@ -528,6 +537,9 @@ Memories
    * - color tile
      - 2 × 32x32 pixels × 4 samples × 64 bits
      - one read, one write, per-sample mask
+   * - wb staging
+     - 4 quad rows, as 4 RAMs of 4 color quads and 4 of 4 depth/stencil quads
+     - one read, one write
    * - wb store buffer
      - 4 KB, 128 beats of 256 bits in 32 chunks of four beats
      - one read, one write, byte mask
@@ -541,7 +553,9 @@ Memories
 Every array is instantiated through the RAM wrappers. On ASAP7 a wrapper maps
 one-port arrays to fakeram7 macros and arrays that need a read and a write in
 one clock to fakeregfile macros, banked by quad position parity so that the
-two quads of a clock never meet in one bank.
+two quads of a clock never meet in one bank. An array of 4,096 bits or
+fewer, such as each of wb's staging RAMs, stays in flip-flops inside its
+wrapper, because a macro would cost more area in halo than it saves.
 
 Flow control and ordering
 -------------------------

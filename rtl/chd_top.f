@@ -83,6 +83,9 @@ be/chd_wb_check.v
 be/chd_wb_load.v
 be/chd_wb_resolve.v
 be/chd_wb_store.v
+be/chd_wb_store_job.v
+be/chd_wb_store_copy.v
+be/chd_wb_store_seq.v
 be/chd_wb_tiles.v
 be/chd_wb_blocks.v
 be/chd_zs.v

@@ -129,6 +129,8 @@ class WbBench : public chd::Component {
   uint32_t window_base = 0, window_limit = 0xFFFFFFFFu;
   double p_valid = 0.9, p_zs_ready = 0.8;
   int max_delay = 60;
+  // zs read latency; with a sweep period it steps through 2 to 13 cycles
+  uint64_t zs_sweep = 0;
   bool abort = false;
   uint64_t abort_at = 0;  // raise fe_abort at this cycle when nonzero
   std::vector<Fault> faults;
@@ -232,7 +234,8 @@ class WbBench : public chd::Component {
       resp_fire_[b] = resp.bits(b, 1);
       rd_fire_[b] = rd_valid.bits(b, 1) && rd_ready.bits(b, 1);
       if (rd_fire_[b]) {
-        rd_req_[b] = {env_.cycle + 2, int(rd_set.bits(b, 1)), int(rd_x.bits(b * coord_w_, coord_w_)),
+        const uint64_t latency = zs_sweep ? 2 + env_.cycle / zs_sweep % 12 : 2;
+        rd_req_[b] = {env_.cycle + latency, int(rd_set.bits(b, 1)), int(rd_x.bits(b * coord_w_, coord_w_)),
                       int(rd_y.bits(b * coord_w_, coord_w_))};
         if ((rd_req_[b].qx & 1) != b) env_.error("zs store read on the wrong bank");
       }
@@ -442,6 +445,8 @@ struct Reference {
   std::vector<std::pair<uint64_t, uint64_t>> ranges;
 };
 
+void done_both_target(int index, Target& rt, chd::Rng& rng);
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -473,6 +478,7 @@ int main(int argc, char** argv) {
   bench.max_delay = int(env.args.num("delay", 60));
   bench.trace_from = uint64_t(env.args.num("trace_from", 0));
   bench.trace_to = uint64_t(env.args.num("trace_to", 0));
+  if (test == "done_both") bench.zs_sweep = uint64_t(env.args.num("sweep", 700));
 
   // frames, passes and tiles
   uint32_t next_base = 0x01000000u;
@@ -497,6 +503,7 @@ int main(int argc, char** argv) {
     rt.format = int(rng.range(0, 2));
     if (env.args.has("format")) rt.format = int(env.args.num("format", 0));
     rt.depth_store = rng.chance(0.5);
+    if (test == "done_both") done_both_target(f, rt, rng);
     const int bpp = 1 << cr::bytes_log2(rt.format);
     rt.color_pitch = uint32_t((rt.width * bpp + 31) / 32 * 32 + 32 * rng.range(0, 2));
     rt.color_base = place(uint64_t(rt.color_pitch) * uint64_t(rt.height)) + 0x40 * uint32_t(rng.range(0, 60));
@@ -990,3 +997,17 @@ int main(int argc, char** argv) {
   if (rc == 0) std::printf("TEST PASSED\n");
   return rc;
 }
+
+namespace {
+
+// two staged blocks finishing in one clock: a block whose depth read returns
+// late, followed by single-row blocks without depth that are read meanwhile.
+// Frames alternate between depth store with a few rows and no depth store
+// with one or two pixel rows, under the zs latency sweep.
+void done_both_target(int index, Target& rt, chd::Rng& rng) {
+  rt.depth_store = (index & 1) == 0;
+  rt.width = int(rng.range(1, 64));
+  rt.height = rt.depth_store ? int(rng.range(1, 40)) : int(rng.range(1, 2));
+}
+
+}  // namespace

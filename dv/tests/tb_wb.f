@@ -19,6 +19,9 @@
 ../../rtl/be/chd_wb_blocks.v
 ../../rtl/be/chd_wb_check.v
 ../../rtl/be/chd_wb_store.v
+../../rtl/be/chd_wb_store_job.v
+../../rtl/be/chd_wb_store_copy.v
+../../rtl/be/chd_wb_store_seq.v
 ../../rtl/be/chd_wb_beat.v
 ../../rtl/be/chd_wb_drain.v
 ../../rtl/be/chd_wb_chunks.v

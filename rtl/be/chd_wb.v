@@ -124,8 +124,6 @@ module chd_wb (
   localparam RAM_ADDR_W = CHUNK_W + 2;
   localparam COLOR_QUAD_W = QUAD_SAMPLES * 64;
   localparam DEPTH_QUAD_W = QUAD_SAMPLES * 32;
-  localparam STAGING = 4;
-  localparam STAGING_W = 2;
 
   input wire clk;
   input wire rst_n;
@@ -516,7 +514,6 @@ module chd_wb (
 
   // copy engine, format and resolve pipeline, store buffer and its drain
   wire beat_valid;
-  wire [STAGING_W-1:0] beat_buffer_index;
   wire beat_row;
   wire beat_depth;
   wire [2:0] beat_index;
@@ -526,8 +523,8 @@ module chd_wb (
   wire [1:0] beat_format;
   wire [RAM_ADDR_W-1:0] beat_ram_addr;
   wire beat_commit;
-  wire [STAGING*4*COLOR_QUAD_W-1:0] staging_color;
-  wire [STAGING*4*DEPTH_QUAD_W-1:0] staging_depth;
+  wire [4*COLOR_QUAD_W-1:0] staging_color;
+  wire [4*DEPTH_QUAD_W-1:0] staging_depth;
   wire burst_valid;
   wire [CHUNK_W-1:0] burst_chunk;
   wire burst_pair;
@@ -613,7 +610,6 @@ module chd_wb (
       .zs_wb_rd_valid(zs_wb_rd_valid),
       .zs_wb_rd_data(zs_wb_rd_data),
       .beat_valid(beat_valid),
-      .beat_buffer_index(beat_buffer_index),
       .beat_row(beat_row),
       .beat_depth(beat_depth),
       .beat_index(beat_index),
@@ -653,7 +649,6 @@ module chd_wb (
       .clk(clk),
       .rst_n(rst_n),
       .beat_valid(beat_valid),
-      .beat_buffer_index(beat_buffer_index),
       .beat_row(beat_row),
       .beat_depth(beat_depth),
       .beat_index(beat_index),

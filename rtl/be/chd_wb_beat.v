@@ -2,7 +2,6 @@ module chd_wb_beat (
     clk,
     rst_n,
     beat_valid,
-    beat_buffer_index,
     beat_row,
     beat_depth,
     beat_index,
@@ -34,13 +33,15 @@ module chd_wb_beat (
 
   localparam COLOR_QUAD_W = QUAD_SAMPLES * 64;
   localparam DEPTH_QUAD_W = QUAD_SAMPLES * 32;
-  localparam STAGING = 4;
-  localparam STAGING_W = 2;
+  localparam QUAD_ROW_QUADS = 4;
   localparam ROW_PIXELS = 8;
   localparam ROW_SAMPLES = ROW_PIXELS * SAMPLES;
   localparam COLOR_ROW_W = ROW_SAMPLES * 64;
-  localparam ROW_BYTES_W = 2048;
   localparam DEPTH_ROW_W = ROW_SAMPLES * 32;
+  localparam COLOR_HALF_W = COLOR_QUAD_W / 2;
+  localparam DEPTH_HALF_W = DEPTH_QUAD_W / 2;
+  localparam ROW_BYTES_W = 2048;
+  localparam WINDOWS = ROW_BYTES_W / 256;
   localparam RESOLVE_W = 1024;
   localparam LANES_FP = 16;
   localparam RESOLVE_LATENCY = HP_TO_FP32_LATENCY + 2 * FP_ADD_LATENCY + HP_FROM_FP32_LATENCY;
@@ -48,13 +49,13 @@ module chd_wb_beat (
   localparam [1:0] MODE_RESOLVE = 2'd1;
   localparam [1:0] MODE_HALF_RESOLVE = 2'd2;
   localparam RAM_ADDR_W = 7;
+  localparam LINE_W = 2 + 32 + RAM_ADDR_W + 256;
 
   input wire clk;
   input wire rst_n;
 
-  // beats from the sequencer
+  // beats from the sequencer, with the staged quad row they read
   input wire beat_valid;
-  input wire [STAGING_W-1:0] beat_buffer_index;
   input wire beat_row;
   input wire beat_depth;
   input wire [2:0] beat_index;
@@ -64,8 +65,8 @@ module chd_wb_beat (
   input wire [1:0] beat_format;
   input wire [RAM_ADDR_W-1:0] beat_ram_addr;
   input wire beat_commit;
-  input wire [STAGING*4*COLOR_QUAD_W-1:0] staging_color;
-  input wire [STAGING*4*DEPTH_QUAD_W-1:0] staging_depth;
+  input wire [QUAD_ROW_QUADS*COLOR_QUAD_W-1:0] staging_color;
+  input wire [QUAD_ROW_QUADS*DEPTH_QUAD_W-1:0] staging_depth;
 
   // store buffer writes
   output reg ram_wr_valid;
@@ -78,143 +79,106 @@ module chd_wb_beat (
   genvar g;
   genvar k;
 
-  // one pixel row of the quad row, as samples
-  reg [COLOR_ROW_W-1:0] color_row;
-  reg [DEPTH_ROW_W-1:0] depth_row;
+  // pixel row of the quad row; a quad holds its upper pixel pair first
+  wire [COLOR_ROW_W-1:0] color_row;
+  wire [DEPTH_ROW_W-1:0] depth_row;
 
-  always @(*) begin : row_gather
-    integer i;
-    integer s;
-    for (i = 0; i < ROW_PIXELS; i = i + 1) begin
-      for (s = 0; s < SAMPLES; s = s + 1) begin
-        color_row[(i*SAMPLES+s)*64+:64] = staging_color[
-            (beat_buffer_index*4+i/2)*COLOR_QUAD_W+((2*beat_row+i%2)*SAMPLES+s)*64+:64];
-        depth_row[(i*SAMPLES+s)*32+:32] = staging_depth[
-            (beat_buffer_index*4+i/2)*DEPTH_QUAD_W+((2*beat_row+i%2)*SAMPLES+s)*32+:32];
-      end
+  generate
+    for (g = 0; g < QUAD_ROW_QUADS; g = g + 1) begin : g_quad
+      wire [COLOR_QUAD_W-1:0] color_quad = staging_color[g*COLOR_QUAD_W+:COLOR_QUAD_W];
+      wire [DEPTH_QUAD_W-1:0] depth_quad = staging_depth[g*DEPTH_QUAD_W+:DEPTH_QUAD_W];
+
+      assign color_row[g*COLOR_HALF_W+:COLOR_HALF_W] = beat_row ?
+          color_quad[COLOR_HALF_W+:COLOR_HALF_W] : color_quad[0+:COLOR_HALF_W];
+      assign depth_row[g*DEPTH_HALF_W+:DEPTH_HALF_W] = beat_row ?
+          depth_quad[DEPTH_HALF_W+:DEPTH_HALF_W] : depth_quad[0+:DEPTH_HALF_W];
     end
-  end
+  endgenerate
 
-  // the row as bytes in the surface's sample format
+  // samples packed to the surface's bytes
+  wire [ROW_SAMPLES*32-1:0] packed_word;
+  wire [ROW_SAMPLES*16-1:0] packed_half;
+
+  generate
+    for (g = 0; g < ROW_SAMPLES; g = g + 1) begin : g_pack
+      assign packed_word[32*g+:32] = color_row[64*g+:32];
+      assign packed_half[16*g+:16] = color_row[64*g+:16];
+    end
+  endgenerate
+
   reg [ROW_BYTES_W-1:0] row_bytes;
 
-  always @(*) begin : row_format
-    integer i;
+  always @(*) begin
     row_bytes = {ROW_BYTES_W{1'b0}};
-    for (i = 0; i < ROW_SAMPLES; i = i + 1) begin
-      if (beat_depth) begin
-        row_bytes[32*i+:32] = depth_row[32*i+:32];
-      end else if (beat_format == FMT_RGBA8) begin
-        row_bytes[32*i+:32] = color_row[64*i+:32];
-      end else if (beat_format == FMT_RGB565) begin
-        row_bytes[16*i+:16] = color_row[64*i+:16];
-      end else begin
-        row_bytes[64*i+:64] = color_row[64*i+:64];
-      end
+    if (beat_depth) begin
+      row_bytes[DEPTH_ROW_W-1:0] = depth_row;
+    end else if (beat_format == FMT_RGBA8) begin
+      row_bytes[ROW_SAMPLES*32-1:0] = packed_word;
+    end else if (beat_format == FMT_RGB565) begin
+      row_bytes[ROW_SAMPLES*16-1:0] = packed_half;
+    end else begin
+      row_bytes[COLOR_ROW_W-1:0] = color_row;
     end
   end
 
   // beat window of the row; a 16-byte row sits in the upper half when its
   // address is 16 bytes into the beat
-  reg [255:0] direct;
-  reg [31:0] strobe;
-  wire [RESOLVE_W-1:0] resolve_in;
-  integer offset;
+  reg  [255:0] direct;
+  wire [ 31:0] strobe;
 
-  always @(*) begin : beat_window
-    integer i;
-    direct = row_bytes[256*beat_index+:256];
+  always @(*) begin
+    case (beat_index)
+      3'd0: direct = row_bytes[0*256+:256];
+      3'd1: direct = row_bytes[1*256+:256];
+      3'd2: direct = row_bytes[2*256+:256];
+      3'd3: direct = row_bytes[3*256+:256];
+      3'd4: direct = row_bytes[4*256+:256];
+      3'd5: direct = row_bytes[5*256+:256];
+      3'd6: direct = row_bytes[6*256+:256];
+      default: direct = row_bytes[(WINDOWS-1)*256+:256];
+    endcase
     if (beat_half) begin
       direct = {row_bytes[127:0], 128'd0};
     end
-    for (i = 0; i < 32; i = i + 1) begin
-      offset = 32 * beat_index + i - (beat_half ? 16 : 0);
-      strobe[i] = (offset >= 0) && (offset < beat_bytes);
-    end
   end
 
+  generate
+    for (g = 0; g < 32; g = g + 1) begin : g_strobe
+      localparam [4:0] LANE = g;
+      wire [8:0] offset = {1'b0, beat_index, LANE};
+      wire [2:0] index_back = beat_index - {2'd0, ~LANE[4]};
+      wire [8:0] half_offset = {1'b0, index_back, ~LANE[4], LANE[3:0]};
+      wire half_in = (LANE[4] | (beat_index != 3'd0)) & (half_offset < beat_bytes);
+
+      assign strobe[g] = beat_half ? half_in : (offset < beat_bytes);
+    end
+  endgenerate
+
   // resolve operands: four pixels of fp16 samples, or eight of unorm ones
+  // packed to 32 bits
+  wire [RESOLVE_W-1:0] resolve_in;
+
   generate
     if (SAMPLES > 1) begin : g_resolve_in
-      reg [RESOLVE_W-1:0] operands;
-      integer p;
-      integer q;
+      wire [RESOLVE_W-1:0] half_pixels = beat_index[0] ?
+          color_row[RESOLVE_W+:RESOLVE_W] : color_row[0+:RESOLVE_W];
 
-      always @(*) begin
-        operands = {RESOLVE_W{1'b0}};
-        p = 0;
-        q = 0;
-        if (beat_mode == MODE_HALF_RESOLVE) begin
-          operands = color_row[RESOLVE_W*beat_index[0]+:RESOLVE_W];
-        end else begin
-          for (p = 0; p < ROW_PIXELS; p = p + 1) begin
-            for (q = 0; q < SAMPLES; q = q + 1) begin
-              operands[(p*4+q)*32+:32] = color_row[(p*SAMPLES+q)*64+:32];
-            end
-          end
-        end
-      end
-
-      assign resolve_in = operands;
+      assign resolve_in = (beat_mode == MODE_HALF_RESOLVE) ? half_pixels : packed_word;
     end else begin : g_no_resolve_in
       assign resolve_in = {RESOLVE_W{1'b0}};
     end
   endgenerate
 
-  // format and resolve pipeline; the store buffer takes a beat every clock,
-  // so it never stalls
+  // stage 0
   reg [STAGES-1:0] stage_valid;
   reg [STAGES-1:0] stage_commit;
-  reg [RAM_ADDR_W-1:0] stage_ram_addr[0:STAGES-1];
-  reg [1:0] stage_mode[0:STAGES-1];
-  reg [31:0] stage_strobe[0:STAGES-1];
-  reg [255:0] stage_data[0:STAGES-1];
+  reg [RAM_ADDR_W-1:0] first_ram_addr;
+  reg [1:0] first_mode;
+  reg [31:0] first_strobe;
+  reg [255:0] first_data;
   reg [1:0] a_format;
   reg a_half;
   reg [RESOLVE_W-1:0] a_resolve;
-
-  // integer resolve of eight pixels: (c0 + c1 + c2 + c3 + 2) >> 2 per channel
-  reg [255:0] integer_beat;
-  reg [9:0] sum;
-
-  always @(*) begin : integer_resolve
-    integer i;
-    integer c;
-    integer s;
-    integer_beat = 256'd0;
-    c = 0;
-    s = 0;
-    for (i = 0; i < ROW_PIXELS; i = i + 1) begin
-      if (a_format == FMT_RGBA8) begin
-        for (c = 0; c < 4; c = c + 1) begin
-          sum = 10'd2;
-          for (s = 0; s < 4; s = s + 1) begin
-            sum = sum + {2'd0, a_resolve[(i*4+s)*32+8*c+:8]};
-          end
-          integer_beat[32*i+8*c+:8] = sum[9:2];
-        end
-      end else begin
-        sum = 10'd2;
-        for (s = 0; s < 4; s = s + 1) begin
-          sum = sum + {5'd0, a_resolve[(i*4+s)*32+11+:5]};
-        end
-        integer_beat[16*i+11+:5] = sum[6:2];
-        sum = 10'd2;
-        for (s = 0; s < 4; s = s + 1) begin
-          sum = sum + {4'd0, a_resolve[(i*4+s)*32+5+:6]};
-        end
-        integer_beat[16*i+5+:6] = sum[7:2];
-        sum = 10'd2;
-        for (s = 0; s < 4; s = s + 1) begin
-          sum = sum + {5'd0, a_resolve[(i*4+s)*32+:5]};
-        end
-        integer_beat[16*i+:5] = sum[6:2];
-      end
-    end
-    if (a_format == FMT_RGB565 && a_half) begin
-      integer_beat = {integer_beat[127:0], 128'd0};
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,27 +190,60 @@ module chd_wb_beat (
     end
   end
 
-  always @(posedge clk) begin : stage_shift
-    integer i;
-    stage_ram_addr[0] <= beat_ram_addr;
-    stage_mode[0] <= beat_mode;
-    stage_strobe[0] <= strobe;
-    stage_data[0] <= direct;
+  always @(posedge clk) begin
+    first_ram_addr <= beat_ram_addr;
+    first_mode <= beat_mode;
+    first_strobe <= strobe;
+    first_data <= direct;
     a_format <= beat_format;
     a_half <= beat_half;
     a_resolve <= resolve_in;
-    for (i = 1; i < STAGES; i = i + 1) begin
-      stage_ram_addr[i] <= stage_ram_addr[i-1];
-      stage_mode[i] <= stage_mode[i-1];
-      stage_strobe[i] <= stage_strobe[i-1];
-      stage_data[i] <= stage_data[i-1];
-    end
-    if (stage_mode[0] == MODE_RESOLVE) begin
-      stage_data[1] <= integer_beat;
-    end
   end
 
-  // fp16 resolve of four pixels, latency 11 from stage 0
+  // integer resolve of eight pixels, (c0 + c1 + c2 + c3 + 2) >> 2 per channel
+  wire [255:0] rgba8_beat;
+  wire [127:0] rgb565_beat;
+
+  // the two low bits of every sum are dropped by the shift
+  /* verilator lint_off UNUSEDSIGNAL */
+  generate
+    for (g = 0; g < ROW_PIXELS; g = g + 1) begin : g_integer
+      wire [31:0] sample0 = a_resolve[(g*4+0)*32+:32];
+      wire [31:0] sample1 = a_resolve[(g*4+1)*32+:32];
+      wire [31:0] sample2 = a_resolve[(g*4+2)*32+:32];
+      wire [31:0] sample3 = a_resolve[(g*4+3)*32+:32];
+
+      for (k = 0; k < 4; k = k + 1) begin : g_channel
+        wire [9:0] sum = 10'd2 + {2'd0, sample0[8*k+:8]} + {2'd0, sample1[8*k+:8]} +
+            {2'd0, sample2[8*k+:8]} + {2'd0, sample3[8*k+:8]};
+        assign rgba8_beat[32*g+8*k+:8] = sum[9:2];
+      end
+
+      wire [6:0] red = 7'd2 + {2'd0, sample0[15:11]} + {2'd0, sample1[15:11]} +
+          {2'd0, sample2[15:11]} + {2'd0, sample3[15:11]};
+      wire [7:0] green = 8'd2 + {2'd0, sample0[10:5]} + {2'd0, sample1[10:5]} +
+          {2'd0, sample2[10:5]} + {2'd0, sample3[10:5]};
+      wire [6:0] blue = 7'd2 + {2'd0, sample0[4:0]} + {2'd0, sample1[4:0]} +
+          {2'd0, sample2[4:0]} + {2'd0, sample3[4:0]};
+      assign rgb565_beat[16*g+:16] = {red[6:2], green[7:2], blue[6:2]};
+    end
+  endgenerate
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [255:0] integer_beat = (a_format == FMT_RGBA8) ? rgba8_beat :
+      (a_format == FMT_RGB565 && a_half) ? {rgb565_beat, 128'd0} : {128'd0, rgb565_beat};
+
+  // stages 1 to STAGES-1 as one shift line of {mode, strobe, address, data};
+  // the store buffer takes a beat every clock, so the line never stalls
+  wire [255:0] second_data = (first_mode == MODE_RESOLVE) ? integer_beat : first_data;
+  reg [(STAGES-1)*LINE_W-1:0] line;
+  wire [LINE_W-1:0] line_out = line[(STAGES-2)*LINE_W+:LINE_W];
+
+  always @(posedge clk) begin
+    line <= {line[0+:(STAGES-2)*LINE_W], first_mode, first_strobe, first_ram_addr, second_data};
+  end
+
+  // fp16 resolve of four pixels, latency STAGES - 1 from stage 0
   wire [255:0] half_beat;
 
   generate
@@ -273,6 +270,11 @@ module chd_wb_beat (
   endgenerate
 
   // store buffer write
+  wire [1:0] last_mode = line_out[LINE_W-1-:2];
+  wire [31:0] last_strobe = line_out[RAM_ADDR_W+256+:32];
+  wire [RAM_ADDR_W-1:0] last_ram_addr = line_out[256+:RAM_ADDR_W];
+  wire [255:0] last_data = line_out[255:0];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ram_wr_valid <= 1'b0;
@@ -284,9 +286,9 @@ module chd_wb_beat (
   end
 
   always @(posedge clk) begin
-    ram_wr_addr <= stage_ram_addr[STAGES-1];
-    ram_wr_data <= (stage_mode[STAGES-1] == MODE_HALF_RESOLVE) ? half_beat : stage_data[STAGES-1];
-    ram_wr_mask <= stage_strobe[STAGES-1];
+    ram_wr_addr <= last_ram_addr;
+    ram_wr_data <= (last_mode == MODE_HALF_RESOLVE) ? half_beat : last_data;
+    ram_wr_mask <= last_strobe;
   end
 
   assign beat_quiet = ~|stage_valid & ~ram_wr_valid;

@@ -1,5 +1,5 @@
 /* verilator lint_off UNUSEDPARAM */
-module chd_wb_store_checker #(
+module chd_wb_store_seq_checker #(
     parameter TILE_SIZE = 32,
     parameter PASS_PRIMS = 2048,
     parameter SAMPLES = 4,
@@ -8,12 +8,8 @@ module chd_wb_store_checker #(
     input logic clk,
     input logic rst_n,
     input logic fe_abort,
-    input logic [3:0] tag_valid,
-    input logic [3:0] response,
-    input logic row_start,
-    input logic [1:0] alloc_next,
-    input logic [3:0] allocated,
-    input logic [3:0] full,
+    input logic [3:0] buffer_ready,
+    input logic [1:0] seq_next,
     input logic drop,
     input logic emit,
     input logic stall,
@@ -23,21 +19,13 @@ module chd_wb_store_checker #(
     input logic push,
     input logic tile_row,
     input logic [$clog2(TILE_SIZE)-1:0] table_index,
-    input logic [TILE_SIZE-1:0] table_valid,
-    input logic [3:0] done_now,
-    input logic [3:0] done_held
+    input logic [TILE_SIZE-1:0] table_valid
 );
   /* verilator lint_on UNUSEDPARAM */
 
-  // every read response has its tag, and tags never overflow
-  a_response_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) (response & ~tag_valid) == 0);
-
-  // a staging buffer is refilled only after it was sequenced
-  a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) row_start |-> !allocated[alloc_next]);
-  a_full_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) (full & ~allocated) == 0);
+  // beats leave only from a staged buffer whose read has settled
+  a_emit_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> buffer_ready[seq_next]);
 
   // rows are dropped only in an abort and only at their start
   a_drop_abort :
@@ -54,21 +42,14 @@ module chd_wb_store_checker #(
   c_table_push :
   cover property (@(posedge clk) disable iff (!rst_n) push && use_table);
 
-  // a finished block waiting for its report is reported before its staging
-  // buffer finishes another
-  a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) (done_now & done_held) == 0);
-  c_done_both :
-  cover property (@(posedge clk) disable iff (!rst_n) $countones(done_now) > 1);
-
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) drop);
 
 endmodule
 
-bind chd_wb_store chd_wb_store_checker #(
+bind chd_wb_store_seq chd_wb_store_seq_checker #(
     .TILE_SIZE(TILE_SIZE),
     .PASS_PRIMS(PASS_PRIMS),
     .SAMPLES(SAMPLES),
     .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
-) u_chd_wb_store_checker (.*);
+) u_chd_wb_store_seq_checker (.*);
