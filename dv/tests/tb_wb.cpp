@@ -995,6 +995,8 @@ int main(int argc, char** argv) {
   env.figure("read_beats", chd::strf("%llu", (unsigned long long)axi.read_beats));
   const int rc = env.finish();
   if (rc == 0) std::printf("TEST PASSED\n");
+  // writes the coverage file in coverage builds
+  top->final();
   return rc;
 }
 
