@@ -493,7 +493,9 @@ credit: a render-target block row takes the credit for all its pixel rows
 when its first block is chosen for copy, and a block of a block row without
 credit is not chosen. With depth store two chunks stay in reserve for depth
 rows. Sample rows take their credit when they are written, and every chunk
-returns its credit when the drain frees it. The sequencer waits only for
+returns its credit when the drain frees it. A block row's reservation and a
+sample row's credit taken in the same clock can leave the credit below zero
+by one row's cost, and both then wait until freed chunks restore it. The sequencer waits only for
 sample-row credit and for a free aligned pair, both of which the drain
 returns without waiting for the copy.
 

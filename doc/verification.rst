@@ -158,6 +158,11 @@ Test plan
        test-full``)
    * - two-pass RGBA16F frames with the depth store at 16-pixel tiles
      - ``store_t16_two_pass``, ``store_two_pass``
+   * - frames that alternate between the depth store and none, the latter one
+       or two pixel rows high, under a zs read latency stepping through 2 to
+       13 clocks, so that two staged blocks finish in one clock and a block
+       row's chunk reservation meets a depth row's credit
+     - ``wb_done_both``, ``wb_credit_overdraw``
    * - aborts during a resolve store: in mid-copy, in a row burst, from a
        write-response error and a window fault at a row burst, and a lost
        shader response in place of a quad of the started tile; idle within

@@ -10,6 +10,7 @@ module chd_wb_chunks_checker (
     input logic single_any,
     input logic pair_any,
     input logic [5:0] chunk_credit,
+    input logic [6:0] credit,
     input logic [31:0] chunk_free
 );
 
@@ -26,6 +27,9 @@ module chd_wb_chunks_checker (
   // credit is never overdrawn and never counts more chunks than are free
   a_credit_free :
   assert property (@(posedge clk) disable iff (!rst_n) chunk_credit <= 6'($countones(chunk_free)));
+  // a reservation and a sample row's take in one clock overdraw by one row
+  a_credit_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(credit) >= -7'sd2);
   a_reserve_credit :
   assert property (@(posedge clk) disable iff (!rst_n) {1'b0, reserve_chunks} <= chunk_credit);
   a_take_credit :

@@ -19,7 +19,7 @@ module chd_wb_chunks (
   localparam CHUNK_W = 5;
   localparam [CHUNKS-1:0] ONE_CHUNK = 1;
   localparam [CHUNKS-1:0] TWO_CHUNKS = 3;
-  localparam [5:0] ALL_CREDIT = CHUNKS;
+  localparam [6:0] ALL_CREDIT = CHUNKS;
 
   input wire clk;
   input wire rst_n;
@@ -38,9 +38,17 @@ module chd_wb_chunks (
   output reg single_any;
   output reg [CHUNK_W-1:0] pair_chunk;
   output reg pair_any;
-  output reg [5:0] chunk_credit;
+  output wire [5:0] chunk_credit;
 
   reg [CHUNKS-1:0] chunk_free;
+
+  // wb_blocks reserves a block row's credit and the sequencer takes a sample
+  // row's in the same clock, each against the credit register alone, so the
+  // credit can fall below zero by one row's cost. It is kept signed and
+  // shown as zero until releases bring it back, which holds both off.
+  reg [6:0] credit;
+
+  assign chunk_credit = credit[6] ? 6'd0 : credit[5:0];
 
   always @(*) begin : chunk_pick
     integer i;
@@ -69,15 +77,15 @@ module chd_wb_chunks (
   // chunks that a tile cut short by an abort still holds return at its end
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chunk_free   <= {CHUNKS{1'b1}};
-      chunk_credit <= ALL_CREDIT;
+      chunk_free <= {CHUNKS{1'b1}};
+      credit     <= ALL_CREDIT;
     end else if (restart) begin
-      chunk_free   <= {CHUNKS{1'b1}};
-      chunk_credit <= ALL_CREDIT;
+      chunk_free <= {CHUNKS{1'b1}};
+      credit     <= ALL_CREDIT;
     end else begin
       chunk_free <= (chunk_free & ~chunk_taken) | chunk_release;
-      chunk_credit <= chunk_credit + {3'd0, chunk_release_count} - {1'b0, reserve_chunks} -
-          credit_taken;
+      credit <= credit + {4'd0, chunk_release_count} - {2'd0, reserve_chunks} -
+          {1'b0, credit_taken};
     end
   end
 
