@@ -30,11 +30,13 @@ be/chd_order_list.v
 be/chd_order_pick.v
 be/chd_pfetch.v
 be/chd_pfetch_cache.v
+be/chd_pfetch_queue.v
 be/chd_pfetch_read.v
 be/chd_rast.v
 be/chd_rast_bary.v
 be/chd_rast_block.v
 be/chd_rast_delay.v
+be/chd_rast_delay_ram.v
 be/chd_rast_mul.v
 be/chd_rast_multiples.v
 be/chd_rast_offsets.v

@@ -10,10 +10,12 @@
 ../../rtl/be/chd_walk.v
 ../../rtl/be/chd_walk_ids.v
 ../../rtl/be/chd_pfetch_cache.v
+../../rtl/be/chd_pfetch_queue.v
 ../../rtl/be/chd_pfetch.v
 ../../rtl/be/chd_pfetch_read.v
 ../../rtl/be/chd_rast_bary.v
 ../../rtl/be/chd_rast_delay.v
+../../rtl/be/chd_rast_delay_ram.v
 ../../rtl/be/chd_rast_mul.v
 ../../rtl/be/chd_rast_multiples.v
 ../../rtl/be/chd_rast_offsets.v
