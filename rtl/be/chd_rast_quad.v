@@ -540,12 +540,13 @@ module chd_rast_quad (
     end
   endgenerate
 
-  chd_rast_delay #(
+  chd_rast_delay_ram #(
       .WIDTH(LANES * LANE_TAIL_W + COMMON_TAIL_W),
       .DEPTH(TAIL_STAGES)
   ) u_tail (
-      .clk(clk),
-      .en (en),
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (en),
       .in ({lane_tail_s4, kind_s4, id_s4, state_s4, blend_const_s4, late_s4}),
       .out({lane_tail_s9, common_tail_s9})
   );

@@ -44,7 +44,9 @@ module chd_rast_setup_edge (
   input wire clk;
   input wire en;
 
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [RECORD_W-1:0] in_record;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [TILE_COORD_W-1:0] in_tile_x;
   input wire [TILE_COORD_W-1:0] in_tile_y;
   input wire [10:0] in_width_m1;
@@ -63,31 +65,48 @@ module chd_rast_setup_edge (
 
   localparam signed [EDGE_ACC_W-1:0] ZERO_EDGE = 0;
 
-  wire [RECORD_W-1:0] record_s13;
+  // only the vertices and the face sign of the record wait for the edges
+  wire signed [FIX_W-1:0] vx_s13[0:2];
+  wire signed [FIX_W-1:0] vy_s13[0:2];
+  wire negative_s13;
   wire [TILE_COORD_W-1:0] tile_x_s13;
   wire [TILE_COORD_W-1:0] tile_y_s13;
   wire [10:0] width_m1_s13;
   wire [10:0] height_m1_s13;
 
   chd_rast_delay #(
-      .WIDTH(RECORD_W + 2 * TILE_COORD_W + 22),
+      .WIDTH(6 * FIX_W + 1 + 2 * TILE_COORD_W + 22),
       .DEPTH(EDGE_STAGE)
   ) u_record_s13 (
       .clk(clk),
-      .en (en),
-      .in ({in_record, in_tile_x, in_tile_y, in_width_m1, in_height_m1}),
-      .out({record_s13, tile_x_s13, tile_y_s13, width_m1_s13, height_m1_s13})
+      .en(en),
+      .in({
+        in_record[REC_X0_LSB+:FIX_W],
+        in_record[REC_Y0_LSB+:FIX_W],
+        in_record[REC_X1_LSB+:FIX_W],
+        in_record[REC_Y1_LSB+:FIX_W],
+        in_record[REC_X2_LSB+:FIX_W],
+        in_record[REC_Y2_LSB+:FIX_W],
+        in_record[REC_RAREA_LSB+FP32_W-1],
+        in_tile_x,
+        in_tile_y,
+        in_width_m1,
+        in_height_m1
+      }),
+      .out({
+        vx_s13[0],
+        vy_s13[0],
+        vx_s13[1],
+        vy_s13[1],
+        vx_s13[2],
+        vy_s13[2],
+        negative_s13,
+        tile_x_s13,
+        tile_y_s13,
+        width_m1_s13,
+        height_m1_s13
+      })
   );
-
-  wire signed [FIX_W-1:0] vx_s13[0:2];
-  wire signed [FIX_W-1:0] vy_s13[0:2];
-
-  assign vx_s13[0] = record_s13[REC_X0_LSB+:FIX_W];
-  assign vy_s13[0] = record_s13[REC_Y0_LSB+:FIX_W];
-  assign vx_s13[1] = record_s13[REC_X1_LSB+:FIX_W];
-  assign vy_s13[1] = record_s13[REC_Y1_LSB+:FIX_W];
-  assign vx_s13[2] = record_s13[REC_X2_LSB+:FIX_W];
-  assign vy_s13[2] = record_s13[REC_Y2_LSB+:FIX_W];
 
   wire signed [COEF_W-1:0] cx_s13[0:2];
   wire signed [COEF_W-1:0] cy_s13[0:2];
@@ -104,7 +123,6 @@ module chd_rast_setup_edge (
     end
   endgenerate
 
-  wire negative_s13 = record_s13[REC_RAREA_LSB+FP32_W-1];
   wire signed [MUL_W-1:0] tile_px_s13 = $signed(
       {{ORIGIN_PAD{1'b0}}, tile_x_s13, {(TILE_SHIFT + FIX_FRAC) {1'b0}}}
   );
