@@ -40,7 +40,8 @@ module chd_order_checker #(
     input logic [1:0] fault_push,
     input logic [1:0] fault_push_ready,
     input logic [1:0] retire_s1_valid,
-    input logic [1:0] retire_push_ready
+    input logic [1:0] retire_out_valid,
+    input logic [1:0] retire_out_ready
 );
   /* verilator lint_on UNUSEDPARAM */
 
@@ -112,7 +113,13 @@ module chd_order_checker #(
     a_fault_room :
     assert property (@(posedge clk) disable iff (!rst_n) fault_push[b] |-> fault_push_ready[b]);
     a_retire_room :
-    assert property (@(posedge clk) disable iff (!rst_n) retire_s1_valid[b] |-> retire_push_ready[b]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid[b] |-> !retire_out_valid[b] || retire_out_ready[b]);
+    a_retire_offer :
+    assert property (@(posedge clk) disable iff (!rst_n) retire_s1_valid[b] |-> retire_out_valid[b]);
+    a_retire_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      retire_out_valid[b] && !retire_out_ready[b] |=> retire_out_valid[b] && !retire_s1_valid[b]);
   end
 
   // fault codes of this unit

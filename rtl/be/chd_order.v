@@ -381,11 +381,10 @@ module chd_order (
   wire [BANKS-1:0] fault_pop;
   wire [BANKS*FAULT_W-1:0] fault_data;
   /* verilator lint_off UNUSEDSIGNAL */
-  // room for faults and retires is reserved ahead, so these pushes never wait and only the
+  // room for faults is reserved ahead, so these pushes never wait and only the
   // checker reads them
   wire [BANKS-1:0] fault_push;
   wire [BANKS-1:0] fault_push_ready;
-  wire [BANKS-1:0] retire_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [BANKS-1:0] retire_out_valid;
   wire [BANKS-1:0] retire_out_ready;
@@ -421,7 +420,6 @@ module chd_order (
           .retire_s1_valid(retire_s1_valid[b]),
           .retire_s1_nocover(retire_s1_nocover[b]),
           .retire_s1_tag(retire_s1_tag[b*BANK_TAG_W+:BANK_TAG_W]),
-          .retire_push_ready(retire_push_ready[b]),
           .retire_out_valid(retire_out_valid[b]),
           .retire_out_ready(retire_out_ready[b]),
           .retire_out_data(retire_out_data[b*RETIRE_W+:RETIRE_W]),

@@ -20,7 +20,6 @@ module chd_order_bank (
     retire_s1_valid,
     retire_s1_nocover,
     retire_s1_tag,
-    retire_push_ready,
     retire_out_valid,
     retire_out_ready,
     retire_out_data,
@@ -43,9 +42,6 @@ module chd_order_bank (
   localparam BANK_TAG_W = TAG_W - 1;
   localparam LIST_POS_W = 2 * QUAD_COORD_W;
   localparam BLEND_CONST_W = 64;
-  localparam QUEUE_DEPTH = 4;
-  localparam LEVEL_W = $clog2(QUEUE_DEPTH) + 1;
-  localparam [LEVEL_W-1:0] QUEUE_ROOM = QUEUE_DEPTH;
   localparam FAULT_DEPTH = 2;
   localparam FAULT_LEVEL_W = $clog2(FAULT_DEPTH) + 1;
   localparam [FAULT_LEVEL_W-1:0] FAULT_ROOM = FAULT_DEPTH;
@@ -86,7 +82,6 @@ module chd_order_bank (
   output wire retire_s1_valid;
   output wire retire_s1_nocover;
   output wire [BANK_TAG_W-1:0] retire_s1_tag;
-  output wire retire_push_ready;
   output wire retire_out_valid;
   input wire retire_out_ready;
   output wire [RETIRE_W-1:0] retire_out_data;
@@ -224,30 +219,32 @@ module chd_order_bank (
       .drained(drained)
   );
 
-  // retire queue; a quad given up on leaves with no coverage
-  wire [LEVEL_W-1:0] retire_level;
-  wire [CONTEXT_W-1:0] retired = retire_s1_nocover ? {
+  // retire output. The array outputs hold a retired quad until lane takes it,
+  // so a retire reads the arrays only while the output is free or being taken.
+  reg  retire_held;
+  reg  retire_held_nocover;
+  wire retire_nocover = retire_s1_valid ? retire_s1_nocover : retire_held_nocover;
+
+  assign retire_out_valid = retire_s1_valid | retire_held;
+  assign retire_enable = ~retire_out_valid | retire_out_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_held <= 1'b0;
+      retire_held_nocover <= 1'b0;
+    end else begin
+      retire_held <= retire_out_valid & ~retire_out_ready;
+      retire_held_nocover <= retire_nocover;
+    end
+  end
+
+  // a quad given up on leaves with no coverage
+  wire [CONTEXT_W-1:0] retired = retire_nocover ? {
     retire_context[CONTEXT_W-1-:1+2*QUAD_COORD_W],
     {QUAD_COVERAGE_W{1'b0}},
     retire_context[CONTEXT_W-2-2*QUAD_COORD_W-QUAD_COVERAGE_W:0]
   } : retire_context;
 
-  assign retire_enable = (retire_level + retire_s1_valid) < QUEUE_ROOM;
-
-  chd_fifo #(
-      .WIDTH(RETIRE_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_retire_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .push_valid(retire_s1_valid),
-      .push_ready(retire_push_ready),
-      .push_data({retired, retire_result}),
-      .pop_valid(retire_out_valid),
-      .pop_ready(retire_out_ready),
-      .pop_data(retire_out_data),
-      .level(retire_level)
-  );
+  assign retire_out_data = {retired, retire_result};
 
 endmodule
