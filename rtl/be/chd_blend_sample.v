@@ -34,6 +34,7 @@ module chd_blend_sample (
   localparam PRODUCT_STAGE = FACTOR_STAGE + HP_MINMAX_LATENCY;
   localparam SUM_STAGE = PRODUCT_STAGE + HP_MUL_LATENCY;
   localparam RESULT_STAGE = SUM_STAGE + HP_ADD_LATENCY;
+  localparam EXTREME_STAGE = PRODUCT_STAGE + HP_MINMAX_LATENCY;
   localparam PACK_STAGE = RESULT_STAGE + HP_TO_UNORM_LATENCY;
   localparam STATE_W = 2 + 1 + 3 + 3 + 4 * 4;
   localparam [15:0] HALF_ONE = 16'h3C00;
@@ -252,13 +253,13 @@ module chd_blend_sample (
       localparam EQUATION_LSB = ALPHA ? 16 : 19;
 
       wire [2:0] equation_sum = state_pipe[SUM_STAGE][EQUATION_LSB+:3];
-      wire [2:0] equation_s1 = state_s1[EQUATION_LSB+:3];
+      wire [2:0] equation_product = state_pipe[PRODUCT_STAGE][EQUATION_LSB+:3];
       wire [2:0] equation_result = state_pipe[RESULT_STAGE][EQUATION_LSB+:3];
       wire [15:0] src_term;
       wire [15:0] dst_term;
       wire [15:0] sum;
       wire [15:0] extreme;
-      reg [15:0] extreme_pipe[3:RESULT_STAGE];
+      reg [15:0] extreme_pipe[EXTREME_STAGE+1:RESULT_STAGE];
       integer k;
 
       chd_hp_mul u_src_product (
@@ -285,19 +286,21 @@ module chd_blend_sample (
           .y  (sum)
       );
 
+      // min and max are taken from the operands at the products, the last
+      // stage that carries both, so that only the result waits for the sum
       chd_hp_minmax u_extreme (
           .clk(clk),
           .en (en),
-          .max(equation_s1 == BEQ_MAX),
-          .a  (src_s1[16*c+:16]),
-          .b  (dst_s1[16*c+:16]),
+          .max(equation_product == BEQ_MAX),
+          .a  (src_product[16*c+:16]),
+          .b  (dst_product[16*c+:16]),
           .y  (extreme)
       );
 
       always @(posedge clk) begin
         if (en) begin
-          extreme_pipe[3] <= extreme;
-          for (k = 4; k <= RESULT_STAGE; k = k + 1) begin
+          extreme_pipe[EXTREME_STAGE+1] <= extreme;
+          for (k = EXTREME_STAGE + 2; k <= RESULT_STAGE; k = k + 1) begin
             extreme_pipe[k] <= extreme_pipe[k-1];
           end
         end
