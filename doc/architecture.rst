@@ -406,8 +406,10 @@ not outstanding is a fault and is dropped, and a tag returns to the pool when
 its quad has retired and its response has arrived.
 
 Each bank holds one quad about to retire in a retire slot. The quad in the
-slot reads the lists and the two arrays when the retire queue has room, and
-the slot is refilled in the same clock. A quad made ready by the second list
+slot reads the lists and the two arrays when the bank's retire output is free
+or is taken in that clock, and the slot is refilled in the same clock. The
+retired quad is offered to zs straight from the read registers of the two
+arrays, which hold it until zs takes it, so a bank has no retire queue. A quad made ready by the second list
 stage goes into a free slot directly, either the successor of a retiring quad
 at its position, which has priority, or a quad whose response finds it oldest
 at its position. Every ready quad also enters a ready set, from which the

@@ -279,11 +279,15 @@ module chd_rast_setup (
   // a late draw shades every covered quad, so none of its blocks may be dropped
   wire hiz_enable_s0 = depth_test_s0 & ~late_s0 & stencil_keeps_s0;
 
-  chd_rast_delay #(
+  // the carry waits in a RAM of 32 entries, the depth of the register-file
+  // macro, rather than in 18 stages of flip-flops
+  chd_rast_delay_ram #(
       .WIDTH(CARRY_W),
-      .DEPTH(OUT_STAGE)
+      .DEPTH(OUT_STAGE),
+      .SLOTS(32)
   ) u_carry (
       .clk(clk),
+      .rst_n(rst_n),
       .en(en),
       .in({
         kind_s0,
