@@ -131,13 +131,15 @@ module chd_blend_sample (
 
   // state and operands carried down the pipeline
   reg [STATE_W-1:0] state_pipe[1:PACK_STAGE];
-  reg [COLOR_SAMPLE_W-1:0] src_pipe[1:RESULT_STAGE];
+  reg [COLOR_SAMPLE_W-1:0] src_pipe[1:EXTREME_STAGE];
   reg [COLOR_SAMPLE_W-1:0] dst_pipe[1:PRODUCT_STAGE];
+  reg [COLOR_SAMPLE_W-1:0] constant_pipe[1:FACTOR_STAGE];
 
   always @(*) begin
-    state_pipe[1] = state_s1;
-    src_pipe[1]   = src_s1;
-    dst_pipe[1]   = dst_s1;
+    state_pipe[1]    = state_s1;
+    src_pipe[1]      = src_s1;
+    dst_pipe[1]      = dst_s1;
+    constant_pipe[1] = constant_s1;
   end
 
   always @(posedge clk) begin : operand_pipe
@@ -146,11 +148,14 @@ module chd_blend_sample (
       for (s = 2; s <= PACK_STAGE; s = s + 1) begin
         state_pipe[s] <= state_pipe[s-1];
       end
-      for (s = 2; s <= RESULT_STAGE; s = s + 1) begin
+      for (s = 2; s <= EXTREME_STAGE; s = s + 1) begin
         src_pipe[s] <= src_pipe[s-1];
       end
       for (s = 2; s <= PRODUCT_STAGE; s = s + 1) begin
         dst_pipe[s] <= dst_pipe[s-1];
+      end
+      for (s = 2; s <= FACTOR_STAGE; s = s + 1) begin
+        constant_pipe[s] <= constant_pipe[s-1];
       end
     end
   end
@@ -158,6 +163,27 @@ module chd_blend_sample (
   wire [COLOR_SAMPLE_W-1:0] src_product = src_pipe[PRODUCT_STAGE];
   wire [COLOR_SAMPLE_W-1:0] dst_product = dst_pipe[PRODUCT_STAGE];
   wire [15:0] src_alpha_factor_stage = src_pipe[FACTOR_STAGE][63:48];
+
+  // operand of a factor, or of its one-minus form, taken at issue for the
+  // one-minus adder and again at the factor stage rather than carried
+  function [15:0] factor_base;
+    input [3:0] code;
+    input integer channel;
+    input [COLOR_SAMPLE_W-1:0] source;
+    input [COLOR_SAMPLE_W-1:0] destination;
+    input [COLOR_SAMPLE_W-1:0] blend_constant;
+    begin
+      case (code)
+        BF_SRC_COLOR, BF_ONE_MINUS_SRC_COLOR: factor_base = source[16*channel+:16];
+        BF_DST_COLOR, BF_ONE_MINUS_DST_COLOR: factor_base = destination[16*channel+:16];
+        BF_SRC_ALPHA, BF_ONE_MINUS_SRC_ALPHA: factor_base = source[63:48];
+        BF_CONSTANT_COLOR, BF_ONE_MINUS_CONSTANT_COLOR:
+        factor_base = blend_constant[16*channel+:16];
+        BF_CONSTANT_ALPHA, BF_ONE_MINUS_CONSTANT_ALPHA: factor_base = blend_constant[63:48];
+        default: factor_base = destination[63:48];
+      endcase
+    end
+  endfunction
 
   // factors: sf of channel c at index c, df at index 4 + c
   wire [FACTORS*16-1:0] factor_value;
@@ -172,26 +198,19 @@ module chd_blend_sample (
 
       wire [3:0] code_s1 = state_s1[CODE_LSB+:4];
       wire [3:0] code_factor = state_pipe[FACTOR_STAGE][CODE_LSB+:4];
-      reg [15:0] base_s1;
-      reg [15:0] base_pipe[2:FACTOR_STAGE];
+      wire [15:0] base_s1 = factor_base(code_s1, CHANNEL, src_s1, dst_s1, constant_s1);
+      wire [15:0] base_factor = factor_base(
+          code_factor,
+          CHANNEL,
+          src_pipe[FACTOR_STAGE],
+          dst_pipe[FACTOR_STAGE],
+          constant_pipe[FACTOR_STAGE]
+      );
       wire [15:0] one_minus;
       reg [15:0] pick;
       reg [15:0] pick_s5;
       reg saturate_s5;
       wire [15:0] saturated;
-      integer k;
-
-      // operand of the factor, or of its one-minus form
-      always @(*) begin
-        case (code_s1)
-          BF_SRC_COLOR, BF_ONE_MINUS_SRC_COLOR: base_s1 = src_s1[16*CHANNEL+:16];
-          BF_DST_COLOR, BF_ONE_MINUS_DST_COLOR: base_s1 = dst_s1[16*CHANNEL+:16];
-          BF_SRC_ALPHA, BF_ONE_MINUS_SRC_ALPHA: base_s1 = src_s1[63:48];
-          BF_CONSTANT_COLOR, BF_ONE_MINUS_CONSTANT_COLOR: base_s1 = constant_s1[16*CHANNEL+:16];
-          BF_CONSTANT_ALPHA, BF_ONE_MINUS_CONSTANT_ALPHA: base_s1 = constant_s1[63:48];
-          default: base_s1 = dst_s1[63:48];
-        endcase
-      end
 
       chd_hp_add u_one_minus (
           .clk(clk),
@@ -201,22 +220,13 @@ module chd_blend_sample (
           .y  (one_minus)
       );
 
-      always @(posedge clk) begin
-        if (en) begin
-          base_pipe[2] <= base_s1;
-          for (k = 3; k <= FACTOR_STAGE; k = k + 1) begin
-            base_pipe[k] <= base_pipe[k-1];
-          end
-        end
-      end
-
       always @(*) begin
         case (code_factor)
           BF_ZERO: pick = 16'h0000;
           BF_ONE: pick = HALF_ONE;
           BF_SRC_COLOR, BF_DST_COLOR, BF_SRC_ALPHA, BF_DST_ALPHA, BF_CONSTANT_COLOR,
               BF_CONSTANT_ALPHA:
-          pick = base_pipe[FACTOR_STAGE];
+          pick = base_factor;
           BF_SRC_ALPHA_SATURATE: pick = ALPHA ? HALF_ONE : one_minus;
           default: pick = one_minus;
         endcase
@@ -286,8 +296,8 @@ module chd_blend_sample (
           .y  (sum)
       );
 
-      // min and max are taken from the operands at the products, the last
-      // stage that carries both, so that only the result waits for the sum
+      // min and max are taken at the products, the last stage that carries
+      // both operands, and an unblended sample's source rides in their place
       chd_hp_minmax u_extreme (
           .clk(clk),
           .en (en),
@@ -299,16 +309,16 @@ module chd_blend_sample (
 
       always @(posedge clk) begin
         if (en) begin
-          extreme_pipe[EXTREME_STAGE+1] <= extreme;
+          extreme_pipe[EXTREME_STAGE+1] <= state_pipe[EXTREME_STAGE][22] ? extreme :
+              src_pipe[EXTREME_STAGE][16*c+:16];
           for (k = EXTREME_STAGE + 2; k <= RESULT_STAGE; k = k + 1) begin
             extreme_pipe[k] <= extreme_pipe[k-1];
           end
         end
       end
 
-      assign blended[16*c+:16] = ~state_pipe[RESULT_STAGE][22] ? src_pipe[RESULT_STAGE][16*c+:16] :
-          (equation_result == BEQ_MIN || equation_result == BEQ_MAX) ?
-          extreme_pipe[RESULT_STAGE] : sum;
+      assign blended[16*c+:16] = (~state_pipe[RESULT_STAGE][22] ||
+          equation_result == BEQ_MIN || equation_result == BEQ_MAX) ? extreme_pipe[RESULT_STAGE] : sum;
     end
   endgenerate
 
