@@ -11,13 +11,15 @@ module chd_rast_offsets (
     prim_gy3,
     out_so,
     out_pc,
-    out_do
+    out_do,
+    out_do_carry
 );
 
   parameter TILE_SIZE = 32;
   parameter PASS_PRIMS = 2048;
   parameter SAMPLES = 4;
   parameter QUADS_PER_CLOCK = 2;
+  parameter DO_LOW_W = 27;
 
   /* verilator lint_off UNUSEDPARAM */
   `include "chd_params.vh"
@@ -51,6 +53,7 @@ module chd_rast_offsets (
   output wire [3*POINTS*SO_W-1:0] out_so;
   output wire [CENTERS*SO_W-1:0] out_pc;
   output wire [POINTS*DO_W-1:0] out_do;
+  output wire [POINTS-1:0] out_do_carry;
 
   // sample offsets in 1/256 pixel from the quad's top-left corner, point = 4p+s at 4x
   function integer sample_x;
@@ -202,6 +205,8 @@ module chd_rast_offsets (
   reg  [3*POINTS*SO_W-1:0] so_s2;
   reg  [ CENTERS*SO_W-1:0] pc_s2;
   reg  [  POINTS*DO_W-1:0] do_s2;
+  wire [       POINTS-1:0] do_carry_next;
+  reg  [       POINTS-1:0] do_carry_s2;
 
   genvar i;
   genvar j;
@@ -221,11 +226,17 @@ module chd_rast_offsets (
       end
 
       // depth offsets are in sixteenths of a pixel
-      wire [ODD_W-1:0] gx_point = gx_odd_s1[X_INDEX*ODD_W+:ODD_W];
-      wire [ODD_W-1:0] gy_point = gy_odd_s1[Y_INDEX*ODD_W+:ODD_W];
-      wire [ DO_W-1:0] gx_term = {{(DO_W - ODD_W) {gx_point[ODD_W-1]}}, gx_point} << (X_SHIFT - 4);
-      wire [ DO_W-1:0] gy_term = {{(DO_W - ODD_W) {gy_point[ODD_W-1]}}, gy_point} << (Y_SHIFT - 4);
-      assign do_next[i*DO_W+:DO_W] = gx_term + gy_term;
+      wire [ ODD_W-1:0] gx_point = gx_odd_s1[X_INDEX*ODD_W+:ODD_W];
+      wire [ ODD_W-1:0] gy_point = gy_odd_s1[Y_INDEX*ODD_W+:ODD_W];
+      wire [  DO_W-1:0] gx_term = {{(DO_W - ODD_W) {gx_point[ODD_W-1]}}, gx_point} << (X_SHIFT - 4);
+      wire [  DO_W-1:0] gy_term = {{(DO_W - ODD_W) {gy_point[ODD_W-1]}}, gy_point} << (Y_SHIFT - 4);
+      // the halves are summed apart and the low half's carry goes out beside
+      // them, because the quad adds the high half a stage later
+      wire [DO_LOW_W:0] do_low = {1'b0, gx_term[DO_LOW_W-1:0]} + {1'b0, gy_term[DO_LOW_W-1:0]};
+      assign do_next[i*DO_W+:DO_W] = {
+        gx_term[DO_W-1:DO_LOW_W] + gy_term[DO_W-1:DO_LOW_W], do_low[DO_LOW_W-1:0]
+      };
+      assign do_carry_next[i] = do_low[DO_LOW_W];
     end
 
     // the centre sums are multiples of 128, so the top-left bit is ORed in rather than added
@@ -251,11 +262,13 @@ module chd_rast_offsets (
       so_s2 <= so_next;
       pc_s2 <= pc_next;
       do_s2 <= do_next;
+      do_carry_s2 <= do_carry_next;
     end
   end
 
   assign out_so = so_s2;
   assign out_pc = pc_s2;
   assign out_do = do_s2;
+  assign out_do_carry = do_carry_s2;
 
 endmodule

@@ -283,26 +283,29 @@ module chd_rast_quad (
   wire [3*POINTS*SO_W-1:0] so_s2;
   wire [ CENTERS*SO_W-1:0] pc_s2;
   wire [  POINTS*DO_W-1:0] do_s2;
+  wire [       POINTS-1:0] do_carry_s2;
 
   chd_rast_offsets #(
       .TILE_SIZE      (TILE_SIZE),
       .PASS_PRIMS     (PASS_PRIMS),
       .SAMPLES        (SAMPLES),
-      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK),
+      .DO_LOW_W       (DEPTH_LOW_W)
   ) u_offsets (
-      .clk     (clk),
-      .en      (en),
-      .prim_a  (prim_a),
-      .prim_a3 (prim_a3),
-      .prim_b  (prim_b),
-      .prim_b3 (prim_b3),
-      .prim_gx (prim_gx),
-      .prim_gx3(prim_gx3),
-      .prim_gy (prim_gy),
-      .prim_gy3(prim_gy3),
-      .out_so  (so_s2),
-      .out_pc  (pc_s2),
-      .out_do  (do_s2)
+      .clk         (clk),
+      .en          (en),
+      .prim_a      (prim_a),
+      .prim_a3     (prim_a3),
+      .prim_b      (prim_b),
+      .prim_b3     (prim_b3),
+      .prim_gx     (prim_gx),
+      .prim_gx3    (prim_gx3),
+      .prim_gy     (prim_gy),
+      .prim_gy3    (prim_gy3),
+      .out_so      (so_s2),
+      .out_pc      (pc_s2),
+      .out_do      (do_s2),
+      .out_do_carry(do_carry_s2)
   );
 
   // stage 2: quad origins
@@ -409,7 +412,8 @@ module chd_rast_quad (
     end
 
     for (k = 0; k < POINTS; k = k + 1) begin : g_depth_high
-      wire [DO_W-DEPTH_LOW_W-1:0] offset = do_s2[k*DO_W+DEPTH_LOW_W+:DO_W-DEPTH_LOW_W];
+      wire [DO_W-DEPTH_LOW_W-1:0] offset = do_s2[k*DO_W+DEPTH_LOW_W+:DO_W-DEPTH_LOW_W] +
+          {{(DO_W - DEPTH_LOW_W - 1) {1'b0}}, do_carry_s2[k]};
       assign do_high_next[k*DEPTH_HIGH_W+:DEPTH_HIGH_W] = {
         {(DEPTH_ACC_W - DO_W) {offset[DO_W-DEPTH_LOW_W-1]}}, offset
       };
