@@ -409,15 +409,15 @@ Each bank holds one quad about to retire in a retire slot. The quad in the
 slot reads the lists and the two arrays when the bank's retire output is free
 or is taken in that clock, and the slot is refilled in the same clock. The
 retired quad is offered to zs straight from the read registers of the two
-arrays, which hold it until zs takes it, so a bank has no retire queue. A quad made ready by the second list
-stage goes into a free slot directly, either the successor of a retiring quad
-at its position, which has priority, or a quad whose response finds it oldest
-at its position. Every ready quad also enters a ready set, from which the
-pick fills the slot in clocks with no direct load. The pick sees the ready
-set one clock late and skips the group of tags it took in the previous clock.
-A quad stays in the ready set until it leaves the slot, so the slot's tag is
-masked out of the pick. A list of returned quads at one position retires one
-quad every two clocks.
+arrays, which hold it until zs takes it, so a bank has no retire queue. A quad
+made ready by the second list stage goes into a free slot directly, either the
+successor of a retiring quad at its position, which has priority, or a quad
+whose response finds it oldest at its position. Every ready quad also enters a
+ready set, from which the pick fills the slot in clocks with no direct load.
+The pick sees the ready set one clock late and skips the group of tags it took
+in the previous clock. A quad stays in the ready set until it leaves the slot,
+so the slot's tag is masked out of the pick. A list of returned quads at one
+position retires one quad every two clocks.
 
 Blend and writeback
 ~~~~~~~~~~~~~~~~~~~
