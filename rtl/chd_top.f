@@ -33,7 +33,6 @@ fe/chd_clip_polygon_edge.v
 fe/chd_clip_polygon_fan.v
 fe/chd_clip_intersect.v
 fe/chd_clip_distance.v
-fe/chd_clip_project.v
 fe/chd_clip_vertex.v
 fe/chd_setup.v
 fe/chd_setup_cross.v

@@ -1,5 +1,6 @@
 +incdir+../../rtl/include
 ../../rtl/common/chd_skid.v
+../../rtl/common/chd_ram_1r1w.v
 ../../rtl/fp/chd_fp_recip_seed.v
 ../../rtl/fp/chd_fp_mul.v
 ../../rtl/fp/chd_fp_add.v
@@ -15,5 +16,4 @@
 ../../rtl/fe/chd_clip_polygon_fan.v
 ../../rtl/fe/chd_clip_intersect.v
 ../../rtl/fe/chd_clip_distance.v
-../../rtl/fe/chd_clip_project.v
 ../../rtl/fe/chd_clip.v

@@ -158,12 +158,13 @@ module chd_clip (
 
   // draw framing and input choice
   wire advance;
+  wire pipe_room;
   reg [BEATS_W-1:0] beats_left;
   reg framing_hold;
   wire draw_open = (beats_left != 0);
   wire discard_beats = cmd_abort | framing_hold;
-  wire take_beat = beat_valid & draw_open & advance & ~discard_beats;
-  wire take_token = token_valid & ~draw_open & advance & ~discard_beats;
+  wire take_beat = beat_valid & draw_open & pipe_room & ~discard_beats;
+  wire take_token = token_valid & ~draw_open & pipe_room & ~discard_beats;
   wire counted_last = (beats_left == 1);
   wire framing_error = take_beat & (beat_last != counted_last);
   wire token_is_draw = (token_data[CTOK_KIND_LSB+:2] == CTOK_DRAW);
@@ -196,7 +197,7 @@ module chd_clip (
   // the framing report waits until the primitives assembled ahead of the
   // failing beat have left clip, so it follows them into setup
   wire stages_empty;
-  reg framing_report;
+  reg  framing_report;
   wire report_now = framing_report & stages_empty & ~cmd_abort;
 
   always @(posedge clk or negedge rst_n) begin
@@ -253,6 +254,20 @@ module chd_clip (
   wire [DEPTH_W-1:0] pipe_out_z;
   wire pipe_out_band;
   wire pipe_occupied;
+  wire divide_issue;
+  wire [FP32_W-1:0] divide_x;
+  wire [FP32_W-1:0] divide_y;
+  wire [FP32_W-1:0] divide_z;
+  wire [FP32_W-1:0] divide_w;
+  wire [FP32_W-1:0] divide_quotient;
+  wire [FP32_W-1:0] clip_scale_x;
+  wire [FP32_W-1:0] clip_scale_y;
+  wire [FP32_W-1:0] clip_offset_x;
+  wire [FP32_W-1:0] clip_offset_y;
+  wire [FIX_W-1:0] projected_x;
+  wire [FIX_W-1:0] projected_y;
+  wire [DEPTH_W-1:0] projected_z;
+  wire projected_bad;
 
   chd_clip_vertex #(
       .TILE_SIZE      (TILE_SIZE),
@@ -263,15 +278,30 @@ module chd_clip (
   ) vertex (
       .clk             (clk),
       .rst_n           (rst_n),
-      .advance         (advance),
       .flush           (cmd_abort),
       .in_valid        (pipe_in_valid),
+      .in_room         (pipe_room),
       .in_side         (pipe_side),
       .in_x            (x),
       .in_y            (y),
       .in_z            (z),
       .in_w            (w),
+      .clip_issue      (divide_issue),
+      .clip_x          (divide_x),
+      .clip_y          (divide_y),
+      .clip_z          (divide_z),
+      .clip_w          (divide_w),
+      .clip_scale_x    (clip_scale_x),
+      .clip_scale_y    (clip_scale_y),
+      .clip_offset_x   (clip_offset_x),
+      .clip_offset_y   (clip_offset_y),
+      .clip_quotient   (divide_quotient),
+      .clip_out_x      (projected_x),
+      .clip_out_y      (projected_y),
+      .clip_out_z      (projected_z),
+      .clip_out_bad    (projected_bad),
       .out_valid       (pipe_out_valid),
+      .out_ready       (advance),
       .out_side        (pipe_out_side),
       .out_x           (pipe_out_x),
       .out_y           (pipe_out_y),
@@ -345,6 +375,20 @@ module chd_clip (
       .out_ready       (expand_ready),
       .out_data        (polygon_data),
       .out_kind        (polygon_kind),
+      .divide_issue    (divide_issue),
+      .divide_x        (divide_x),
+      .divide_y        (divide_y),
+      .divide_z        (divide_z),
+      .divide_w        (divide_w),
+      .divide_quotient (divide_quotient),
+      .projected_x     (projected_x),
+      .projected_y     (projected_y),
+      .projected_z     (projected_z),
+      .projected_bad   (projected_bad),
+      .scale_x         (clip_scale_x),
+      .scale_y         (clip_scale_y),
+      .offset_x        (clip_offset_x),
+      .offset_y        (clip_offset_y),
       .busy            (polygon_busy)
   );
 
@@ -372,9 +416,9 @@ module chd_clip (
       .busy     (expand_busy)
   );
 
-  // the whole pipeline moves when the output skid has room, expansion is not
-  // sending the second triangle of a pair and the clipper is idle, all
-  // registers, so the enable stays short
+  // assembly moves when the output skid has room, expansion is not sending
+  // the second triangle of a pair and the clipper is idle, all registers, so
+  // the enable stays short; the vertex pipeline runs on into its queue
   assign advance = polygon_ready;
 
   chd_skid #(

@@ -6,6 +6,8 @@ module chd_clip_intersect (
     diff_far,
     sum_near,
     q,
+    quotient_near,
+    t,
     result
 );
 
@@ -26,7 +28,6 @@ module chd_clip_intersect (
   // positions, in cycles after the distances are presented; the endpoints
   // are presented again for the differences and for the final sums
   localparam Q_AT = FP_ADD_LATENCY;
-  localparam R_AT = Q_AT + FP_RECIP_LATENCY;
 
   input wire clk;
   input wire [FP32_W-1:0] distance_near;
@@ -35,6 +36,8 @@ module chd_clip_intersect (
   input wire [ENTRY_W-1:0] diff_far;
   input wire [ENTRY_W-1:0] sum_near;
   output wire [FP32_W-1:0] q;
+  output wire [FP32_W-1:0] quotient_near;
+  input wire [FP32_W-1:0] t;
   output wire [ENTRY_W-1:0] result;
 
   function [FP32_W-1:0] negated;
@@ -44,20 +47,17 @@ module chd_clip_intersect (
     end
   endfunction
 
-  reg [FP32_W-1:0] distance_at[1:R_AT];
+  reg [FP32_W-1:0] distance_at[1:Q_AT];
   integer i;
 
   always @(posedge clk) begin
     distance_at[1] <= distance_near;
-    for (i = 2; i <= R_AT; i = i + 1) begin
+    for (i = 2; i <= Q_AT; i = i + 1) begin
       distance_at[i] <= distance_at[i-1];
     end
   end
 
-  // t = dE / (dE - dF)
-  wire [FP32_W-1:0] reciprocal;
-  wire [FP32_W-1:0] t;
-
+  // t = dE / (dE - dF), in the vertex divide; dE goes with q as its dividend
   chd_fp_add q_add (
       .clk(clk),
       .en (1'b1),
@@ -66,25 +66,7 @@ module chd_clip_intersect (
       .y  (q)
   );
 
-  chd_fp_recip #(
-      .TILE_SIZE      (TILE_SIZE),
-      .PASS_PRIMS     (PASS_PRIMS),
-      .SAMPLES        (SAMPLES),
-      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
-  ) divide (
-      .clk(clk),
-      .en (1'b1),
-      .a  (q),
-      .y  (reciprocal)
-  );
-
-  chd_fp_mul t_mul (
-      .clk(clk),
-      .en (1'b1),
-      .a  (distance_at[R_AT]),
-      .b  (reciprocal),
-      .y  (t)
-  );
+  assign quotient_near = distance_at[Q_AT];
 
   // c = cE + t (cF - cE) for each component
   wire [ENTRY_W-1:0] diff;

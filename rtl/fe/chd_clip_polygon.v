@@ -13,6 +13,20 @@ module chd_clip_polygon (
     out_ready,
     out_data,
     out_kind,
+    divide_issue,
+    divide_x,
+    divide_y,
+    divide_z,
+    divide_w,
+    divide_quotient,
+    projected_x,
+    projected_y,
+    projected_z,
+    projected_bad,
+    scale_x,
+    scale_y,
+    offset_x,
+    offset_y,
     busy
 );
 
@@ -70,6 +84,20 @@ module chd_clip_polygon (
   input wire out_ready;
   output wire [STOK_W-1:0] out_data;
   output wire [KIND_W-1:0] out_kind;
+  output wire divide_issue;
+  output wire [FP32_W-1:0] divide_x;
+  output wire [FP32_W-1:0] divide_y;
+  output wire [FP32_W-1:0] divide_z;
+  output wire [FP32_W-1:0] divide_w;
+  input wire [FP32_W-1:0] divide_quotient;
+  input wire [FIX_W-1:0] projected_x;
+  input wire [FIX_W-1:0] projected_y;
+  input wire [DEPTH_W-1:0] projected_z;
+  input wire projected_bad;
+  output reg [FP32_W-1:0] scale_x;
+  output reg [FP32_W-1:0] scale_y;
+  output reg [FP32_W-1:0] offset_x;
+  output reg [FP32_W-1:0] offset_y;
   output wire busy;
 
   function [FP32_W-1:0] flushed;
@@ -108,10 +136,6 @@ module chd_clip_polygon (
   assign out_kind  = busy ? (segment ? KIND_SEGMENT : KIND_TRIANGLE) : in_kind;
 
   // viewport words from the state tokens that pass
-  reg [FP32_W-1:0] scale_x;
-  reg [FP32_W-1:0] scale_y;
-  reg [FP32_W-1:0] offset_x;
-  reg [FP32_W-1:0] offset_y;
   wire state_token = pass & (in_kind == KIND_TRIANGLE) & (in_data[STOK_KIND_LSB+:2] == STOK_STATE);
   wire [4:0] state_index = in_data[STOK_INDEX_LSB+:5];
   wire [FP32_W-1:0] state_value = in_data[STOK_VALUE_LSB+:FP32_W];
@@ -246,6 +270,9 @@ module chd_clip_polygon (
   wire [SLOT_W-1:0] edge_diff_near_index;
   wire [SLOT_W-1:0] edge_diff_far_index;
   wire [SLOT_W-1:0] edge_sum_near_index;
+  wire edge_divide_issue;
+  wire [FP32_W-1:0] edge_dividend;
+  wire [FP32_W-1:0] edge_divisor;
   wire edge_done;
   wire [SLOT_W-1:0] edge_done_slot;
   wire [ENTRY_W-1:0] edge_result;
@@ -279,6 +306,10 @@ module chd_clip_polygon (
       .diff_near_entry(entries[entry_at(source_bank, edge_diff_near_index)]),
       .diff_far_entry (entries[entry_at(source_bank, edge_diff_far_index)]),
       .sum_near_entry (entries[entry_at(source_bank, edge_sum_near_index)]),
+      .divide_issue   (edge_divide_issue),
+      .divide_dividend(edge_dividend),
+      .divide_divisor (edge_divisor),
+      .divide_quotient(divide_quotient),
       .done           (edge_done),
       .done_slot      (edge_done_slot),
       .result         (edge_result),
@@ -293,6 +324,12 @@ module chd_clip_polygon (
   // projection of the finished polygon and its fan of triangles
   wire project_issue = (state == ST_PROJECT) & ~issue_done;
   wire [SLOT_W-1:0] project_entry_index;
+  wire [SLOT_W-1:0] project_late_index;
+  wire project_divide_issue;
+  wire [CORNER_W-1:0] project_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ENTRY_W-1:0] project_read = entries[entry_at(source_bank, project_entry_index)];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [SLOT_W-1:0] fan_load = (state == ST_EMIT) ? fan_index + 1'b1 : 4'd1;
   wire last_fan = segment | (fan_index == count - 4'd2);
   wire fan_empty = ~segment & (count < 4'd3);
@@ -314,11 +351,15 @@ module chd_clip_polygon (
       .issue        (project_issue),
       .issue_index  (issue_index),
       .entry_index  (project_entry_index),
-      .entry        (entries[entry_at(source_bank, project_entry_index)]),
-      .scale_x      (scale_x),
-      .scale_y      (scale_y),
-      .offset_x     (offset_x),
-      .offset_y     (offset_y),
+      .entry        (project_read[CORNER_W-1:0]),
+      .late_index   (project_late_index),
+      .late_entry   (late_entry[3*FP32_W+:3*FP32_W]),
+      .project_issue(project_divide_issue),
+      .project_entry(project_entry),
+      .projected_x  (projected_x),
+      .projected_y  (projected_y),
+      .projected_z  (projected_z),
+      .projected_bad(projected_bad),
       .segment      (segment),
       .source_number(source_number),
       .no_cull      (no_cull),
@@ -328,6 +369,19 @@ module chd_clip_polygon (
       .bad          (project_bad),
       .busy         (project_busy)
   );
+
+  // the late read takes only w and the weights
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ENTRY_W-1:0] late_entry = entries[entry_at(source_bank, project_late_index)];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // the edges and the projection take turns on the vertex divide, so at
+  // most one of them issues in a cycle
+  assign divide_issue = edge_divide_issue | project_divide_issue;
+  assign divide_x = edge_divide_issue ? edge_dividend : project_entry[0+:FP32_W];
+  assign divide_y = project_entry[FP32_W+:FP32_W];
+  assign divide_z = project_entry[2*FP32_W+:FP32_W];
+  assign divide_w = edge_divide_issue ? edge_divisor : project_entry[3*FP32_W+:FP32_W];
 
   assign emit_load = ((state == ST_PROJECT) & issue_done & ~project_busy) | (emit_fire & ~last_fan);
 

@@ -19,6 +19,10 @@ module chd_clip_polygon_edge (
     diff_near_entry,
     diff_far_entry,
     sum_near_entry,
+    divide_issue,
+    divide_dividend,
+    divide_divisor,
+    divide_quotient,
     done,
     done_slot,
     result,
@@ -70,6 +74,10 @@ module chd_clip_polygon_edge (
   input wire [ENTRY_W-1:0] diff_near_entry;
   input wire [ENTRY_W-1:0] diff_far_entry;
   input wire [ENTRY_W-1:0] sum_near_entry;
+  output wire divide_issue;
+  output wire [FP32_W-1:0] divide_dividend;
+  output wire [FP32_W-1:0] divide_divisor;
+  input wire [FP32_W-1:0] divide_quotient;
   output wire done;
   output wire [SLOT_W-1:0] done_slot;
   output wire [ENTRY_W-1:0] result;
@@ -174,6 +182,7 @@ module chd_clip_polygon_edge (
     sum_near  <= sum_near_entry;
   end
 
+  // the division of t goes through the vertex divide as soon as q is known
   wire [FP32_W-1:0] q;
 
   chd_clip_intersect #(
@@ -189,8 +198,13 @@ module chd_clip_polygon_edge (
       .diff_far     (diff_far),
       .sum_near     (sum_near),
       .q            (q),
+      .quotient_near(divide_dividend),
+      .t            (divide_quotient),
       .result       (result)
   );
+
+  assign divide_issue   = valid_at[EDGE_Q_AT];
+  assign divide_divisor = q;
 
   // a non-finite denominator or intersection drops the primitive
   reg result_bad;

@@ -6,10 +6,14 @@ module chd_clip_polygon_fan (
     issue_index,
     entry_index,
     entry,
-    scale_x,
-    scale_y,
-    offset_x,
-    offset_y,
+    late_index,
+    late_entry,
+    project_issue,
+    project_entry,
+    projected_x,
+    projected_y,
+    projected_z,
+    projected_bad,
     segment,
     source_number,
     no_cull,
@@ -32,9 +36,13 @@ module chd_clip_polygon_fan (
   `include "chd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam ENTRY_W = 6 * FP32_W;
+  localparam CORNER_W = 4 * FP32_W;
   localparam PROJECT_AT = FP_RECIP_LATENCY + 2 * FP_MUL_LATENCY + FP_ADD_LATENCY +
       FP_F2I_LATENCY + 1;
+  localparam LATE_AT = PROJECT_AT - FP_F2I_LATENCY - 1;
+  localparam LATE_W = 3 * FP32_W;
+  localparam WEIGHT_F2I_W = SRC_WEIGHT_W + 1;
+  localparam WEIGHT_FRAC = 20;
 
   // finished corners with X, Y, Z, w and the two weights
   localparam FINAL_W = VERTEX_W + FP32_W + 2 * SRC_WEIGHT_W;
@@ -48,11 +56,15 @@ module chd_clip_polygon_fan (
   input wire issue;
   input wire [SLOT_W-1:0] issue_index;
   output wire [SLOT_W-1:0] entry_index;
-  input wire [ENTRY_W-1:0] entry;
-  input wire [FP32_W-1:0] scale_x;
-  input wire [FP32_W-1:0] scale_y;
-  input wire [FP32_W-1:0] offset_x;
-  input wire [FP32_W-1:0] offset_y;
+  input wire [CORNER_W-1:0] entry;
+  output wire [SLOT_W-1:0] late_index;
+  input wire [LATE_W-1:0] late_entry;
+  output wire project_issue;
+  output wire [CORNER_W-1:0] project_entry;
+  input wire [FIX_W-1:0] projected_x;
+  input wire [FIX_W-1:0] projected_y;
+  input wire [DEPTH_W-1:0] projected_z;
+  input wire projected_bad;
   input wire segment;
   input wire [31:0] source_number;
   input wire no_cull;
@@ -67,7 +79,7 @@ module chd_clip_polygon_fan (
   reg [SLOT_W-1:0] s1_index;
   reg s2_valid;
   reg [SLOT_W-1:0] s2_index;
-  reg [ENTRY_W-1:0] s2_entry;
+  reg [CORNER_W-1:0] s2_entry;
   reg [PROJECT_AT:1] valid_at;
   reg [SLOT_W-1:0] index_at[1:PROJECT_AT];
   integer stage;
@@ -103,40 +115,62 @@ module chd_clip_polygon_fan (
     end
   end
 
-  // divide, viewport and fixed point
-  wire [       FIX_W-1:0] projected_x;
-  wire [       FIX_W-1:0] projected_y;
-  wire [     DEPTH_W-1:0] projected_z;
-  wire [      FP32_W-1:0] projected_w;
-  wire [SRC_WEIGHT_W-1:0] projected_weight1;
-  wire [SRC_WEIGHT_W-1:0] projected_weight2;
-  wire                    projected_bad;
+  // divide, viewport and fixed point in the vertex pipeline
+  assign project_issue = s2_valid;
+  assign project_entry = s2_entry;
 
-  chd_clip_project #(
-      .TILE_SIZE      (TILE_SIZE),
-      .PASS_PRIMS     (PASS_PRIMS),
-      .SAMPLES        (SAMPLES),
-      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
-  ) project (
-      .clk        (clk),
-      .in_x       (s2_entry[0+:FP32_W]),
-      .in_y       (s2_entry[FP32_W+:FP32_W]),
-      .in_z       (s2_entry[2*FP32_W+:FP32_W]),
-      .in_w       (s2_entry[3*FP32_W+:FP32_W]),
-      .in_weight1 (s2_entry[4*FP32_W+:FP32_W]),
-      .in_weight2 (s2_entry[5*FP32_W+:FP32_W]),
-      .scale_x    (scale_x),
-      .scale_y    (scale_y),
-      .offset_x   (offset_x),
-      .offset_y   (offset_y),
-      .out_x      (projected_x),
-      .out_y      (projected_y),
-      .out_z      (projected_z),
-      .out_w      (projected_w),
-      .out_weight1(projected_weight1),
-      .out_weight2(projected_weight2),
-      .out_bad    (projected_bad)
+  // w and the two weights are read again near the end, where the weights
+  // become source-record units
+  reg [LATE_W-1:0] late_at;
+  reg [FP32_W-1:0] w_at[1:FP_F2I_LATENCY];
+  integer late_stage;
+
+  assign late_index = index_at[LATE_AT];
+
+  always @(posedge clk) begin
+    late_at <= late_entry;
+    w_at[1] <= late_at[0+:FP32_W];
+    for (late_stage = 2; late_stage <= FP_F2I_LATENCY; late_stage = late_stage + 1) begin
+      w_at[late_stage] <= w_at[late_stage-1];
+    end
+  end
+
+  wire [WEIGHT_F2I_W-1:0] weight1_fixed;
+  wire [WEIGHT_F2I_W-1:0] weight2_fixed;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  chd_fp_f2i #(
+      .OUT_W(WEIGHT_F2I_W),
+      .SCALE(WEIGHT_FRAC)
+  ) fix_weight1 (
+      .clk         (clk),
+      .en          (1'b1),
+      .a           (late_at[FP32_W+:FP32_W]),
+      .y           (weight1_fixed),
+      .out_of_range()
   );
+
+  chd_fp_f2i #(
+      .OUT_W(WEIGHT_F2I_W),
+      .SCALE(WEIGHT_FRAC)
+  ) fix_weight2 (
+      .clk         (clk),
+      .en          (1'b1),
+      .a           (late_at[2*FP32_W+:FP32_W]),
+      .y           (weight2_fixed),
+      .out_of_range()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire weight1_negative = weight1_fixed[WEIGHT_F2I_W-1];
+  wire weight2_negative = weight2_fixed[WEIGHT_F2I_W-1];
+  wire weight1_above = ~weight1_negative & (weight1_fixed > {1'b0, SRC_WEIGHT_ONE});
+  wire weight2_above = ~weight2_negative & (weight2_fixed > {1'b0, SRC_WEIGHT_ONE});
+  wire [SRC_WEIGHT_W-1:0] projected_weight1 = weight1_negative ? {SRC_WEIGHT_W{1'b0}} :
+      weight1_above ? SRC_WEIGHT_ONE : weight1_fixed[SRC_WEIGHT_W-1:0];
+  wire [SRC_WEIGHT_W-1:0] projected_weight2 = weight2_negative ? {SRC_WEIGHT_W{1'b0}} :
+      weight2_above ? SRC_WEIGHT_ONE : weight2_fixed[SRC_WEIGHT_W-1:0];
+  wire [FP32_W-1:0] projected_w = w_at[FP_F2I_LATENCY];
 
   wire done = valid_at[PROJECT_AT];
   wire [SLOT_W-1:0] done_index = index_at[PROJECT_AT];

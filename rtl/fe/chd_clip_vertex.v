@@ -1,15 +1,30 @@
 module chd_clip_vertex (
     clk,
     rst_n,
-    advance,
     flush,
     in_valid,
+    in_room,
     in_side,
     in_x,
     in_y,
     in_z,
     in_w,
+    clip_issue,
+    clip_x,
+    clip_y,
+    clip_z,
+    clip_w,
+    clip_scale_x,
+    clip_scale_y,
+    clip_offset_x,
+    clip_offset_y,
+    clip_quotient,
+    clip_out_x,
+    clip_out_y,
+    clip_out_z,
+    clip_out_bad,
     out_valid,
+    out_ready,
     out_side,
     out_x,
     out_y,
@@ -36,7 +51,7 @@ module chd_clip_vertex (
   localparam SIDE_INDEX_LSB = 4;
   localparam SIDE_VALUE_LSB = 9;
 
-  // positions of the vertex arithmetic, in enabled cycles after the input register
+  // positions of the vertex arithmetic, in cycles after the input
   localparam DIVIDE_AT = FP_RECIP_LATENCY;
   localparam SCALE_AT = DIVIDE_AT + FP_MUL_LATENCY;
   localparam OFFSET_AT = SCALE_AT + FP_MUL_LATENCY;
@@ -51,56 +66,117 @@ module chd_clip_vertex (
   localparam [SCREEN_W-1:0] BAND_LOW = {2'b11, {(FIX_W - 1) {1'b0}}};
   localparam [SCREEN_W-1:0] BAND_HIGH = {2'b00, {(FIX_W - 1) {1'b1}}};
 
+  // viewport words carried by state tokens
+  localparam WORD_W = 2;
+  localparam [WORD_W-1:0] WORD_SCALE_X = 2'd0;
+  localparam [WORD_W-1:0] WORD_SCALE_Y = 2'd1;
+  localparam [WORD_W-1:0] WORD_OFFSET_X = 2'd2;
+  localparam [WORD_W-1:0] WORD_OFFSET_Y = 2'd3;
+
+  // queue of the items in flight: side words from the input, results from
+  // the last stage; it holds more than the pipeline, so the stream keeps
+  // its rate while the output is ready
+  localparam QUEUE_DEPTH = 64;
+  localparam QUEUE_ADDR_W = 6;
+  localparam RESULT_W = 2 * FIX_W + DEPTH_W + 1;
+
   input wire clk;
   input wire rst_n;
-  input wire advance;
   input wire flush;
   input wire in_valid;
+  output wire in_room;
   input wire [SIDE_W-1:0] in_side;
   input wire [FP32_W-1:0] in_x;
   input wire [FP32_W-1:0] in_y;
   input wire [FP32_W-1:0] in_z;
   input wire [FP32_W-1:0] in_w;
+  input wire clip_issue;
+  input wire [FP32_W-1:0] clip_x;
+  input wire [FP32_W-1:0] clip_y;
+  input wire [FP32_W-1:0] clip_z;
+  input wire [FP32_W-1:0] clip_w;
+  input wire [FP32_W-1:0] clip_scale_x;
+  input wire [FP32_W-1:0] clip_scale_y;
+  input wire [FP32_W-1:0] clip_offset_x;
+  input wire [FP32_W-1:0] clip_offset_y;
+  output wire [FP32_W-1:0] clip_quotient;
+  output wire [FIX_W-1:0] clip_out_x;
+  output wire [FIX_W-1:0] clip_out_y;
+  output wire [DEPTH_W-1:0] clip_out_z;
+  output wire clip_out_bad;
   output wire out_valid;
+  input wire out_ready;
   output wire [SIDE_W-1:0] out_side;
-  output reg [FIX_W-1:0] out_x;
-  output reg [FIX_W-1:0] out_y;
+  output wire [FIX_W-1:0] out_x;
+  output wire [FIX_W-1:0] out_y;
   output wire [DEPTH_W-1:0] out_z;
-  output reg out_outside_band;
+  output wire out_outside_band;
   output wire occupied;
 
-  // item positions: valid bits with reset, side words and coordinates without
-  reg     [LAST_AT-1:0] valid_at;
-  reg     [ SIDE_W-1:0] side_at  [  1:LAST_AT];
-  reg     [ FP32_W-1:0] x_at     [1:DIVIDE_AT];
-  reg     [ FP32_W-1:0] y_at     [1:DIVIDE_AT];
-  reg     [ FP32_W-1:0] z_at     [1:DIVIDE_AT];
-  integer               i;
+  // the clipper has the input slot whenever it issues, and the stream
+  // enters while the queue has room for it
+  reg [QUEUE_ADDR_W:0] queued;
+
+  assign in_room = ~clip_issue & (queued < QUEUE_DEPTH);
+
+  // viewport word of a state token, carried with the token value in the x lane
+  wire in_token = (in_side[1:0] == ITEM_TOKEN) & (in_side[SIDE_TOKEN_KIND_LSB+:2] == CTOK_STATE);
+  wire [4:0] in_index = in_side[SIDE_INDEX_LSB+:5];
+  wire in_word = in_token & ((in_index == SW_VP_SCALE_X) | (in_index == SW_VP_SCALE_Y) |
+      (in_index == SW_VP_OFFSET_X) | (in_index == SW_VP_OFFSET_Y));
+  wire [WORD_W-1:0] in_word_kind = (in_index == SW_VP_SCALE_X) ? WORD_SCALE_X :
+      (in_index == SW_VP_SCALE_Y) ? WORD_SCALE_Y :
+      (in_index == SW_VP_OFFSET_X) ? WORD_OFFSET_X : WORD_OFFSET_Y;
+
+  // operands of the arithmetic
+  wire [FP32_W-1:0] lane_x = clip_issue ? clip_x : in_token ? in_side[SIDE_VALUE_LSB+:FP32_W] : in_x;
+  wire [FP32_W-1:0] lane_y = clip_issue ? clip_y : in_y;
+  wire [FP32_W-1:0] lane_z = clip_issue ? clip_z : in_z;
+  wire [FP32_W-1:0] lane_w = clip_issue ? clip_w : in_w;
+
+  // item positions: stream and clipper flags with reset, operands without
+  reg [LAST_AT-1:0] valid_at;
+  reg [LAST_AT:1] clip_at;
+  reg [OFFSET_AT:1] word_at;
+  reg [WORD_W-1:0] word_kind_at[1:OFFSET_AT];
+  reg [FP32_W-1:0] x_at[1:DIVIDE_AT];
+  reg [FP32_W-1:0] y_at[1:DIVIDE_AT];
+  reg [FP32_W-1:0] z_at[1:DIVIDE_AT];
+  reg [FP32_W-1:0] value_at[DIVIDE_AT+1:OFFSET_AT];
+  integer i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_at <= {LAST_AT{1'b0}};
+      clip_at  <= {LAST_AT{1'b0}};
+      word_at  <= {OFFSET_AT{1'b0}};
     end else if (flush) begin
       valid_at <= {LAST_AT{1'b0}};
-    end else if (advance) begin
+      clip_at  <= {LAST_AT{1'b0}};
+      word_at  <= {OFFSET_AT{1'b0}};
+    end else begin
       valid_at <= {valid_at[LAST_AT-2:0], in_valid};
+      clip_at  <= {clip_at[LAST_AT-1:1], clip_issue};
+      word_at  <= {word_at[OFFSET_AT-1:1], in_valid & in_word};
     end
   end
 
   always @(posedge clk) begin
-    if (advance) begin
-      side_at[1] <= in_side;
-      x_at[1]    <= in_x;
-      y_at[1]    <= in_y;
-      z_at[1]    <= in_z;
-      for (i = 2; i <= LAST_AT; i = i + 1) begin
-        side_at[i] <= side_at[i-1];
-      end
-      for (i = 2; i <= DIVIDE_AT; i = i + 1) begin
-        x_at[i] <= x_at[i-1];
-        y_at[i] <= y_at[i-1];
-        z_at[i] <= z_at[i-1];
-      end
+    word_kind_at[1] <= in_word_kind;
+    x_at[1] <= lane_x;
+    y_at[1] <= lane_y;
+    z_at[1] <= lane_z;
+    for (i = 2; i <= OFFSET_AT; i = i + 1) begin
+      word_kind_at[i] <= word_kind_at[i-1];
+    end
+    for (i = 2; i <= DIVIDE_AT; i = i + 1) begin
+      x_at[i] <= x_at[i-1];
+      y_at[i] <= y_at[i-1];
+      z_at[i] <= z_at[i-1];
+    end
+    value_at[DIVIDE_AT+1] <= x_at[DIVIDE_AT];
+    for (i = DIVIDE_AT + 2; i <= OFFSET_AT; i = i + 1) begin
+      value_at[i] <= value_at[i-1];
     end
   end
 
@@ -110,16 +186,11 @@ module chd_clip_vertex (
   reg [FP32_W-1:0] scale_y;
   reg [FP32_W-1:0] offset_x;
   reg [FP32_W-1:0] offset_y;
-  localparam SIDE_TOKEN_W = SIDE_VALUE_LSB + FP32_W;
 
-  wire [SIDE_TOKEN_W-1:0] scale_side = side_at[SCALE_AT][SIDE_TOKEN_W-1:0];
-  wire [SIDE_TOKEN_W-1:0] offset_side = side_at[OFFSET_AT][SIDE_TOKEN_W-1:0];
-  wire scale_token = valid_at[SCALE_AT-1] & (scale_side[1:0] == ITEM_TOKEN) &
-      (scale_side[SIDE_TOKEN_KIND_LSB+:2] == CTOK_STATE);
-  wire offset_token = valid_at[OFFSET_AT-1] & (offset_side[1:0] == ITEM_TOKEN) &
-      (offset_side[SIDE_TOKEN_KIND_LSB+:2] == CTOK_STATE);
-  wire [4:0] scale_index = scale_side[SIDE_INDEX_LSB+:5];
-  wire [4:0] offset_index = offset_side[SIDE_INDEX_LSB+:5];
+  wire scale_word = word_at[SCALE_AT];
+  wire offset_word = word_at[OFFSET_AT];
+  wire [WORD_W-1:0] scale_kind = word_kind_at[SCALE_AT];
+  wire [WORD_W-1:0] offset_kind = word_kind_at[OFFSET_AT];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,23 +198,23 @@ module chd_clip_vertex (
       scale_y  <= {FP32_W{1'b0}};
       offset_x <= {FP32_W{1'b0}};
       offset_y <= {FP32_W{1'b0}};
-    end else if (advance) begin
-      if (scale_token && scale_index == SW_VP_SCALE_X) begin
-        scale_x <= scale_side[SIDE_VALUE_LSB+:32];
+    end else begin
+      if (scale_word && scale_kind == WORD_SCALE_X) begin
+        scale_x <= value_at[SCALE_AT];
       end
-      if (scale_token && scale_index == SW_VP_SCALE_Y) begin
-        scale_y <= scale_side[SIDE_VALUE_LSB+:32];
+      if (scale_word && scale_kind == WORD_SCALE_Y) begin
+        scale_y <= value_at[SCALE_AT];
       end
-      if (offset_token && offset_index == SW_VP_OFFSET_X) begin
-        offset_x <= offset_side[SIDE_VALUE_LSB+:32];
+      if (offset_word && offset_kind == WORD_OFFSET_X) begin
+        offset_x <= value_at[OFFSET_AT];
       end
-      if (offset_token && offset_index == SW_VP_OFFSET_Y) begin
-        offset_y <= offset_side[SIDE_VALUE_LSB+:32];
+      if (offset_word && offset_kind == WORD_OFFSET_Y) begin
+        offset_y <= value_at[OFFSET_AT];
       end
     end
   end
 
-  // perspective divide
+  // perspective divide; the clipper's intersections use the x quotient
   wire [FP32_W-1:0] w_reciprocal;
   wire [FP32_W-1:0] x_ndc;
   wire [FP32_W-1:0] y_ndc;
@@ -156,14 +227,14 @@ module chd_clip_vertex (
       .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
   ) divide (
       .clk(clk),
-      .en (advance),
-      .a  (in_w),
+      .en (1'b1),
+      .a  (lane_w),
       .y  (w_reciprocal)
   );
 
   chd_fp_mul divide_x (
       .clk(clk),
-      .en (advance),
+      .en (1'b1),
       .a  (x_at[DIVIDE_AT]),
       .b  (w_reciprocal),
       .y  (x_ndc)
@@ -171,7 +242,7 @@ module chd_clip_vertex (
 
   chd_fp_mul divide_y (
       .clk(clk),
-      .en (advance),
+      .en (1'b1),
       .a  (y_at[DIVIDE_AT]),
       .b  (w_reciprocal),
       .y  (y_ndc)
@@ -179,13 +250,15 @@ module chd_clip_vertex (
 
   chd_fp_mul divide_z (
       .clk(clk),
-      .en (advance),
+      .en (1'b1),
       .a  (z_at[DIVIDE_AT]),
       .b  (w_reciprocal),
       .y  (z_ndc)
   );
 
-  // viewport
+  assign clip_quotient = x_ndc;
+
+  // viewport, from the clipper's own words for its corners
   wire [FP32_W-1:0] x_scaled;
   wire [FP32_W-1:0] y_scaled;
   wire [FP32_W-1:0] z_scaled;
@@ -194,23 +267,23 @@ module chd_clip_vertex (
 
   chd_fp_mul scale_x_mul (
       .clk(clk),
-      .en (advance),
+      .en (1'b1),
       .a  (x_ndc),
-      .b  (scale_x),
+      .b  (clip_at[SCALE_AT] ? clip_scale_x : scale_x),
       .y  (x_scaled)
   );
 
   chd_fp_mul scale_y_mul (
       .clk(clk),
-      .en (advance),
+      .en (1'b1),
       .a  (y_ndc),
-      .b  (scale_y),
+      .b  (clip_at[SCALE_AT] ? clip_scale_y : scale_y),
       .y  (y_scaled)
   );
 
   chd_fp_mul scale_z_mul (
       .clk(clk),
-      .en (advance),
+      .en (1'b1),
       .a  (z_ndc),
       .b  (DEPTH_SCALE),
       .y  (z_scaled)
@@ -218,17 +291,17 @@ module chd_clip_vertex (
 
   chd_fp_add offset_x_add (
       .clk(clk),
-      .en (advance),
+      .en (1'b1),
       .a  (x_scaled),
-      .b  (offset_x),
+      .b  (clip_at[OFFSET_AT] ? clip_offset_x : offset_x),
       .y  (x_screen)
   );
 
   chd_fp_add offset_y_add (
       .clk(clk),
-      .en (advance),
+      .en (1'b1),
       .a  (y_scaled),
-      .b  (offset_y),
+      .b  (clip_at[OFFSET_AT] ? clip_offset_y : offset_y),
       .y  (y_screen)
   );
 
@@ -244,7 +317,7 @@ module chd_clip_vertex (
       .SCALE(FIX_FRAC)
   ) fix_x (
       .clk         (clk),
-      .en          (advance),
+      .en          (1'b1),
       .a           (x_screen),
       .y           (x_fixed),
       .out_of_range(x_out_of_range)
@@ -255,7 +328,7 @@ module chd_clip_vertex (
       .SCALE(FIX_FRAC)
   ) fix_y (
       .clk         (clk),
-      .en          (advance),
+      .en          (1'b1),
       .a           (y_screen),
       .y           (y_fixed),
       .out_of_range(y_out_of_range)
@@ -268,7 +341,7 @@ module chd_clip_vertex (
       .SCALE(0)
   ) fix_z (
       .clk         (clk),
-      .en          (advance),
+      .en          (1'b1),
       .a           (z_scaled),
       .y           (z_fixed),
       .out_of_range()
@@ -284,45 +357,138 @@ module chd_clip_vertex (
   integer d;
 
   always @(posedge clk) begin
-    if (advance) begin
-      depth_at[1] <= z_clamped;
-      for (d = 2; d <= DEPTH_DELAY; d = d + 1) begin
-        depth_at[d] <= depth_at[d-1];
-      end
+    depth_at[1] <= z_clamped;
+    for (d = 2; d <= DEPTH_DELAY; d = d + 1) begin
+      depth_at[d] <= depth_at[d-1];
     end
   end
 
-  // guard band
-  wire x_outside = x_out_of_range | ($signed(
-      x_fixed
-  ) < $signed(
-      BAND_LOW
-  )) | ($signed(
-      x_fixed
-  ) > $signed(
-      BAND_HIGH
-  ));
-  wire y_outside = y_out_of_range | ($signed(
-      y_fixed
-  ) < $signed(
-      BAND_LOW
-  )) | ($signed(
-      y_fixed
-  ) > $signed(
-      BAND_HIGH
-  ));
+  // a NaN or infinite screen position drops a clipped primitive
+  reg [FP_F2I_LATENCY:1] bad_at;
 
   always @(posedge clk) begin
-    if (advance) begin
-      out_x            <= x_fixed[FIX_W-1:0];
-      out_y            <= y_fixed[FIX_W-1:0];
-      out_outside_band <= x_outside | y_outside;
+    bad_at <= {bad_at[FP_F2I_LATENCY-1:1], (x_screen[30:23] == 8'hFF) | (y_screen[30:23] == 8'hFF)};
+  end
+
+  // guard band for the stream; a clipped corner on a band plane can round
+  // just past the band, so it is clamped instead
+  wire x_below = $signed(x_fixed) < $signed(BAND_LOW);
+  wire x_beyond = $signed(x_fixed) > $signed(BAND_HIGH);
+  wire y_below = $signed(y_fixed) < $signed(BAND_LOW);
+  wire y_beyond = $signed(y_fixed) > $signed(BAND_HIGH);
+  wire clip_last = clip_at[BAND_AT];
+  reg [FIX_W-1:0] last_x;
+  reg [FIX_W-1:0] last_y;
+  reg last_band;
+  reg last_bad;
+
+  always @(posedge clk) begin
+    last_x <= (clip_last && x_below) ? BAND_LOW[FIX_W-1:0] :
+        (clip_last && x_beyond) ? BAND_HIGH[FIX_W-1:0] : x_fixed[FIX_W-1:0];
+    last_y <= (clip_last && y_below) ? BAND_LOW[FIX_W-1:0] :
+        (clip_last && y_beyond) ? BAND_HIGH[FIX_W-1:0] : y_fixed[FIX_W-1:0];
+    last_band <= x_out_of_range | x_below | x_beyond | y_out_of_range | y_below | y_beyond;
+    last_bad <= bad_at[FP_F2I_LATENCY];
+  end
+
+  assign clip_out_x   = last_x;
+  assign clip_out_y   = last_y;
+  assign clip_out_z   = depth_at[DEPTH_DELAY];
+  assign clip_out_bad = last_bad;
+
+  // queue pointers; the read port follows the head, so a popped entry's
+  // successor is read in the same cycle
+  reg [QUEUE_ADDR_W-1:0] side_tail;
+  reg [QUEUE_ADDR_W-1:0] result_tail;
+  reg [QUEUE_ADDR_W-1:0] head;
+  reg [QUEUE_ADDR_W:0] ready_count;
+  reg result_written;
+  reg [RESULT_W-1:0] written_result;
+  wire pop = out_valid & out_ready;
+  wire result_write = valid_at[LAST_AT-1];
+  wire [QUEUE_ADDR_W-1:0] head_next = head + {{(QUEUE_ADDR_W - 1) {1'b0}}, pop};
+  wire [RESULT_W-1:0] last_result = {last_band, clip_out_z, last_y, last_x};
+  wire [RESULT_W-1:0] read_result;
+
+  // a result can be read from the queue two cycles after it leaves the last
+  // stage; until then the head is passed on from the last stage or from the
+  // copy of the result just written, so the queue adds no latency
+  wire from_queue = (ready_count != 0);
+  wire from_written = ~from_queue & result_written;
+  wire from_last = ~from_queue & ~result_written & result_write;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued         <= {(QUEUE_ADDR_W + 1) {1'b0}};
+      side_tail      <= {QUEUE_ADDR_W{1'b0}};
+      result_tail    <= {QUEUE_ADDR_W{1'b0}};
+      head           <= {QUEUE_ADDR_W{1'b0}};
+      ready_count    <= {(QUEUE_ADDR_W + 1) {1'b0}};
+      result_written <= 1'b0;
+    end else if (flush) begin
+      queued         <= {(QUEUE_ADDR_W + 1) {1'b0}};
+      side_tail      <= {QUEUE_ADDR_W{1'b0}};
+      result_tail    <= {QUEUE_ADDR_W{1'b0}};
+      head           <= {QUEUE_ADDR_W{1'b0}};
+      ready_count    <= {(QUEUE_ADDR_W + 1) {1'b0}};
+      result_written <= 1'b0;
+    end else begin
+      queued <= queued + {{QUEUE_ADDR_W{1'b0}}, in_valid} - {{QUEUE_ADDR_W{1'b0}}, pop};
+      if (in_valid) begin
+        side_tail <= side_tail + 1'b1;
+      end
+      if (result_write) begin
+        result_tail <= result_tail + 1'b1;
+      end
+      head <= head_next;
+      ready_count <= ready_count + {{QUEUE_ADDR_W{1'b0}}, result_written & ~(pop & from_written)} -
+          {{QUEUE_ADDR_W{1'b0}}, pop & from_queue};
+      result_written <= result_write & ~(pop & from_last);
     end
   end
 
-  assign out_valid = valid_at[LAST_AT-1];
-  assign out_side = side_at[LAST_AT];
-  assign out_z = depth_at[DEPTH_DELAY];
-  assign occupied = |valid_at;
+  always @(posedge clk) begin
+    written_result <= last_result;
+  end
+
+  chd_ram_1r1w #(
+      .WIDTH     (SIDE_W),
+      .DEPTH     (QUEUE_DEPTH),
+      .LANE_WIDTH(SIDE_W)
+  ) side_queue (
+      .clk    (clk),
+      .wr_en  (in_valid),
+      .wr_addr(side_tail),
+      .wr_data(in_side),
+      .wr_mask(1'b1),
+      .rd_en  (1'b1),
+      .rd_addr(head_next),
+      .rd_data(out_side)
+  );
+
+  chd_ram_1r1w #(
+      .WIDTH     (RESULT_W),
+      .DEPTH     (QUEUE_DEPTH),
+      .LANE_WIDTH(RESULT_W)
+  ) result_queue (
+      .clk    (clk),
+      .wr_en  (result_write),
+      .wr_addr(result_tail),
+      .wr_data(last_result),
+      .wr_mask(1'b1),
+      .rd_en  (1'b1),
+      .rd_addr(head_next),
+      .rd_data(read_result)
+  );
+
+  wire [RESULT_W-1:0] head_result = from_queue ? read_result :
+      from_written ? written_result : last_result;
+
+  assign out_valid = from_queue | from_written | from_last;
+  assign out_x = head_result[0+:FIX_W];
+  assign out_y = head_result[FIX_W+:FIX_W];
+  assign out_z = head_result[2*FIX_W+:DEPTH_W];
+  assign out_outside_band = head_result[2*FIX_W+DEPTH_W];
+  assign occupied = (queued != 0);
 
 endmodule
