@@ -327,8 +327,10 @@ module chd_clip_polygon (
   wire [SLOT_W-1:0] project_late_index;
   wire project_divide_issue;
   wire [CORNER_W-1:0] project_entry;
+  // the first read takes the coordinates, the late read w and the weights
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ENTRY_W-1:0] project_read = entries[entry_at(source_bank, project_entry_index)];
+  wire [ENTRY_W-1:0] late_entry = entries[entry_at(source_bank, project_late_index)];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [SLOT_W-1:0] fan_load = (state == ST_EMIT) ? fan_index + 1'b1 : 4'd1;
   wire last_fan = segment | (fan_index == count - 4'd2);
@@ -369,11 +371,6 @@ module chd_clip_polygon (
       .bad          (project_bad),
       .busy         (project_busy)
   );
-
-  // the late read takes only w and the weights
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ENTRY_W-1:0] late_entry = entries[entry_at(source_bank, project_late_index)];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // the edges and the projection take turns on the vertex divide, so at
   // most one of them issues in a cycle
