@@ -186,19 +186,37 @@ triangle, and the stream behind it stalls until its fan has left, so
 primitive order is kept without a reorder buffer. The distances of the
 polygon to every plane not yet applied are computed in one sweep through a
 pipelined pair of multiplies and an add, so a plane that cuts nothing costs a
-single cycle. A cutting plane sends its crossing edges, one per clock and
-with their endpoints in canonical order, through one reciprocal and six
-interpolations. The final corners then take the divide, viewport and
-fixed-point steps of unclipped vertices in a pipeline of their own.
+single cycle. A cutting plane sends its edges with their endpoints in
+canonical order, one per clock, and each crossing edge through a reciprocal
+and six interpolations. The interpolations run three at a time (x, y and z,
+then w and the two source weights), so a crossing edge holds the next edge
+for a clock. The clipper has no divide of its own. The reciprocal of each
+crossing edge and the projection of the final corners are issued into the
+divide, viewport and fixed-point stages of the vertex pipeline, where a
+clipper operand takes the input slot of the clock in which it is issued and
+the viewport words of the clipped primitive replace those of the stream.
 Primitives that need no clipping pass the clipper without delay.
+
+The vertex pipeline does not stall. A stream item carries only its operands,
+and a viewport word of a state token, through the stages. Everything else
+assembly reads (item kind, token fields, clip-space coordinates, outcode and
+the NaN flag) waits in a side queue from the input, and the screen position
+joins it in a result queue at the end of the pipeline. Both queues are
+one-read one-write RAMs behind the wrapper with 64 entries, more than the 35
+stages, so the stream keeps one vertex per clock while assembly takes it. When
+the clipper holds assembly, the stream fills the queues and then waits at the
+input, and the arithmetic is left free for the clipper. A result that assembly
+takes as soon as it leaves the last stage bypasses the queue, so the pipeline
+latency is unchanged.
 
 The clipper's sequencer and polygon buffer are in ``chd_clip_polygon``. It
 issues work to three pipelines, each in its own module, which read the buffer
 through its ports: ``chd_clip_polygon_distance`` holds the band constants,
 the distance table and the per-plane outside flags,
 ``chd_clip_polygon_edge`` orders the endpoints of each crossing edge and
-interpolates the new vertex, and ``chd_clip_polygon_fan`` projects the final
-corners and builds the fan triangles.
+interpolates the new vertex, and ``chd_clip_polygon_fan`` sends the final
+corners to the vertex pipeline, converts their weights and builds the fan
+triangles. The vertex pipeline and its queues are in ``chd_clip_vertex``.
 
 Triangle setup
 ~~~~~~~~~~~~~~
@@ -513,6 +531,12 @@ Memories
    * - Memory
      - Organization
      - Ports
+   * - clip side queue
+     - 64 × 145 bits
+     - one read, one write
+   * - clip result queue
+     - 64 × 67 bits
+     - one read, one write
    * - coarse mask
      - 2 × (2048/``TILE_SIZE``)² × ``PASS_PRIMS``/64 bits, one row per block
      - one port

@@ -361,7 +361,9 @@ class ClipBench {
       // what leaves before the abort depends on its timing, so it is not checked
       checking_ = false;
       int faults = 0;
-      for (int i = 0; i < 400; ++i) {
+      // the fault follows a clipped primitive ahead of it out of clip, which
+      // can take a few hundred clocks when many planes cut it
+      for (int i = 0; i < 800; ++i) {
         tick();
         if (dut_.clip_fault_valid) ++faults;
         if (faults && i % 50 == 49) dut_.cmd_abort = 1;

@@ -5,6 +5,9 @@ module chd_clip_intersect (
     diff_near,
     diff_far,
     sum_near,
+    diff_upper,
+    step_upper,
+    sum_upper,
     q,
     quotient_near,
     t,
@@ -22,7 +25,9 @@ module chd_clip_intersect (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam COMPONENTS = 6;
+  localparam LERP_LANES = COMPONENTS / 2;
   localparam ENTRY_W = COMPONENTS * FP32_W;
+  localparam HALF_W = LERP_LANES * FP32_W;
   localparam SIGN = FP32_W - 1;
 
   // positions, in cycles after the distances are presented; the endpoints
@@ -35,10 +40,13 @@ module chd_clip_intersect (
   input wire [ENTRY_W-1:0] diff_near;
   input wire [ENTRY_W-1:0] diff_far;
   input wire [ENTRY_W-1:0] sum_near;
+  input wire diff_upper;
+  input wire step_upper;
+  input wire sum_upper;
   output wire [FP32_W-1:0] q;
   output wire [FP32_W-1:0] quotient_near;
   input wire [FP32_W-1:0] t;
-  output wire [ENTRY_W-1:0] result;
+  output wire [HALF_W-1:0] result;
 
   function [FP32_W-1:0] negated;
     input [FP32_W-1:0] value;
@@ -68,25 +76,36 @@ module chd_clip_intersect (
 
   assign quotient_near = distance_at[Q_AT];
 
-  // c = cE + t (cF - cE) for each component
-  wire [ENTRY_W-1:0] diff;
-  wire [ENTRY_W-1:0] product;
+  // c = cE + t (cF - cE), three components a clock: x, y and z, then w and
+  // the two weights in the clock after, with t held for the second half
+  reg [FP32_W-1:0] t_held;
+
+  always @(posedge clk) begin
+    t_held <= t;
+  end
+
+  wire [HALF_W-1:0] far_half = diff_upper ? diff_far[HALF_W+:HALF_W] : diff_far[0+:HALF_W];
+  wire [HALF_W-1:0] near_half = diff_upper ? diff_near[HALF_W+:HALF_W] : diff_near[0+:HALF_W];
+  wire [HALF_W-1:0] base_half = sum_upper ? sum_near[HALF_W+:HALF_W] : sum_near[0+:HALF_W];
+  wire [FP32_W-1:0] step_t = step_upper ? t_held : t;
+  wire [HALF_W-1:0] diff;
+  wire [HALF_W-1:0] product;
   genvar k;
 
   generate
-    for (k = 0; k < COMPONENTS; k = k + 1) begin : gen_lerp
+    for (k = 0; k < LERP_LANES; k = k + 1) begin : gen_lerp
       chd_fp_add diff_add (
           .clk(clk),
           .en (1'b1),
-          .a  (diff_far[k*FP32_W+:FP32_W]),
-          .b  (negated(diff_near[k*FP32_W+:FP32_W])),
+          .a  (far_half[k*FP32_W+:FP32_W]),
+          .b  (negated(near_half[k*FP32_W+:FP32_W])),
           .y  (diff[k*FP32_W+:FP32_W])
       );
 
       chd_fp_mul step_mul (
           .clk(clk),
           .en (1'b1),
-          .a  (t),
+          .a  (step_t),
           .b  (diff[k*FP32_W+:FP32_W]),
           .y  (product[k*FP32_W+:FP32_W])
       );
@@ -94,7 +113,7 @@ module chd_clip_intersect (
       chd_fp_add sum_add (
           .clk(clk),
           .en (1'b1),
-          .a  (sum_near[k*FP32_W+:FP32_W]),
+          .a  (base_half[k*FP32_W+:FP32_W]),
           .b  (product[k*FP32_W+:FP32_W]),
           .y  (result[k*FP32_W+:FP32_W])
       );

@@ -51,6 +51,7 @@ module chd_clip_polygon (
   localparam ENTRIES = 2 * MAX_VERTICES;
   localparam ENTRY_INDEX_W = 5;
   localparam ENTRY_W = 6 * FP32_W;
+  localparam HALF_W = 3 * FP32_W;
   localparam [FP32_W-1:0] FP_WEIGHT_ONE = 32'h3F800000;
   localparam SIGN = FP32_W - 1;
 
@@ -264,7 +265,10 @@ module chd_clip_polygon (
   wire [SLOT_W-1:0] copy_index = copy_second ? 4'd1 : issue_index;
   wire [SLOT_W-1:0] copy_slot = copy_second ? 4'd1 : running_slot;
   wire [SLOT_W-1:0] crossing_slot = running_slot + {3'd0, ~issue_outside};
-  wire edge_issue = (state == ST_EDGE) & ~issue_done;
+  // a crossing edge takes two clocks of the interpolation, so the edge after
+  // it waits a clock
+  reg edge_wait;
+  wire edge_issue = (state == ST_EDGE) & ~issue_done & ~edge_wait;
   wire last_edge = segment | (issue_index == count - 1'b1);
 
   wire [SLOT_W-1:0] edge_diff_near_index;
@@ -274,8 +278,9 @@ module chd_clip_polygon (
   wire [FP32_W-1:0] edge_dividend;
   wire [FP32_W-1:0] edge_divisor;
   wire edge_done;
+  wire edge_done_upper;
   wire [SLOT_W-1:0] edge_done_slot;
-  wire [ENTRY_W-1:0] edge_result;
+  wire [HALF_W-1:0] edge_result;
   wire edge_bad;
   wire edge_busy;
 
@@ -311,6 +316,7 @@ module chd_clip_polygon (
       .divide_divisor (edge_divisor),
       .divide_quotient(divide_quotient),
       .done           (edge_done),
+      .done_upper     (edge_done_upper),
       .done_slot      (edge_done_slot),
       .result         (edge_result),
       .bad            (edge_bad),
@@ -392,8 +398,11 @@ module chd_clip_polygon (
     if (edge_issue && issue_copy) begin
       entries[entry_at(~source_bank, copy_slot)] <= entries[entry_at(source_bank, copy_index)];
     end
-    if (edge_done) begin
-      entries[entry_at(~source_bank, edge_done_slot)] <= edge_result;
+    if (edge_done && !edge_done_upper) begin
+      entries[entry_at(~source_bank, edge_done_slot)][0+:HALF_W] <= edge_result;
+    end
+    if (edge_done && edge_done_upper) begin
+      entries[entry_at(~source_bank, edge_done_slot)][HALF_W+:HALF_W] <= edge_result;
     end
   end
 
@@ -442,10 +451,14 @@ module chd_clip_polygon (
       issue_plane  <= PLANE_WMIN;
       emit_valid   <= 1'b0;
       fan_index    <= {SLOT_W{1'b0}};
+      edge_wait    <= 1'b0;
     end else if (flush) begin
       state      <= ST_IDLE;
       emit_valid <= 1'b0;
+      edge_wait  <= 1'b0;
     end else begin
+      edge_wait <= edge_issue & issue_crossing;
+
       if (edge_bad || project_bad) begin
         dropped <= 1'b1;
       end
@@ -512,9 +525,11 @@ module chd_clip_polygon (
 
         ST_EDGE: begin
           if (!issue_done) begin
-            running_slot <= running_slot + {3'd0, ~issue_outside} + {3'd0, issue_crossing};
-            issue_index  <= issue_index + 1'b1;
-            issue_done   <= last_edge;
+            if (!edge_wait) begin
+              running_slot <= running_slot + {3'd0, ~issue_outside} + {3'd0, issue_crossing};
+              issue_index  <= issue_index + 1'b1;
+              issue_done   <= last_edge;
+            end
           end else if (!edge_busy) begin
             source_bank <= ~source_bank;
             count       <= next_count;

@@ -24,6 +24,7 @@ module chd_clip_polygon_edge (
     divide_divisor,
     divide_quotient,
     done,
+    done_upper,
     done_slot,
     result,
     bad,
@@ -43,7 +44,8 @@ module chd_clip_polygon_edge (
 
   localparam CORNER_W = 4 * FP32_W;
   localparam ENTRY_W = 6 * FP32_W;
-  localparam COMPONENTS = 6;
+  localparam LERP_LANES = 3;
+  localparam HALF_W = LERP_LANES * FP32_W;
 
   // pipeline positions, in cycles after the distances reach the arithmetic
   localparam EDGE_Q_AT = FP_ADD_LATENCY;
@@ -53,6 +55,7 @@ module chd_clip_polygon_edge (
   localparam EDGE_P_AT = EDGE_T_AT + FP_MUL_LATENCY;
   localparam EDGE_SUM_READ_AT = EDGE_P_AT - 1;
   localparam EDGE_DONE_AT = EDGE_P_AT + FP_ADD_LATENCY;
+  localparam EDGE_LAST_AT = EDGE_DONE_AT + 1;
 
   input wire clk;
   input wire rst_n;
@@ -79,8 +82,9 @@ module chd_clip_polygon_edge (
   output wire [FP32_W-1:0] divide_divisor;
   input wire [FP32_W-1:0] divide_quotient;
   output wire done;
+  output wire done_upper;
   output wire [SLOT_W-1:0] done_slot;
-  output wire [ENTRY_W-1:0] result;
+  output wire [HALF_W-1:0] result;
   output wire bad;
   output wire busy;
 
@@ -109,7 +113,7 @@ module chd_clip_polygon_edge (
   reg [SLOT_W-1:0] s1_second;
   reg [SLOT_W-1:0] s1_slot;
   reg s2_valid;
-  reg [EDGE_DONE_AT:1] valid_at;
+  reg [EDGE_LAST_AT:1] valid_at;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,15 +122,15 @@ module chd_clip_polygon_edge (
       s1_second <= {SLOT_W{1'b0}};
       s1_slot   <= {SLOT_W{1'b0}};
       s2_valid  <= 1'b0;
-      valid_at  <= {EDGE_DONE_AT{1'b0}};
+      valid_at  <= {EDGE_LAST_AT{1'b0}};
     end else if (flush) begin
       s1_valid <= 1'b0;
       s2_valid <= 1'b0;
-      valid_at <= {EDGE_DONE_AT{1'b0}};
+      valid_at <= {EDGE_LAST_AT{1'b0}};
     end else begin
       s1_valid <= issue & issue_crossing;
       s2_valid <= s1_valid;
-      valid_at <= {valid_at[EDGE_DONE_AT-1:1], s2_valid};
+      valid_at <= {valid_at[EDGE_LAST_AT-1:1], s2_valid};
       if (issue) begin
         s1_first  <= issue_first;
         s1_second <= issue_second;
@@ -146,9 +150,9 @@ module chd_clip_polygon_edge (
   reg [SLOT_W-1:0] s2_slot;
   reg [FP32_W-1:0] s2_distance_near;
   reg [FP32_W-1:0] s2_distance_far;
-  reg [SLOT_W-1:0] near_at[1:EDGE_DONE_AT];
-  reg [SLOT_W-1:0] far_at[1:EDGE_DONE_AT];
-  reg [SLOT_W-1:0] slot_at[1:EDGE_DONE_AT];
+  reg [SLOT_W-1:0] near_at[1:EDGE_SUM_READ_AT];
+  reg [SLOT_W-1:0] far_at[1:EDGE_DIFF_READ_AT];
+  reg [SLOT_W-1:0] slot_at[1:EDGE_LAST_AT];
   integer stage;
 
   always @(posedge clk) begin
@@ -160,14 +164,20 @@ module chd_clip_polygon_edge (
     near_at[1] <= s2_near;
     far_at[1] <= s2_far;
     slot_at[1] <= s2_slot;
-    for (stage = 2; stage <= EDGE_DONE_AT; stage = stage + 1) begin
+    for (stage = 2; stage <= EDGE_SUM_READ_AT; stage = stage + 1) begin
       near_at[stage] <= near_at[stage-1];
-      far_at[stage]  <= far_at[stage-1];
+    end
+    for (stage = 2; stage <= EDGE_DIFF_READ_AT; stage = stage + 1) begin
+      far_at[stage] <= far_at[stage-1];
+    end
+    for (stage = 2; stage <= EDGE_LAST_AT; stage = stage + 1) begin
       slot_at[stage] <= slot_at[stage-1];
     end
   end
 
-  // endpoints read again for the differences and for the final sums
+  // endpoints read again for the differences and for the final sums; the
+  // next crossing edge is at least two clocks behind, so each read is held
+  // for the second half of the interpolation
   reg [ENTRY_W-1:0] diff_near;
   reg [ENTRY_W-1:0] diff_far;
   reg [ENTRY_W-1:0] sum_near;
@@ -197,6 +207,9 @@ module chd_clip_polygon_edge (
       .diff_near    (diff_near),
       .diff_far     (diff_far),
       .sum_near     (sum_near),
+      .diff_upper   (valid_at[EDGE_DIFF_READ_AT+2]),
+      .step_upper   (valid_at[EDGE_T_AT+1]),
+      .sum_upper    (valid_at[EDGE_P_AT+1]),
       .q            (q),
       .quotient_near(divide_dividend),
       .t            (divide_quotient),
@@ -212,13 +225,14 @@ module chd_clip_polygon_edge (
 
   always @(*) begin
     result_bad = 1'b0;
-    for (k = 0; k < COMPONENTS; k = k + 1) begin
+    for (k = 0; k < LERP_LANES; k = k + 1) begin
       result_bad = result_bad | not_finite(result[k*FP32_W+:FP32_W]);
     end
   end
 
-  assign done = valid_at[EDGE_DONE_AT];
-  assign done_slot = slot_at[EDGE_DONE_AT];
+  assign done_upper = valid_at[EDGE_LAST_AT];
+  assign done = valid_at[EDGE_DONE_AT] | done_upper;
+  assign done_slot = done_upper ? slot_at[EDGE_LAST_AT] : slot_at[EDGE_DONE_AT];
   assign bad = (valid_at[EDGE_Q_AT] & not_finite(q)) | (done & result_bad);
   assign busy = s1_valid | s2_valid | (|valid_at);
 
