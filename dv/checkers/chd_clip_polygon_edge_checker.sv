@@ -24,6 +24,11 @@ module chd_clip_polygon_edge_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       issue && issue_crossing |-> issue_slot < MAX_VERTICES);
 
+  // the interpolation takes two clocks, so crossing edges are never back to back
+  crossing_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && issue_crossing |=> !(issue && issue_crossing));
+
   result_slot :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> done_slot < MAX_VERTICES);
 
