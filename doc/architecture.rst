@@ -182,7 +182,7 @@ denormals to zero, so the reference model can match it bit for bit.
 The clipper sits between primitive assembly and the expansion of points and
 lines. A primitive that needs it is loaded into a polygon buffer of two banks
 of ten vertices, the largest polygon that seven planes can leave of a
-triangle, and the stream behind it stalls until its fan has left, so
+triangle, and assembly behind it stalls until its fan has left, so
 primitive order is kept without a reorder buffer. The distances of the
 polygon to every plane not yet applied are computed in one sweep through a
 pipelined pair of multiplies and an add, so a plane that cuts nothing costs a
@@ -206,8 +206,8 @@ one-read one-write RAMs behind the wrapper with 64 entries, more than the 35
 stages, so the stream keeps one vertex per clock while assembly takes it. When
 the clipper holds assembly, the stream fills the queues and then waits at the
 input, and the arithmetic is left free for the clipper. A result that assembly
-takes as soon as it leaves the last stage bypasses the queue, so the pipeline
-latency is unchanged.
+takes as soon as it leaves the last stage bypasses the queue, so the queues
+add no latency.
 
 The clipper's sequencer and polygon buffer are in ``chd_clip_polygon``. It
 issues work to three pipelines, each in its own module, which read the buffer
