@@ -26,7 +26,7 @@ PARAMS_quads1 := QUADS_PER_CLOCK=1
 
 COMMON_MODULES := $(basename $(notdir $(filter %.v,$(shell cat $(COMMON_LIST) 2>/dev/null))))
 
-.PHONY: all lint elab test test-full test-long model coverage formal mutants synth timing pnr clean
+.PHONY: all lint elab test test-full test-long model coverage formal mutants synth timing pnr pnr-report gls clean
 all: lint elab test
 
 # summary of the status files of a check: $(call summary,check,pieces)
@@ -302,16 +302,61 @@ timing:
 	@echo "linked and timed in $$(cat $(TIMING_DIR)/usage.txt) (seconds, peak kB)"
 	@$(PYTHON) scripts/timing.py $(TIMING_DIR) --stale $(TIMING_DIR)/stale.txt
 
-# pnr: the layout of chd_top from the unit netlists, or of one unit with CHD_TOP
+# pnr: the layout of chd_top from the unit netlists, or of one unit with
+# CHD_TOP, then its area, slack at each corner, DRC count and routed nets from
+# the final database and extracted parasitics. pnr-report prints those of
+# every unit laid out so far.
 PNR_TOP = $(or $(CHD_TOP),chd_top)
 PNR_NETLISTS = $(if $(CHD_TOP),$(call synth_netlist,$(CHD_TOP)),$(SYNTH_NETLISTS))
+PNR_DIR := $(BUILD)/pnr
+PNR_REPORTS := $(PNR_DIR)/reports/asap7
 
 pnr:
 	@for netlist in $(PNR_NETLISTS); do \
 	  [ -f $$netlist ] || { echo "FAILED pnr: $$netlist is missing, run make synth"; exit 1; }; \
 	done
-	@mkdir -p $(BUILD)/pnr
-	$(call synth_flow,$(PNR_TOP),$(BUILD)/pnr) SYNTH_NETLIST_FILES="$(abspath $(PNR_NETLISTS))" finish
+	@mkdir -p $(PNR_DIR)
+	$(call synth_flow,$(PNR_TOP),$(PNR_DIR)) SYNTH_NETLIST_FILES="$(abspath $(PNR_NETLISTS))" finish
+	@rm -f $(PNR_REPORTS)/$(PNR_TOP)/base/6_signoff.txt
+	$(call synth_flow,$(PNR_TOP),$(PNR_DIR)) run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl \
+	  RUN_LOG_NAME_STEM=6_signoff > /dev/null
+	@$(PYTHON) scripts/layout_report.py $(PNR_DIR) $(PNR_TOP)
+
+pnr-report:
+	@units=$$(ls $(PNR_REPORTS) 2>/dev/null); \
+	if [ -z "$$units" ]; then echo "FAILED pnr-report: no layouts in $(PNR_DIR)"; exit 1; fi; \
+	$(PYTHON) scripts/layout_report.py $(PNR_DIR) $$units
+
+# gls: the synthesized netlist of GLS_TOP (chd_top linked from every unit
+# netlist, or one unit with its parts) in Icarus with the PDK's cell models and
+# the project's macro models. It starts from X, and every control output must
+# be known in reset and for 64 cycles after it.
+IVERILOG ?= iverilog
+VVP ?= vvp
+GLS_TOP ?= chd_top
+GLS_CONTROL ?= valid|ready|irq|quiet|pending|progress|abort|done|report|free|draining
+GLS_CELLS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_,AO_RVT_TT_201020.v \
+	INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
+gls_units = $(1) $(foreach unit,$(SYNTH_PARTS_$(1)) $(SYNTH_BOXES_$(1)),$(unit) $(SYNTH_PARTS_$(unit)))
+GLS_NETLISTS = $(foreach unit,$(call gls_units,$(GLS_TOP)),$(call synth_netlist,$(unit)))
+GLS_DIR = $(BUILD)/gls/$(GLS_TOP)
+
+gls:
+	@for netlist in $(GLS_NETLISTS); do \
+	  [ -f $$netlist ] || { echo "FAILED gls $(GLS_TOP): $$netlist is missing, run make synth"; exit 1; }; \
+	done
+	@mkdir -p $(GLS_DIR)
+	@$(PYTHON) scripts/gls_ports.py $(call synth_netlist,$(GLS_TOP)) --top $(GLS_TOP) \
+	  --control '$(GLS_CONTROL)' --output $(GLS_DIR)/chd_gls_ports.vh
+	@$(IVERILOG) -g2012 -o $(GLS_DIR)/sim.vvp -s chd_gls_reset_tb -I $(GLS_DIR) dv/gls/chd_gls_reset_tb.v \
+	  $(GLS_NETLISTS) $(GLS_CELLS) dv/tests/asap7_macro_models.v > $(GLS_DIR)/compile.log 2>&1 \
+	  || { grep -v sorry $(GLS_DIR)/compile.log | head -20; echo "FAILED gls $(GLS_TOP): compile, log $(GLS_DIR)/compile.log"; exit 1; }
+	@$(VVP) -n $(GLS_DIR)/sim.vvp > $(GLS_DIR)/sim.log 2>&1; \
+	if grep -q '^TEST PASSED' $(GLS_DIR)/sim.log; then \
+	  echo "ok gls $(GLS_TOP): $$(grep 'control outputs known' $(GLS_DIR)/sim.log)"; \
+	else \
+	  tail -25 $(GLS_DIR)/sim.log; echo "FAILED gls $(GLS_TOP), log $(GLS_DIR)/sim.log"; exit 1; \
+	fi
 
 clean:
 	rm -rf $(BUILD)

@@ -1,16 +1,22 @@
 # 575 MHz in ps, the flow takes the period for ABC from the clk_period line
 set clk_period 1739
-set input_max [expr {0.30 * $clk_period}]
-set input_min [expr {0.05 * $clk_period}]
-set output_max [expr {0.30 * $clk_period}]
-set output_min 0
-set reset_transition 20
-
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 20 [get_clocks clk]
 
-# every port but the clock, rst_n included, because the reset is deasserted
-# synchronously to clk outside the block
+# Every port but the clock meets a register of the neighbouring block on the
+# same clock, rst_n included, because the reset is released synchronously to
+# clk outside the block. The late delays give the neighbour 30% of the period
+# for its clock-to-output, logic and wire, and leave the block 70%.
+set input_max [expr {0.30 * $clk_period}]
+set output_max [expr {0.30 * $clk_period}]
+
+# The early input delay, 5% of the period, stands for a neighbour flip-flop
+# with only a wire after it, so hold at the inputs is checked against the
+# block's own clock tree. The early output delay of zero asks an output to
+# hold past the edge for a neighbour flip-flop right at the port.
+set input_min [expr {0.05 * $clk_period}]
+set output_min 0
+
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
 set_input_delay -max $input_max -clock clk $inputs
@@ -18,10 +24,7 @@ set_input_delay -min $input_min -clock clk $inputs
 set_output_delay -max $output_max -clock clk $outputs
 set_output_delay -min $output_min -clock clk $outputs
 
-# rst_n gets a fixed transition instead of a driving cell. Until the resizer
-# buffers it after placement the reset is one net of some hundred thousand
-# pins, and a driving cell would time it as a 13 ns data path that the flow
-# tries to repair. Once the tree is built its recovery and removal are timed.
+# port drive and load
 set data_inputs {}
 foreach port $inputs {
   if { [get_full_name $port] ne "rst_n" } {
@@ -29,5 +32,13 @@ foreach port $inputs {
   }
 }
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-set_input_transition $reset_transition [get_ports rst_n]
 set_load 2.0 $outputs
+
+# rst_n gets a 20 ps edge instead of a driving cell. Before global placement
+# the reset is one unbuffered net to every flip-flop, which a driving cell
+# would time as a 13 ns path that the flow tries to repair. Global placement
+# puts a buffer on the port and the resizer builds the reset tree from it for
+# the capacitance and slew limits, so from then on the tree is timed as it is
+# built, and its recovery and removal at every flip-flop are checked against
+# the delays above.
+set_input_transition 20 [get_ports rst_n]

@@ -1,0 +1,142 @@
+#!/usr/bin/env python3
+"""Area, slack, DRC count and routed nets of each unit's layout, from the flow's reports."""
+import argparse
+import os
+import re
+import sys
+
+AREA = re.compile(r"^(area|utilization) (-?\d+(?:\.\d+)?)$")
+SLACK = re.compile(r"^(setup|hold) (\w+) worst (-?\d+(?:\.\d+)?) total (-?\d+(?:\.\d+)?)$")
+ASYNC = re.compile(r"^(recovery|removal) (\w+) (?:worst (-?\d+(?:\.\d+)?)|(none))$")
+NETS = re.compile(r"^nets (\d+) routed (\d+)$")
+DRC = re.compile(r"^\s*violation type:")
+
+
+def fail(message):
+    print("FAILED " + message)
+    sys.exit(1)
+
+
+def read_signoff(name, corners):
+    figures = {"slack": {}, "async": {}}
+    ended = False
+    with open(name) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if ended:
+                fail("%s:%d: text after the end line" % (name, number))
+            if line == "end":
+                ended = True
+                continue
+            if line.startswith("design "):
+                figures["design"] = line.split()[1]
+                continue
+            match = AREA.match(line)
+            if match:
+                figures[match.group(1)] = float(match.group(2))
+                continue
+            match = SLACK.match(line)
+            if match:
+                figures["slack"][(match.group(1), match.group(2))] = (
+                    float(match.group(3)),
+                    float(match.group(4)),
+                )
+                continue
+            match = ASYNC.match(line)
+            if match:
+                value = None if match.group(4) else float(match.group(3))
+                figures["async"][(match.group(1), match.group(2))] = value
+                continue
+            match = NETS.match(line)
+            if match:
+                figures["nets"] = (int(match.group(1)), int(match.group(2)))
+                continue
+            fail("%s:%d: unparsed line: %s" % (name, number, line))
+    if not ended:
+        fail("%s: no end line, the report was cut short" % name)
+    for key in ("design", "area", "utilization", "nets"):
+        if key not in figures:
+            fail("%s: no %s line" % (name, key))
+    for corner in corners:
+        for check in ("setup", "hold"):
+            if (check, corner) not in figures["slack"]:
+                fail("%s: no %s line for corner %s" % (name, check, corner))
+        for check in ("recovery", "removal"):
+            if (check, corner) not in figures["async"]:
+                fail("%s: no %s line for corner %s" % (name, check, corner))
+    return figures
+
+
+def count_drc(name):
+    count = 0
+    with open(name) as handle:
+        for line in handle:
+            if DRC.match(line):
+                count += 1
+    return count
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("work", help="work folder of make pnr")
+    parser.add_argument("units", nargs="+")
+    parser.add_argument("--corners", default="WC BC")
+    parser.add_argument("--variant", default="base")
+    args = parser.parse_args()
+    corners = args.corners.split()
+
+    rows = []
+    for unit in args.units:
+        reports = os.path.join(args.work, "reports", "asap7", unit, args.variant)
+        signoff = os.path.join(reports, "6_signoff.txt")
+        drc = os.path.join(reports, "5_route_drc.rpt")
+        for name in (signoff, drc):
+            if not os.path.isfile(name):
+                fail("%s: report %s is missing" % (unit, name))
+        figures = read_signoff(signoff, corners)
+        if figures["design"] != unit:
+            fail("%s: %s is the report of %s" % (unit, signoff, figures["design"]))
+        figures["drc"] = count_drc(drc)
+        rows.append((unit, figures))
+
+    header = ["unit", "area um2", "util %"]
+    for corner in corners:
+        header += ["%s setup" % corner, "%s tns" % corner, "%s hold" % corner, "%s ths" % corner]
+    for corner in corners:
+        header += ["%s recovery" % corner, "%s removal" % corner]
+    header += ["drc", "routed nets"]
+    table = [header]
+    failures = []
+    for unit, figures in rows:
+        row = [unit, "%.1f" % figures["area"], "%.1f" % figures["utilization"]]
+        for corner in corners:
+            for check in ("setup", "hold"):
+                worst, total = figures["slack"][(check, corner)]
+                row += ["%+.1f" % worst, "%.1f" % total]
+                if worst < 0:
+                    failures.append("%s %s slack %.1f ps at %s" % (unit, check, worst, corner))
+        for corner in corners:
+            for check in ("recovery", "removal"):
+                worst = figures["async"][(check, corner)]
+                row.append("none" if worst is None else "%+.1f" % worst)
+                if worst is not None and worst < 0:
+                    failures.append("%s %s slack %.1f ps at %s" % (unit, check, worst, corner))
+        nets, routed = figures["nets"]
+        row += [str(figures["drc"]), "%d of %d" % (routed, nets)]
+        if figures["drc"]:
+            failures.append("%s %d router DRC violations" % (unit, figures["drc"]))
+        if routed != nets:
+            failures.append("%s %d of %d nets unrouted" % (unit, nets - routed, nets))
+        table.append(row)
+
+    widths = [max(len(row[column]) for row in table) for column in range(len(header))]
+    for row in table:
+        print("  ".join(cell.rjust(width) for cell, width in zip(row, widths)))
+    print("slack in ps; setup includes recovery and hold includes removal")
+    for failure in failures:
+        print("FAILED " + failure)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
