@@ -225,7 +225,11 @@ SYNTH_PARTS := $(foreach unit,$(SYNTH_UNITS),$(SYNTH_PARTS_$(unit)))
 SYNTH_BOXES_chd_top := $(SYNTH_UNITS)
 comma := ,
 space := $(subst x, ,x)
-SYNTH_DIR := $(BUILD)/synth
+# a reduced build, as NAME VALUE pairs of chd_top's parameters (for example
+# CHD_PARAMS="TILE_SIZE 16"), has synthesis and layout folders of its own
+CHD_PARAMS ?=
+BUILD_SUFFIX := $(if $(strip $(CHD_PARAMS)),-$(subst $(space),-,$(strip $(CHD_PARAMS))))
+SYNTH_DIR := $(BUILD)/synth$(BUILD_SUFFIX)
 SYNTH_CORES ?= 2
 SYNTH_MEMORY_KB ?= 11534336
 SYNTH_FLOW_FILES := syn/config.mk syn/blackbox.tcl
@@ -233,7 +237,8 @@ synth_netlist = $(SYNTH_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 SYNTH_NETLISTS := $(foreach unit,$(SYNTH_UNITS) $(SYNTH_PARTS) chd_top,$(call synth_netlist,$(unit)))
 
 synth_flow = $(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	WORK_HOME=$(abspath $(2)) FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(SYNTH_CORES) CHD_TOP=$(1)
+	WORK_HOME=$(abspath $(2)) FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(SYNTH_CORES) CHD_TOP=$(1) \
+	CHD_PARAMS="$(CHD_PARAMS)"
 
 synth: $(SYNTH_NETLISTS)
 	@$(PYTHON) scripts/timing.py --synth $(SYNTH_DIR) $(SYNTH_UNITS) $(SYNTH_PARTS) chd_top
@@ -308,7 +313,7 @@ timing:
 # every unit laid out so far.
 PNR_TOP = $(or $(CHD_TOP),chd_top)
 PNR_NETLISTS = $(if $(CHD_TOP),$(call synth_netlist,$(CHD_TOP)),$(SYNTH_NETLISTS))
-PNR_DIR := $(BUILD)/pnr
+PNR_DIR := $(BUILD)/pnr$(BUILD_SUFFIX)
 PNR_REPORTS := $(PNR_DIR)/reports/asap7
 
 pnr:
@@ -334,12 +339,14 @@ pnr-report:
 IVERILOG ?= iverilog
 VVP ?= vvp
 GLS_TOP ?= chd_top
-GLS_CONTROL ?= valid|ready|irq|quiet|pending|progress|abort|done|report|free|draining
+# the handshakes and status flags; the per-slot valid bits of walk's token are
+# payload of that token
+GLS_CONTROL ?= ^(?!.*_id_valid$$)(irq|.*(valid|ready)|.*_(quiet|pending|progress|abort|report|free|draining|done))$$
 GLS_CELLS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_,AO_RVT_TT_201020.v \
 	INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
 gls_units = $(1) $(foreach unit,$(SYNTH_PARTS_$(1)) $(SYNTH_BOXES_$(1)),$(unit) $(SYNTH_PARTS_$(unit)))
 GLS_NETLISTS = $(foreach unit,$(call gls_units,$(GLS_TOP)),$(call synth_netlist,$(unit)))
-GLS_DIR = $(BUILD)/gls/$(GLS_TOP)
+GLS_DIR = $(BUILD)/gls$(BUILD_SUFFIX)/$(GLS_TOP)
 
 gls:
 	@for netlist in $(GLS_NETLISTS); do \
