@@ -132,7 +132,7 @@ def main():
     widths = [max(len(row[column]) for row in table) for column in range(len(header))]
     for row in table:
         print("  ".join(cell.rjust(width) for cell, width in zip(row, widths)))
-    print("slack in ps; setup includes recovery and hold includes removal")
+    print("slack in ps")
     for failure in failures:
         print("FAILED " + failure)
     return 1 if failures else 0
