@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Area, slack, DRC count and routed nets of each unit's layout, from the flow's reports."""
 import argparse
+import json
 import os
 import re
 import sys
@@ -9,7 +10,7 @@ AREA = re.compile(r"^(area|utilization) (-?\d+(?:\.\d+)?)$")
 SLACK = re.compile(r"^(setup|hold) (\w+) worst (-?\d+(?:\.\d+)?) total (-?\d+(?:\.\d+)?)$")
 ASYNC = re.compile(r"^(recovery|removal) (\w+) (?:worst (-?\d+(?:\.\d+)?)|(none))$")
 NETS = re.compile(r"^nets (\d+) routed (\d+)$")
-DRC = re.compile(r"^\s*violation type:")
+DRC_METRIC = "detailedroute__route__drc_errors"
 
 
 def fail(message):
@@ -68,12 +69,14 @@ def read_signoff(name, corners):
 
 
 def count_drc(name):
-    count = 0
-    with open(name) as handle:
-        for line in handle:
-            if DRC.match(line):
-                count += 1
-    return count
+    try:
+        with open(name) as handle:
+            metrics = json.load(handle)
+    except ValueError as error:
+        fail("%s: unparsed: %s" % (name, error))
+    if not isinstance(metrics.get(DRC_METRIC), int):
+        fail("%s: no %s count" % (name, DRC_METRIC))
+    return metrics[DRC_METRIC]
 
 
 def main():
@@ -87,9 +90,8 @@ def main():
 
     rows = []
     for unit in args.units:
-        reports = os.path.join(args.work, "reports", "asap7", unit, args.variant)
-        signoff = os.path.join(reports, "6_signoff.txt")
-        drc = os.path.join(reports, "5_route_drc.rpt")
+        signoff = os.path.join(args.work, "reports", "asap7", unit, args.variant, "6_signoff.txt")
+        drc = os.path.join(args.work, "logs", "asap7", unit, args.variant, "5_2_route.json")
         for name in (signoff, drc):
             if not os.path.isfile(name):
                 fail("%s: report %s is missing" % (unit, name))
