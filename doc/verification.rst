@@ -525,8 +525,8 @@ exceeds 410 MB.
 What is not run
 ---------------
 
-``make test-full`` and ``make test-long`` are not part of ``.ci/run``. No layout
-of ``make pnr`` has been finished, and ``make gls`` has checked the reset from X
+``make test-full`` and ``make test-long`` are not part of ``.ci/run``. ``make pnr``
+has laid out chd_fe_faults alone, and ``make gls`` has checked the reset from X
 on six unit netlists but not on chd_top, whose netlist has not run a test
 (Chinde-TBR, Layout and Netlist simulation). A synthesis of the whole design was stopped by the
 machine's memory limit after 1 hour 37 minutes (16.6 GB), so the units were
