@@ -136,6 +136,13 @@ module chd_bin_checker #(
       !fe_abort && states[2*next_pass+:2] == BUF_READY && !fault_held && !fe_fault_report |->
       fe_pass_valid);
 
+  // a binned pass held back from the back end by a fault report still on its
+  // way to the abort, the case of a pass whose last record write failed
+  c_handover_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !fe_abort && states[2*next_pass+:2] == BUF_READY && (fault_held || fe_fault_report) &&
+      !fe_pass_valid);
+
   c_two_ready :
   cover property (@(posedge clk) fe_pass_valid && !fe_pass_ready && state[~fe_pass_buffer] == 2'd1);
 

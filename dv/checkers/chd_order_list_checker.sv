@@ -38,7 +38,10 @@ module chd_order_list_checker #(
     input logic [(1<<TAG_BITS_USED)-1:0] inlist,
     input logic [(1<<TAG_BITS_USED)-1:0] pending,
     input logic [(1<<TAG_BITS_USED)-1:0] returned,
-    input logic [(1<<TAG_BITS_USED)-1:0] ready
+    input logic [(1<<TAG_BITS_USED)-1:0] ready,
+    input logic response_valid,
+    input logic response_accept,
+    input logic [TAG_BITS_USED-1:0] response_tag
 );
   /* verilator lint_on UNUSEDPARAM */
 
@@ -68,6 +71,12 @@ module chd_order_list_checker #(
     retire_slot_valid && !retire_valid |=> retire_slot_valid && $stable(
       retire_slot_tag
   ));
+
+  // the quad in issue stage 1 is not yet pending, so no response to it is
+  // accepted and the response-head forwarding needs no merge case
+  a_issue_unanswered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    response_valid && response_accept && issue_s1_valid |-> response_tag != issue_s1_tag);
 
   a_timeout_missing :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -251,14 +251,14 @@ module chd_order_list (
   reg [BANK_TAG_W-1:0] head_tag;
 
   // is the responding quad the oldest at its position once stage 1 is done
+  // A merge makes the quad in issue stage 1 the head, but that quad is not yet
+  // pending and no response to it is accepted, so a merge leaves the head
+  // unknown here like any last retire.
   always @(*) begin
     head_known = busy[response_pos];
     head_tag   = head[response_pos];
     if (retire_s1_valid && retire_s1_pos == response_pos) begin
-      if (merge) begin
-        head_known = 1'b1;
-        head_tag   = issue_s1_tag;
-      end else if (retire_s1_last) begin
+      if (retire_s1_last) begin
         head_known = 1'b0;
       end else begin
         head_known = 1'b1;

@@ -237,20 +237,102 @@ module chd_setup_writer (
     end
   end
 
-  chd_fifo #(
-      .WIDTH(AXI_DATA_W),
-      .DEPTH(BEAT_DEPTH)
-  ) u_beats (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (beat_flush),
-      .push_valid(beat_in),
-      .push_ready(beat_push_ready),
-      .push_data (in_data),
-      .pop_valid (beat_pop_valid),
-      .pop_ready (beat_pop_ready),
-      .pop_data  (beat_head),
-      .level     (beat_level)
+  // beat queue
+  // The beats wait in a RAM with a three-entry head stage of flops. A beat
+  // bypasses the RAM while the RAM holds nothing, so an idle queue passes a
+  // beat in one clock as a flop queue would. Three head entries keep one beat
+  // a clock leaving while each RAM read takes a clock.
+  localparam BEAT_ADDR_W = $clog2(BEAT_DEPTH);
+  localparam BEAT_LEVEL_W = BEAT_ADDR_W + 1;
+  localparam HEAD_DEPTH = 3;
+  localparam [BEAT_LEVEL_W-1:0] BEAT_FULL = BEAT_DEPTH;
+  localparam [1:0] HEAD_FULL = HEAD_DEPTH;
+
+  reg [BEAT_ADDR_W-1:0] beat_write_ptr;
+  reg [BEAT_ADDR_W-1:0] beat_read_ptr;
+  reg [BEAT_LEVEL_W-1:0] beat_stored;
+  reg beat_reading;
+  reg [1:0] head_count;
+  reg [AXI_DATA_W-1:0] head_beat[0:HEAD_DEPTH-1];
+  reg [BEAT_LEVEL_W-1:0] beat_total;
+  reg beat_room;
+  wire [AXI_DATA_W-1:0] beat_read_data;
+
+  wire beat_pop = beat_pop_valid & beat_pop_ready;
+  wire beat_bypass = beat_in & (beat_stored == 0) & ~beat_reading & (head_count != HEAD_FULL);
+  wire beat_store = beat_in & ~beat_bypass;
+  wire beat_fetch = (beat_stored != 0) & ({1'b0, head_count} + {2'b00, beat_reading} < {1'b0, HEAD_FULL});
+  wire head_fill = beat_bypass | beat_reading;
+  wire [AXI_DATA_W-1:0] head_fill_data = beat_reading ? beat_read_data : in_data;
+  wire [1:0] head_slot = head_count - {1'b0, beat_pop};
+
+  assign beat_push_ready = beat_room & rst_n;
+  assign beat_pop_valid = head_count != 2'd0;
+  assign beat_head = head_beat[0];
+  assign beat_level = beat_total;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_write_ptr <= {BEAT_ADDR_W{1'b0}};
+      beat_read_ptr  <= {BEAT_ADDR_W{1'b0}};
+      beat_stored    <= {BEAT_LEVEL_W{1'b0}};
+      beat_reading   <= 1'b0;
+      head_count     <= 2'd0;
+      beat_total     <= {BEAT_LEVEL_W{1'b0}};
+      beat_room      <= 1'b1;
+    end else if (beat_flush) begin
+      beat_write_ptr <= {BEAT_ADDR_W{1'b0}};
+      beat_read_ptr  <= {BEAT_ADDR_W{1'b0}};
+      beat_stored    <= {BEAT_LEVEL_W{1'b0}};
+      beat_reading   <= 1'b0;
+      head_count     <= 2'd0;
+      beat_total     <= {BEAT_LEVEL_W{1'b0}};
+      beat_room      <= 1'b1;
+    end else begin
+      if (beat_store) begin
+        beat_write_ptr <= beat_write_ptr + 1'b1;
+      end
+      if (beat_fetch) begin
+        beat_read_ptr <= beat_read_ptr + 1'b1;
+      end
+      if (beat_store != beat_fetch) begin
+        beat_stored <= beat_store ? beat_stored + 1'b1 : beat_stored - 1'b1;
+      end
+      beat_reading <= beat_fetch;
+      head_count   <= head_slot + {1'b0, head_fill};
+      if (beat_in != beat_pop) begin
+        beat_total <= beat_in ? beat_total + 1'b1 : beat_total - 1'b1;
+        beat_room  <= beat_in ? (beat_total + 1'b1 != BEAT_FULL) : 1'b1;
+      end
+    end
+  end
+
+  // head stage shifts by one on a pop and takes a beat in the first free entry
+  integer h;
+
+  always @(posedge clk) begin
+    for (h = 0; h < HEAD_DEPTH; h = h + 1) begin
+      if (head_fill && head_slot == h[1:0]) begin
+        head_beat[h] <= head_fill_data;
+      end else if (beat_pop && h < HEAD_DEPTH - 1) begin
+        head_beat[h] <= head_beat[h+1];
+      end
+    end
+  end
+
+  chd_ram_1r1w #(
+      .WIDTH     (AXI_DATA_W),
+      .DEPTH     (BEAT_DEPTH),
+      .LANE_WIDTH(AXI_DATA_W)
+  ) u_beat_ram (
+      .clk    (clk),
+      .wr_en  (beat_store),
+      .wr_addr(beat_write_ptr),
+      .wr_data(in_data),
+      .wr_mask(1'b1),
+      .rd_en  (beat_fetch),
+      .rd_addr(beat_read_ptr),
+      .rd_data(beat_read_data)
   );
 
   chd_fifo #(
@@ -276,7 +358,10 @@ module chd_setup_writer (
   wire head_buffer = burst_head[1];
   wire head_inside = burst_head[0];
   wire issue_room = wlen_push_ready & response_push_ready;
-  wire head_drop = burst_pop_valid & ~head_inside & wlen_push_ready & ~fe_abort;
+  // A burst outside the window waits a clock behind an error response, so the
+  // two are reported one after the other and the older burst's error first.
+  wire response_error = bvalid & bresp[1];
+  wire head_drop = burst_pop_valid & ~head_inside & wlen_push_ready & ~fe_abort & ~response_error;
 
   // an address already offered is held through an abort, as AXI requires
 
