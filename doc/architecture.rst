@@ -519,6 +519,9 @@ Memories
    * - WCB data
      - 64 × 512 bits
      - one read, one write
+   * - setup record beats
+     - 32 × 256 bits, with three head entries in flops
+     - one read, one write
    * - record cache
      - at least 64 × 256 bits
      - one read, one write
@@ -602,7 +605,11 @@ fine-segment reads and the back end. Each source has its own queue, so reports
 raised in the same cycle are all kept, and the arbiter serves the queues in
 turn. No source merges two report streams through one register. A unit whose
 report register takes two streams keeps the one that is not sent in a small
-queue of its own. In setup, a record-write report that meets a pass-start
+queue of its own. The window checks of setup's record writer and mask's eviction
+and fill paths share a report register with their bus errors. They never fail
+in the block, because the bin window and the pass bases cannot be written
+while a pass holds work and the region was checked when the pass started, so
+the two never meet. In setup, a record-write report that meets a pass-start
 bin-window report waits in a two-entry queue, and later record-write reports
 follow it in order. In cmd, a ring-read error that meets a decode fault waits
 in a two-entry queue in the same way. One pass-start or decode fault can be

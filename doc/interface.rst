@@ -1320,6 +1320,15 @@ sources are:
    * - wb load
      - 8 on a read
 
+Setup, mask writes and mask reads each report at most one fault a clock. The
+bin window and the pass bases are written only while the block is idle, and a
+pass holds work from its start until its buffer is released, so they never
+change under a pass whose region passed the check at its start. A record
+burst or fine segment therefore never fails the window check, and the only
+bin-window fault of setup is that of a pass start. When it meets a
+record-write bus error in the same clock, the bin-window fault is logged
+first.
+
 Between sources the order of the log is free, so faults of two sources raised
 within a few clocks of each other can be logged in either order, except as
 follows.

@@ -139,6 +139,25 @@ Test plan
        stores answered SLVERR together, or a render-target window fault
        among write-response errors), every fault held or counted lost
      - ``fault_top_wb_pair_*``
+   * - a record-write error at the bin-window fault of the next pass's start,
+       and a ring-read error at an illegal opcode's decode fault, each swept
+       clock by clock across the other so that one round holds the error in
+       its unit's report queue, every record checked against the model
+     - ``fault_top_setup_queue``, ``fault_top_cmd_queue``
+   * - a fill that finds no word to merge: its block spilled by an eviction
+       answered with an error, and the eviction for its own entry answered
+       with an error in the next clock
+     - ``fault_fe_empty_fill``
+   * - record or fine-segment write errors released against a back-end
+       report every clock, so that the source's report queue fills and holds
+       its response channel; every fault held or counted lost, each record its
+       source's oldest
+     - ``fault_fe_held_reports``
+   * - a pass whose last record write fails after its fine segments are
+       answered, binned while the report is on its way and never handed over
+     - ``fault_fe_record_handover``
+   * - every source of a fault-report arbiter reporting in one clock
+     - ``common_fault_arb_all_sources``
    * - pfetch reads and wb stores and loads answered SLVERR together, so the
        back end's report queues fill and hold their sources, every fault held
        or counted lost and each source's records its oldest faults in order
@@ -390,7 +409,8 @@ as ``KNOWN``. Exclusions are listed in
 
 ``dv/mutants/mutants.tsv`` holds the one-line RTL faults drawn as 30 with
 ``shuf`` across the units (``scripts/mutants.py draw``), half of them in
-control logic. Each row names the unit test that must catch it. Later draws
+control logic. Each row names the unit test that must catch it, from
+``dv/tests/tests.txt`` or ``dv/tests/tests_full.txt``. Later draws
 only add rows, in place of rows that left the table. They take lines not yet
 in the table, are numbered after the highest row, and choose control or data
 lines so that the table stays half control logic. Rows 31 to 33 were drawn so

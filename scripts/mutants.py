@@ -5,7 +5,8 @@ draw: picks lines with shuf from a fixed random source, half of them control
 logic, gives each the first operator of a fixed list that applies, and
 appends the rows to the table. Rows are never redrawn.
 run:  applies each row of the table to a copy of the tree and runs its test
-through scripts/run_tests.py. A test failure (check, assertion or cycle
+through scripts/run_tests.py, from dv/tests/tests.txt or
+dv/tests/tests_full.txt. A test failure (check, assertion or cycle
 watchdog) kills the mutant. A build error, a wall-clock time-out, a line that
 is not found or a test that fails without the mutant does not.
 
@@ -46,6 +47,8 @@ PASSED = ("KILLED", "EQUIVALENT")
 UNCOUNTED = ("WAIVED", "KNOWN")
 KNOWN_ISSUES = os.path.join(ROOT, "dv", "known_issues.txt")
 RESULT_HEADER = "id\tunit\tfile\tline\tclass\ttest\tverdict\tseconds\tdetail\n"
+# a row's test may come from either list, so one that moved to make test-full still runs
+TEST_LISTS = [os.path.join("dv", "tests", name) for name in ("tests.txt", "tests_full.txt")]
 
 # operators, tried in order starting at a row-dependent offset
 OPERATORS = [
@@ -312,7 +315,8 @@ class Slots:
 def bench_weights(rows):
     """Size of the design behind each row's test, to start the largest first."""
     benches = run_tests.read_benches()
-    bench_of = {test["name"]: test["bench"] for test in run_tests.read_tests(run_tests.TESTS)}
+    bench_of = {test["name"]: test["bench"] for path in TEST_LISTS
+                for test in run_tests.read_tests(os.path.join(ROOT, path))}
     weights = {}
     for row in rows:
         bench = benches.get(bench_of.get(row[7], ""))
@@ -407,6 +411,8 @@ def run(args):
             command = [sys.executable, os.path.join(slot, "src", "scripts", "run_tests.py"),
                        "--build-dir", os.path.join(slot, "src", tests_dir), "--jobs", cores,
                        "--test", test, "--known-issues", os.devnull]
+            for path in TEST_LISTS:
+                command += ["--tests-file", os.path.join(slot, "src", path)]
             if args.timeout:
                 command += ["--timeout", str(args.timeout)]
             log_path = os.path.join(log_dir, name + ".log")

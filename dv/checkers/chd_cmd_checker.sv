@@ -27,7 +27,9 @@ module chd_cmd_checker #(
     input logic        ahead_quiet,
     input logic        decode_fault_valid,
     input logic        fetch_fault_valid,
-    input logic        fetch_queue_ready
+    input logic        fetch_queue_ready,
+    input logic        fetch_pending,
+    input logic        decode_pending
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -100,6 +102,10 @@ module chd_cmd_checker #(
   cover_abort :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(cmd_abort));
 
+  // a ring-read error waits in its queue while a decode fault takes the log
+  c_fetch_queued :
+  cover property (@(posedge clk) disable iff (!rst_n) fetch_pending && decode_pending);
+
 endmodule
 
 bind chd_cmd chd_cmd_checker #(
@@ -131,5 +137,7 @@ bind chd_cmd chd_cmd_checker #(
     .ahead_quiet   (ahead_quiet),
     .decode_fault_valid(decode_fault_valid),
     .fetch_fault_valid(fetch_fault_valid),
-    .fetch_queue_ready(regs.fetch_queue_ready)
+    .fetch_queue_ready(regs.fetch_queue_ready),
+    .fetch_pending(regs.fetch_pending),
+    .decode_pending(regs.decode_pending)
 );

@@ -10,11 +10,8 @@ module chd_mask_fill_checker (
     input logic fill_clear_valid,
     input logic clear_from_read,
     input logic finish_empty,
-    input logic fe_abort,
     input logic head_inside,
-    input logic nothing_to_merge,
-    input logic r_error,
-    input logic response_error
+    input logic r_error
 );
 
   a_ar_hold :
@@ -33,13 +30,11 @@ module chd_mask_fill_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_clear_valid |-> !(clear_from_read && finish_empty));
 
-  // a window fault never shares a clock with an error response, so both are
-  // reported
+  // a fill never fails the window check in the block, as the pass region was
+  // checked when the pass started, so a window fault never meets a read
+  // error, which the report register would merge
   a_window_alone :
   assert property (@(posedge clk) disable iff (!rst_n) finish_empty && !head_inside |-> !r_error);
-  c_window_behind_error :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      nothing_to_merge && !head_inside && !clear_from_read && !fe_abort && response_error);
 
   c_empty_fill :
   cover property (@(posedge clk) finish_empty);

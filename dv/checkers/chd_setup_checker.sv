@@ -149,6 +149,10 @@ module chd_setup_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       writer_fault_valid || decide_fault_valid |=> fault_valid_q);
 
+  // a record-write report that meets a pass-start report waits in the queue
+  c_writer_queued :
+  cover property (@(posedge clk) disable iff (!rst_n) writer_queue_push && decide_fault_valid);
+
   c_pass_full :
   cover property (@(posedge clk) btok_valid && btok_ready && btok_kind && int'(btok_prims) == PASS_PRIMS);
 

@@ -12,9 +12,6 @@ module chd_setup_writer_checker (
     input logic [31:0] open_addr,
     input logic [32:0] open_next,
     input logic [4:0] open_count,
-    input logic burst_pop_valid,
-    input logic head_inside,
-    input logic wlen_push_ready,
     input logic head_drop,
     input logic bvalid,
     input logic [1:0] bresp,
@@ -48,13 +45,12 @@ module chd_setup_writer_checker (
   a_abort_closed :
   assert property (@(posedge clk) disable iff (!rst_n) fe_abort |-> !in_ready);
 
-  // a window drop never shares a clock with an error response, so both are
-  // reported
+  // The bin window and the pass bases are written only while the block is
+  // idle, and a pass's region is checked when it starts, so no burst fails the
+  // window check and a drop never meets an error response, which the report
+  // register would merge.
   a_drop_alone :
   assert property (@(posedge clk) disable iff (!rst_n) head_drop |-> !(bvalid && bresp[1]));
-  c_drop_behind_error :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      burst_pop_valid && !head_inside && wlen_push_ready && !fe_abort && bvalid && bresp[1]);
 
   // beat queue: the RAM, the read in flight and the head stage account for
   // every beat, and the beats leave in the order they came

@@ -134,12 +134,13 @@ void AxiSlave::check_in_reset() {
   }
 }
 
-bool AxiSlave::pick(std::map<uint32_t, std::deque<Burst>>& queues, uint32_t& id_out) {
+bool AxiSlave::pick(std::map<uint32_t, std::deque<Burst>>& queues, uint32_t& id_out, int held_requester) {
   std::vector<uint32_t> ready;
   uint64_t best_seq = ~0ULL;
   uint32_t best = 0;
   for (auto& q : queues) {
     if (q.second.empty() || q.second.front().ready_at > env_.cycle) continue;
+    if ((int)((q.first >> 2) & 3) == held_requester) continue;
     ready.push_back(q.first);
     if (q.second.front().seq < best_seq) {
       best_seq = q.second.front().seq;
@@ -187,7 +188,7 @@ void AxiSlave::drive() {
 
   if (!b_valid_) {
     uint32_t id = 0;
-    if (pick(b_queues_, id) && env_.rng.chance(cfg.p_bvalid)) {
+    if (pick(b_queues_, id, hold_b_requester) && env_.rng.chance(cfg.p_bvalid)) {
       b_valid_ = true;
       b_id_ = id;
       b_.bid.set(id);

@@ -143,6 +143,8 @@ class AxiSlave : public Component {
   // observers
   std::function<void(const AxiWriteEvent&)> on_write;
   std::function<void(uint64_t addr, uint32_t id, int len, uint32_t resp)> on_read;
+  // write responses of this requester (id[3:2]) wait while set
+  int hold_b_requester = -1;
 
   void allow_writes(uint64_t lo, uint64_t hi, const std::string& name, int granule = 1) {
     write_windows.push_back({lo, hi, name, granule});
@@ -195,7 +197,7 @@ class AxiSlave : public Component {
   void check_burst(const char* ch, uint32_t id, uint64_t addr, uint64_t len, uint64_t size,
                    uint64_t burst);
   void complete_write(Burst& aw, std::vector<WBeat>& beats);
-  bool pick(std::map<uint32_t, std::deque<Burst>>& queues, uint32_t& id_out);
+  bool pick(std::map<uint32_t, std::deque<Burst>>& queues, uint32_t& id_out, int held_requester = -1);
 
   Memory& mem_;
   AxiBinding b_;

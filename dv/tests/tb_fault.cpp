@@ -3841,6 +3841,501 @@ int test_be_burst(FaultBench& b) {
 }
 #endif
 
+// ------------------------------------------------- report queues and fills
+
+// a small triangle inside tile (tx, ty)
+std::vector<md::Beat> tile_triangle(const FaultBench& b, const TargetSetup& t, int tx, int ty) {
+  const double x = tx * b.build.tile_size, y = ty * b.build.tile_size;
+  return {pixel_vertex(x + 3, y + 3, 0.5, t), pixel_vertex(x + 13, y + 4, 0.5, t), pixel_vertex(x + 4, y + 12, 0.5, t)};
+}
+
+// tile (0, 0) of a mask block
+std::vector<md::Beat> block_triangle(const FaultBench& b, const TargetSetup& t, int block) {
+  return tile_triangle(b, t, (block % b.build.blocks_x()) * 4, (block / b.build.blocks_x()) * 2);
+}
+
+// a new segment in which the first scene leaves its pass open, everything
+// of it answered
+bool open_pass(FaultBench& b, int round, const Scene& s, const std::string& what) {
+  if (round) {
+    b.setup.ring_head = (uint32_t)b.env.rng.range(0, b.setup.ring_size / 4 - 1) * 4;
+    b.program();
+  }
+  b.snapshot_counters();
+  b.begin_segment(0, 0, nullptr);
+  b.submit_segment(s);
+  const uint64_t start = b.env.cycle;
+  while (!b.env.stopped()) {
+    b.env.ticks(200);
+    if (b.stream->pending() == 0 && b.rd(reg::kRingHead) == b.ring_tail && b.fe_axi->quiet() &&
+        b.env.cycle - b.fe_axi->last_activity > 300)
+      break;
+    if (b.env.cycle - start > 60000) {
+      b.env.error(what + ": the front end did not settle with its pass open");
+      return false;
+    }
+  }
+  if (b.model->passes().size() != (size_t)b.seg_pass + 1 || b.model->passes().back().flushed) {
+    b.env.error(what + ": the scene does not leave one pass open in the model");
+    return false;
+  }
+  return !b.env.stopped();
+}
+
+// waits until the front-end master has been still for a while, its held
+// responses aside
+void settle(FaultBench& b, const std::string& what) {
+  const uint64_t start = b.env.cycle;
+  while (!b.env.stopped() && (b.env.cycle - b.fe_axi->last_activity < 300 || b.stream->pending())) {
+    b.env.ticks(50);
+    if (b.env.cycle - start > 400000) {
+      b.env.error(what + ": the front end did not settle");
+      return;
+    }
+  }
+  if (b.probe->irq_rise) b.env.error(what + ": a fault before the held responses were released");
+}
+
+// the bus error of one burst of the open pass, as the model places it
+Expect error_expect(FaultBench& b, const md::Pass& p, const AxiErrorEvent& ev, const std::string& what) {
+  Expect e;
+  e.code = 7;
+  e.addrs = {(uint32_t)ev.addr};
+  e.passes = {p.number};
+  for (const Expect& x : b.region_expects((uint32_t)ev.addr))
+    if (x.passes[0] == p.number) e.prims = x.prims;
+  if (e.prims.empty()) b.env.error(strf("%s: no primitive of the model at 0x%08llx", what.c_str(), (unsigned long long)ev.addr));
+  e.earliest = ev.cycle;
+  e.exact = true;
+  e.what = what;
+  return e;
+}
+
+// after the abort: every record held is one of those expected, each at most
+// once, the required ones are all there and none is lost
+void check_records(FaultBench& b, const std::vector<Expect>& required, const std::vector<Expect>& optional,
+                   const std::string& what) {
+  std::vector<Expect> all = required;
+  all.insert(all.end(), optional.begin(), optional.end());
+  Record r;
+  b.await_fault(all, 20000, &r);
+  if (b.env.stopped()) return;
+  std::vector<int> seen(all.size(), 0);
+  std::string order;
+  const int held = r.held();
+  for (int i = 0; i < held && i < 8 && !b.env.stopped(); ++i) {
+    const Record x = b.read_record();
+    int found = -1;
+    for (size_t k = 0; k < all.size() && found < 0; ++k)
+      if (!seen[k] && b.matches(x, all[k])) found = (int)k;
+    if (found < 0) {
+      b.env.error(strf("%s: record %d %s is none of those expected", what.c_str(), i, x.text().c_str()));
+    } else {
+      seen[(size_t)found] = 1;
+      order += strf("%s%s", order.empty() ? "" : ", ", code_name(all[(size_t)found].code));
+    }
+    b.wr(reg::kFaultPop, 0);
+  }
+  for (size_t k = 0; k < required.size(); ++k)
+    if (!seen[k]) b.env.error(strf("%s: no record of %s", what.c_str(), b.expect_text(required[k]).c_str()));
+  if (r.lost() != 0) b.env.error(strf("%s: FAULT_STATUS counts %d lost with %d records held", what.c_str(), r.lost(), held));
+  b.env.info(strf("%s: %d records (%s), %d lost", what.c_str(), held, order.c_str(), r.lost()));
+}
+
+// back to the programmed window and the memory's random timing
+void end_round(FaultBench& b) {
+  b.fe_axi->hold_b_requester = -1;
+  b.recover(true);
+  b.setup.bin_hi = kBinWinLimit;
+  const int latency = (int)b.env.args.num("latency", 60);
+  const double p = b.env.args.real("ready", 0.75);
+  b.fe_axi->cfg.read_latency = latency;
+  b.fe_axi->cfg.write_latency = latency;
+  b.fe_axi->randomize(p, p);
+  b.stream->p_valid = b.env.args.real("stream", 0.8);
+}
+
+// a pass whose last record write fails after its fine segments are all
+// answered: with the record responses held, the mask's flush finishes first,
+// and the error is the last response of the pass, so the pass is binned while
+// the report is still on its way to the abort. It must never be handed over.
+int test_record_handover(FaultBench& b) {
+  const int rounds = (int)b.env.args.num("rounds", 4);
+  for (int round = 0; round < rounds && !b.env.stopped(); ++round) {
+    const std::string what = strf("record handover round %d", round);
+    TargetSetup t = target_for(b, round);
+    t.width = 256;
+    t.height = 128;
+#if CHD_FAULT_TOP
+    b.add_target_windows(t);
+#endif
+    const auto next = round ? std::make_pair(0, 0) : b.model_next();
+    if (round) {
+      b.setup.ring_head = (uint32_t)b.env.rng.range(0, b.setup.ring_size / 4 - 1) * 4;
+      b.program();
+    }
+    b.snapshot_counters();
+    b.begin_segment(next.first, next.second, round ? nullptr : &b.model->state());
+    const int count = (int)b.env.rng.range(3, 40);
+    Scene s;
+    s.set_state(0, t.words());
+    std::vector<md::Beat> list;
+    for (int i = 0; i < count; ++i) {
+      const std::vector<md::Beat> tri = tile_triangle(b, t, (int)b.env.rng.range(0, 7), (int)b.env.rng.range(0, 3));
+      list.insert(list.end(), tri.begin(), tri.end());
+    }
+    s.draw(kTriList, list);
+    s.end_frame();
+    AxiErrorRule rule;
+    rule.requester = 1;
+    rule.reads = false;
+    rule.lo = b.setup.pass_base[next.second] + 64u * (uint32_t)(count - 1);
+    rule.hi = rule.lo + 64;
+    rule.count = 1;
+    b.fe_axi->error_rules.push_back(rule);
+    b.fe_axi->hold_b_requester = 1;
+    b.fe_axi->error_events.clear();
+#if !CHD_FAULT_TOP
+    const int accepted = b.backend->accepted;
+#endif
+    b.probe->arm();
+    b.submit_segment(s);
+    const md::Pass& p = b.model->passes()[(size_t)b.seg_pass];
+    if ((int)p.prims.size() != count || p.base != b.setup.pass_base[next.second])
+      b.env.error(what + ": the model does not bin every triangle into the expected buffer");
+    settle(b, what);
+    b.fe_axi->hold_b_requester = -1;
+    if (!b.env.run_until([&] { return !b.fe_axi->error_events.empty(); }, 5000, what + ": the error response")) break;
+    check_records(b, {error_expect(b, p, b.fe_axi->error_events.front(), what)}, {}, what);
+#if !CHD_FAULT_TOP
+    if (b.backend->accepted != accepted) b.env.error(what + ": the pass was handed over after its record write failed");
+#endif
+    b.recover(true);
+  }
+  TargetSetup t = target_for(b, 98);
+#if CHD_FAULT_TOP
+  b.add_target_windows(t);
+#endif
+  if (!b.env.stopped()) b.restart(clean_frame(b, t, 2), "record handover");
+  return b.env.finish();
+}
+
+// setup's record-write report queue: the last record burst of a pass is
+// answered with an error as the next pass fails its bin-window check at the
+// grant, buffer 1 ending past the window. The next pass's triangles reach the
+// stream +first clocks after the ring, and one clock later each round, which
+// moves the grant across the error.
+int test_setup_queue(FaultBench& b) {
+  const int first = (int)b.env.args.num("first", 0);
+  const int rounds = (int)b.env.args.num("rounds", 6);
+  for (int round = 0; round < rounds && !b.env.stopped(); ++round) {
+    const int delay = first + round;
+    const std::string what = strf("record error at the grant, next pass %d clocks behind", delay);
+    TargetSetup t = target_for(b, round);
+    t.width = 128;
+    t.height = 128;
+#if CHD_FAULT_TOP
+    b.add_target_windows(t);
+#endif
+    if (round) b.setup.ring_head = (uint32_t)b.env.rng.range(0, b.setup.ring_size / 4 - 1) * 4;
+    b.setup.bin_hi = kPassBase1 + b.build.region_bytes() - 32;
+    b.program();
+    b.snapshot_counters();
+    b.begin_segment(0, 0, nullptr);
+    const int count = (int)b.env.args.num("prims", 6);
+    Scene s;
+    s.set_state(0, t.words());
+    for (int i = 0; i < count; ++i) s.draw(kTriList, tile_triangle(b, t, i % 4, i / 4 % 4));
+    s.end_frame();
+    for (int i = 0; i < 3; ++i) s.draw(kTriList, tile_triangle(b, t, i, 1));
+    s.end_frame();
+    AxiErrorRule rule;
+    rule.requester = 1;
+    rule.reads = false;
+    rule.lo = kPassBase0 + 64u * (uint32_t)(count - 1);
+    rule.hi = rule.lo + 64;
+    rule.count = 1;
+    b.fe_axi->error_rules.push_back(rule);
+    b.fe_axi->randomize(1.0, 1.0);
+    b.fe_axi->cfg.write_latency = (int)b.env.args.num("write_latency", 20);
+    b.stream->p_valid = 1.0;
+    b.regs->p_valid = 1.0;
+    b.regs->p_ready = 1.0;
+    b.fe_axi->error_events.clear();
+    b.probe->arm();
+    b.submit(s, true, (size_t)(3 * count));
+    b.env.ticks((uint64_t)delay);
+    b.push_stream(s.beats, (size_t)(3 * count));
+    if (!b.model_faulted() || b.model_fault().code != 5) {
+      b.env.error(what + ": the scene does not make the model fault with code 5");
+      break;
+    }
+    Expect window = b.model_expect();
+    window.what = what;
+    if (!b.env.run_until([&] { return b.probe->irq_rise != 0; }, 400000, what + ": the fault")) break;
+    // the grant is not made once an earlier error has started the abort
+    std::vector<Expect> required;
+    const md::Pass& p = b.model->passes()[(size_t)b.seg_pass];
+    for (const AxiErrorEvent& ev : b.fe_axi->error_events) required.push_back(error_expect(b, p, ev, what));
+    if (required.empty()) required.push_back(window);
+    check_records(b, required, {window}, what);
+    b.setup.bin_hi = kBinWinLimit;
+    b.regs->p_valid = 0.8;
+    b.regs->p_ready = 0.8;
+    end_round(b);
+  }
+  TargetSetup t = target_for(b, 97);
+#if CHD_FAULT_TOP
+  b.add_target_windows(t);
+#endif
+  if (!b.env.stopped()) b.restart(clean_frame(b, t, 2), "record error at the grant");
+  return b.env.finish();
+}
+
+// cmd's ring-read report queue: an illegal opcode ends the ring when it is
+// decoded, and the ring is extended +delay clocks after it was written. The
+// read of the new beats is answered with an error after the read latency
+// given by +first, one clock longer each round, which moves the error across
+// the decode fault.
+int test_cmd_queue(FaultBench& b) {
+  const int first = (int)b.env.args.num("first", 0);
+  const int rounds = (int)b.env.args.num("rounds", 6);
+  for (int round = 0; round < rounds && !b.env.stopped(); ++round) {
+    const int latency = first + round;
+    const std::string what = strf("ring-read error at a decode fault, read latency %d", latency);
+    if (round) {
+      b.setup.ring_head = (uint32_t)b.env.rng.range(0, b.setup.ring_size / 128 - 1) * 128;
+      b.program();
+    }
+    b.snapshot_counters();
+    b.begin_segment(0, 0, nullptr);
+    Scene s;
+    s.nop(2);
+    s.packet({0x30u});
+    Scene more;
+    for (int i = 0; i < 4; ++i) more.nop(6);
+    const uint32_t opcode_at = b.ring_tail + 12u;
+    AxiErrorRule rule;
+    rule.requester = 0;
+    rule.writes = false;
+    rule.lo = kRingBase + ((opcode_at + 32u) & ~31u) % b.setup.ring_size;
+    rule.hi = rule.lo + 32;
+    rule.count = 1;
+    b.fe_axi->error_rules.push_back(rule);
+    b.fe_axi->randomize(1.0, 1.0);
+    b.fe_axi->cfg.read_latency = (int)b.env.args.num("read_latency", 20);
+    b.fe_axi->error_events.clear();
+    b.regs->p_valid = 1.0;
+    b.regs->p_ready = 1.0;
+    b.probe->arm();
+    b.submit_segment(s);
+    b.env.ticks((uint64_t)b.env.args.num("delay", 62));
+    b.fe_axi->cfg.read_latency = latency;
+    b.write_ring(more);
+    if (!b.model_faulted() || b.model_fault().code != 1) {
+      b.env.error(what + ": the scene does not make the model fault with code 1");
+      break;
+    }
+    Expect decode = b.model_expect();
+    decode.what = what;
+    if (!b.env.run_until([&] { return b.probe->irq_rise != 0; }, 100000, what + ": the fault")) break;
+    // the decode fault is not raised once the read error has started the abort
+    std::vector<Expect> required;
+    for (const AxiErrorEvent& ev : b.fe_axi->error_events) {
+      Expect e;
+      e.code = 7;
+      e.addrs = {(uint32_t)ev.addr};
+      e.prims = {kNoPrim};
+      e.passes = {0};
+      e.what = what;
+      required.push_back(e);
+    }
+    check_records(b, required, {decode}, what);
+    b.regs->p_valid = 0.8;
+    b.regs->p_ready = 0.8;
+    end_round(b);
+  }
+  if (!b.env.stopped()) {
+    TargetSetup t = target_for(b, 96);
+#if CHD_FAULT_TOP
+    b.add_target_windows(t);
+#endif
+    b.restart(clean_frame(b, t, 2), "ring-read error at a decode fault");
+  }
+  return b.env.finish();
+}
+
+#if !CHD_FAULT_TOP
+// report queues held full: the held error responses of one front-end source
+// are released in the clock that the back end starts a report every clock, so
+// the arbiter serves each of the two half the time, their queues fill, and
+// the source waits on its response channel until its queue has room. Every
+// fault is logged or counted lost, and the records are each source's oldest.
+int test_held_reports(FaultBench& b) {
+  const int reports = (int)b.env.args.num("reports", 40);
+  for (int round = 0; round < 2 && !b.env.stopped(); ++round) {
+    const bool records = round == 0;
+    const std::string what = records ? "record errors held against back-end reports" :
+                                       "segment errors held against back-end reports";
+    TargetSetup t = target_for(b, round);
+    t.width = 2048;
+    t.height = 512;
+    const int requester = records ? 1 : 2;
+    Scene first;
+    first.set_state(0, t.words());
+    if (records) {
+      // a state record ahead of every record, so every beat is a burst
+      for (int i = 0; i < 12; ++i) {
+        first.set_word(1, 1u | (1u << 3) | (1u << 4));
+        first.draw(kTriList, tile_triangle(b, t, 0, 0));
+      }
+    } else {
+      for (int i = 0; i < 40; ++i) first.draw(kTriList, block_triangle(b, t, i));
+      for (int id = 40; id < 64; ++id) first.draw(kTriList, block_triangle(b, t, 0));
+    }
+    if (!open_pass(b, round, first, what)) break;
+    const md::Pass& p = b.model->passes().back();
+    AxiErrorRule rule;
+    rule.requester = requester;
+    rule.reads = false;
+    rule.count = -1;
+    b.fe_axi->error_rules.push_back(rule);
+    b.fe_axi->randomize(1.0, 1.0);
+    b.fe_axi->hold_b_requester = requester;
+    b.fe_axi->error_events.clear();
+    Scene second;
+    if (records) {
+      for (int i = 0; i < 12; ++i) {
+        second.set_word(1, 1u | (1u << 3) | (1u << 4));
+        second.draw(kTriList, tile_triangle(b, t, 0, 0));
+      }
+    } else {
+      second.draw(kTriList, block_triangle(b, t, 0));
+    }
+    b.probe->arm();
+    b.submit_segment(second);
+    settle(b, what);
+    std::vector<FaultBackEnd::Report> sent;
+    for (int i = 0; i < reports; ++i) {
+      sent.push_back({8, (uint32_t)p.number, kNoPrim, 0x40000000u + 32u * (uint32_t)i});
+      b.backend->report_fault(sent.back());
+    }
+    b.fe_axi->hold_b_requester = -1;
+    if (!b.env.run_until([&] { return b.probe->irq_rise != 0; }, 20000, what + ": the fault interrupt")) break;
+    Record r;
+    b.await_fault({}, 20000, &r);
+    if (b.env.stopped()) break;
+    const std::vector<AxiErrorEvent> events = b.fe_axi->error_events;
+    const int total = (int)events.size() + reports;
+    size_t next_error = 0, next_report = 0;
+    for (int i = 0; i < r.held() && i < 8 && !b.env.stopped(); ++i) {
+      const Record x = b.read_record();
+      bool ok = false;
+      if (next_error < events.size()) {
+        for (const Expect& e : b.region_expects((uint32_t)events[next_error].addr))
+          if (e.passes[0] == p.number && b.matches(x, e)) ok = true;
+        if (ok) ++next_error;
+      }
+      if (!ok && next_report < sent.size() && x.code == 8 && x.addr == sent[next_report].addr && x.pass == p.number &&
+          x.prim == kNoPrim) {
+        ok = true;
+        ++next_report;
+      }
+      if (!ok) b.env.error(strf("%s: record %d %s is not the oldest unlogged fault of either source", what.c_str(), i,
+                                x.text().c_str()));
+      b.wr(reg::kFaultPop, 0);
+    }
+    b.env.info(strf("%s: %zu error responses and %d back-end reports, %d held, %d lost", what.c_str(), events.size(),
+                    reports, r.held(), r.lost()));
+    if (r.held() + r.lost() != total)
+      b.env.error(strf("%s: %d faults raised, FAULT_STATUS holds %d and counts %d lost", what.c_str(), total, r.held(),
+                       r.lost()));
+    if (events.size() < 8) b.env.error(strf("%s: only %zu error responses taken", what.c_str(), events.size()));
+    end_round(b);
+  }
+  TargetSetup t = target_for(b, 95);
+  if (!b.env.stopped()) b.restart(clean_frame(b, t, 2), "held report queues");
+  return b.env.finish();
+}
+#endif
+
+// the address of every front-end write burst of one requester, at its
+// address handshake
+class WriteWatch : public Component {
+ public:
+  WriteWatch(Env& env, Dut* top, int requester) : Component(env, "write watch"), top_(top), requester_(requester) {}
+
+  std::vector<uint32_t> addrs;
+
+  void sample() override {
+    if (!top_->m_fe_awvalid || !top_->m_fe_awready) return;
+    if ((((uint32_t)top_->m_fe_awid >> 2) & 3u) == (uint32_t)requester_) addrs.push_back((uint32_t)top_->m_fe_awaddr);
+  }
+
+ private:
+  Dut* top_;
+  int requester_;
+};
+
+// a fill that finds no word to merge: the block it fills was spilled by an
+// eviction answered with an error, and the eviction chosen for the fill's own
+// entry is answered with an error in the next clock, so the fill starts before
+// the abort and its block has no coarse bit set
+int test_empty_fill(FaultBench& b) {
+  const int rounds = (int)b.env.args.num("rounds", 3);
+  for (int round = 0; round < rounds && !b.env.stopped(); ++round) {
+    const std::string what = strf("fill behind failed evictions, round %d", round);
+    TargetSetup t = target_for(b, round);
+    t.width = 2048;
+    t.height = 2048;
+    // 128 blocks of group 0, so half of them are spilled and answered
+    Scene first;
+    first.set_state(0, t.words());
+    first.draw(kTriList, {pixel_vertex(0.5, 0.5, 0.5, t), pixel_vertex(2047, 0.5, 0.5, t), pixel_vertex(0.5, 511, 0.5, t)});
+    first.draw(kTriList, {pixel_vertex(2047, 0.5, 0.5, t), pixel_vertex(2047, 511, 0.5, t), pixel_vertex(0.5, 511, 0.5, t)});
+    if (!open_pass(b, round, first, what)) break;
+    const md::Pass& p = b.model->passes().back();
+    // from here every fine-segment write fails, its response held
+    WriteWatch* watch = new WriteWatch(b.env, b.top, 2);
+    const std::vector<uint32_t>& segments = watch->addrs;
+    AxiErrorRule rule;
+    rule.requester = 2;
+    rule.reads = false;
+    rule.count = -1;
+    b.fe_axi->error_rules.push_back(rule);
+    b.fe_axi->randomize(1.0, 1.0);
+    b.fe_axi->hold_b_requester = 2;
+    b.fe_axi->error_events.clear();
+    b.probe->arm();
+    // a miss on a block never touched spills a resident block
+    Scene miss;
+    miss.draw(kTriList, block_triangle(b, t, 20 * b.build.blocks_x() + 3));
+    b.submit_segment(miss);
+    if (!b.env.run_until([&] { return !segments.empty(); }, 20000, what + ": the spill")) break;
+    const int spilled = (int)(((segments[0] & ~63u) - p.fine_address(b.build, 0, 0)) / 64u);
+    // a miss on the spilled block fills it behind a second spill
+    Scene again;
+    again.draw(kTriList, block_triangle(b, t, spilled));
+    b.submit_segment(again);
+    if (!b.env.run_until([&] { return segments.size() >= 2; }, 20000, what + ": the second spill")) break;
+    settle(b, what);
+    b.fe_axi->hold_b_requester = -1;
+    if (!b.env.run_until([&] { return b.probe->irq_rise != 0; }, 20000, what + ": the fault")) break;
+    std::vector<Expect> required;
+    for (const AxiErrorEvent& ev : b.fe_axi->error_events) required.push_back(error_expect(b, p, ev, what));
+    if (required.size() < 2) b.env.error(strf("%s: %zu error responses, expected both spills'", what.c_str(), required.size()));
+    check_records(b, required, {}, what);
+    b.env.info(strf("%s: block %d spilled, then filled", what.c_str(), spilled));
+    end_round(b);
+  }
+  TargetSetup t = target_for(b, 94);
+#if CHD_FAULT_TOP
+  b.add_target_windows(t);
+#endif
+  if (!b.env.stopped()) b.restart(clean_frame(b, t, 2), "fill behind failed evictions");
+  return b.env.finish();
+}
+
 int main(int argc, char** argv) {
   FaultBench bench(argc, argv);
   Env& env = bench.env;
@@ -3869,6 +4364,10 @@ int main(int argc, char** argv) {
   if (env.test == "mid_draw") return test_mid_draw(bench);
   if (env.test == "order") return test_order(bench);
   if (env.test == "reset_state") return test_reset_state(bench);
+  if (env.test == "record_handover") return test_record_handover(bench);
+  if (env.test == "empty_fill") return test_empty_fill(bench);
+  if (env.test == "setup_queue") return test_setup_queue(bench);
+  if (env.test == "cmd_queue") return test_cmd_queue(bench);
 #if CHD_FAULT_TOP
   if (env.test == "store_abort") return test_store_abort(bench);
   if (env.test == "empty_load_abort") return test_empty_load_abort(bench);
@@ -3877,6 +4376,7 @@ int main(int argc, char** argv) {
 #endif
 #if !CHD_FAULT_TOP
   if (env.test == "be_report") return test_be_report(bench);
+  if (env.test == "held_reports") return test_held_reports(bench);
 #endif
   env.error("unknown test '" + env.test + "'");
   return env.finish();

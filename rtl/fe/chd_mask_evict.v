@@ -271,10 +271,7 @@ module chd_mask_evict (
   // ec: the burst
   wire aw_push_ready;
   wire w_push_ready;
-  // An eviction outside the window waits a clock behind an error response, so
-  // the two are reported and answered one after the other, the older first.
-  wire response_error = bvalid & bready & bresp[1];
-  wire ec_drop = ec_valid & ~ec_inside & ~response_error;
+  wire ec_drop = ec_valid & ~ec_inside;
   wire ec_push = ec_valid & ec_inside & aw_push_ready & w_push_ready;
 
   assign ec_leave = ec_push | ec_drop;

@@ -189,11 +189,7 @@ module chd_mask_fill (
   wire mask_done = head_state == HEAD_MASK;
   wire issuing = head_state == HEAD_ISSUE;
   wire nothing_to_merge = issuing & ((head_words == {BLOCK_TILES{1'b0}}) | ~head_inside);
-  // A fill outside the window waits a clock behind an error response, so the
-  // two are reported one after the other, the older fill's error first.
-  wire response_error;
-  wire finish_empty = nothing_to_merge & ~clear_from_read & ~(response_error & ~head_inside) &
-      ~fe_abort;
+  wire finish_empty = nothing_to_merge & ~clear_from_read & ~fe_abort;
   wire ar_fire = arvalid & arready;
 
   assign coarse_en = start;
@@ -325,9 +321,6 @@ module chd_mask_fill (
   // once per burst
   reg burst_error_seen;
   wire r_error = r_fire & rresp[1] & ~burst_error_seen;
-
-  // rready is left out to keep the fill write port out of the window path
-  assign response_error = rvalid & rresp[1] & ~burst_error_seen;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

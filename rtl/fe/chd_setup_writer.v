@@ -358,10 +358,7 @@ module chd_setup_writer (
   wire head_buffer = burst_head[1];
   wire head_inside = burst_head[0];
   wire issue_room = wlen_push_ready & response_push_ready;
-  // A burst outside the window waits a clock behind an error response, so the
-  // two are reported one after the other and the older burst's error first.
-  wire response_error = bvalid & bresp[1];
-  wire head_drop = burst_pop_valid & ~head_inside & wlen_push_ready & ~fe_abort & ~response_error;
+  wire head_drop = burst_pop_valid & ~head_inside & wlen_push_ready & ~fe_abort;
 
   // an address already offered is held through an abort, as AXI requires
 
