@@ -411,8 +411,8 @@ def run(args):
             command = [sys.executable, os.path.join(slot, "src", "scripts", "run_tests.py"),
                        "--build-dir", os.path.join(slot, "src", tests_dir), "--jobs", cores,
                        "--test", test, "--known-issues", os.devnull]
-            for path in TEST_LISTS:
-                command += ["--tests-file", os.path.join(slot, "src", path)]
+            for tests_list in TEST_LISTS:
+                command += ["--tests-file", os.path.join(slot, "src", tests_list)]
             if args.timeout:
                 command += ["--timeout", str(args.timeout)]
             log_path = os.path.join(log_dir, name + ".log")
