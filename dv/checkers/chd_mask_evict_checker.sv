@@ -14,7 +14,9 @@ module chd_mask_evict_checker (
     input logic bready,
     input logic coarse_en,
     input logic coarse_we,
-    input logic update_writing
+    input logic update_writing,
+    input logic [1:0] bresp,
+    input logic ec_drop
 );
 
   // bursts hold even through an abort
@@ -44,6 +46,12 @@ module chd_mask_evict_checker (
   end
   a_strobes :
   assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> strobes_ok);
+
+  // a segment never fails the window check in the block, as the pass region
+  // was checked when the pass started, so a drop never meets an error
+  // response, which the report register would merge
+  a_drop_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) ec_drop |-> !(bvalid && bready && bresp[1]));
 
   // the coarse row write is the second half of an update
   a_coarse_write :

@@ -9,7 +9,9 @@ module chd_mask_fill_checker (
     input logic coarse_busy,
     input logic fill_clear_valid,
     input logic clear_from_read,
-    input logic finish_empty
+    input logic finish_empty,
+    input logic head_inside,
+    input logic r_error
 );
 
   a_ar_hold :
@@ -27,6 +29,12 @@ module chd_mask_fill_checker (
   a_one_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_clear_valid |-> !(clear_from_read && finish_empty));
+
+  // a fill never fails the window check in the block, as the pass region was
+  // checked when the pass started, so a window fault never meets a read
+  // error, which the report register would merge
+  a_window_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) finish_empty && !head_inside |-> !r_error);
 
   c_empty_fill :
   cover property (@(posedge clk) finish_empty);
