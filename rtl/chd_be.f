@@ -30,7 +30,7 @@ be/chd_order_list.v
 be/chd_order_pick.v
 be/chd_pfetch.v
 be/chd_pfetch_cache.v
-be/chd_pfetch_queue.v
+common/chd_fifo_ram.v
 be/chd_pfetch_read.v
 be/chd_rast.v
 be/chd_rast_bary.v

@@ -10,7 +10,7 @@
 ../../rtl/be/chd_walk.v
 ../../rtl/be/chd_walk_ids.v
 ../../rtl/be/chd_pfetch_cache.v
-../../rtl/be/chd_pfetch_queue.v
+../../rtl/common/chd_fifo_ram.v
 ../../rtl/be/chd_pfetch.v
 ../../rtl/be/chd_pfetch_read.v
 ../../rtl/be/chd_rast_bary.v

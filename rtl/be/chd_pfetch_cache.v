@@ -221,7 +221,7 @@ module chd_pfetch_cache (
   wire q_pop;
   wire [$clog2(QUEUE_DEPTH):0] queue_level;
 
-  chd_pfetch_queue #(
+  chd_fifo_ram #(
       .WIDTH(ENTRY_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
@@ -249,7 +249,7 @@ module chd_pfetch_cache (
   wire [$clog2(MISS_DEPTH):0] fill_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  chd_pfetch_queue #(
+  chd_fifo_ram #(
       .WIDTH(DATA_W),
       .DEPTH(MISS_DEPTH)
   ) u_fill (

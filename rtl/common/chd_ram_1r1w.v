@@ -101,11 +101,11 @@ module chd_ram_1r1w #(
   localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-  // arrays of up to 4,096 bits stay in flops because the flow accepts them
-  // and a macro would cost more area in halo than it saves. Every larger array
-  // is tiled, leaving rows or columns unused where its size is not a multiple
-  // of the macro's.
-  localparam USE_MACROS = (WIDTH * DEPTH) > 4096;
+  // arrays below 2,048 bits stay in flops. From there on a register file
+  // macro with its halo is well under half the area of the flops and read
+  // multiplexer it replaces. An array is tiled, leaving rows or columns unused
+  // where its size is not a multiple of the macro's.
+  localparam USE_MACROS = (WIDTH * DEPTH) >= 2048;
 
 `else
 

@@ -1,4 +1,4 @@
-module chd_pfetch_queue #(
+module chd_fifo_ram #(
     parameter WIDTH = 64,
     parameter DEPTH = 16
 ) (

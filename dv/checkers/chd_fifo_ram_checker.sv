@@ -1,4 +1,4 @@
-module chd_pfetch_queue_checker #(
+module chd_fifo_ram_checker #(
     parameter WIDTH = 32,
     parameter DEPTH = 4
 ) (
@@ -67,7 +67,7 @@ module chd_pfetch_queue_checker #(
 
 endmodule
 
-bind chd_pfetch_queue chd_pfetch_queue_checker #(
+bind chd_fifo_ram chd_fifo_ram_checker #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
-) u_chd_pfetch_queue_checker (.*);
+) u_chd_fifo_ram_checker (.*);
