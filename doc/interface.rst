@@ -1313,11 +1313,9 @@ sources are:
    * - setup
      - 5, and 7 on a record write
    * - mask writes
-     - 5 for a fine segment outside the bin window, and 7 on a fine-segment
-       write
+     - 7 on a fine-segment write (5 is reserved and never raised)
    * - mask reads
-     - 5 for a fine segment outside the bin window, and 7 on a fine-segment
-       read
+     - 7 on a fine-segment read (5 is reserved and never raised)
    * - pfetch
      - 8 on a fine-word, record or state read
    * - order

@@ -207,6 +207,23 @@ Test plan
        are queued ahead of rast with an access in the first cycle after it
      - ``store_window_ahead_last``, ``store_window_ahead_first``,
        ``store_abort_loads``, ``store_reset_queue``
+   * - a fault while wb holds prepared tiles whose loads are in flight and
+       whose read data the memory holds back: a load-read error, a store
+       write error, a window fault on a tile ahead, an illegal opcode of the
+       next frame, and a reset; the record, the abort within 2,000 cycles,
+       every load burst drained, no write outside the render-target window,
+       whole tiles and a restart are checked against the model. NaN and
+       infinite vertices of the next frame arriving at that point, with both
+       frames compared
+     - ``store_prep_load_read``, ``store_prep_load_read_one``,
+       ``store_prep_store_write``, ``store_prep_window``,
+       ``store_prep_opcode``, ``store_prep_reset``, ``store_prep_nan``,
+       ``store_t16_prep_load_read``
+   * - the same events, or none, drawn from the seed together with the read
+       and write latencies, response rates, tile and pass counts, the load
+       that arms the event and the delay after it; a hang fails through the
+       harness cycle watchdog of 20,000 cycles
+     - ``store_prep_random_*``, ``store_t16_prep_random_*``
    * - the primitive a front-end bus error names, alignment bits, RING_HEAD
        refused while fetching is enabled
      - ``fe_fault_mask_write``, ``fe_fault_record_write``,

@@ -167,9 +167,9 @@ void AxiSlave::drive() {
     bool have = false;
     if (r_active_) {
       id = r_id_;
-      have = true;
+      have = (int)((id >> 2) & 3) != hold_r_requester;
     } else {
-      have = pick(r_queues_, id);
+      have = pick(r_queues_, id, hold_r_requester);
     }
     if (have && env_.rng.chance(cfg.p_rvalid)) {
       Burst& br = r_queues_[id].front();

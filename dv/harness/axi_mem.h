@@ -145,6 +145,8 @@ class AxiSlave : public Component {
   std::function<void(uint64_t addr, uint32_t id, int len, uint32_t resp)> on_read;
   // write responses of this requester (id[3:2]) wait while set
   int hold_b_requester = -1;
+  // read data of this requester waits while set, a burst already begun included
+  int hold_r_requester = -1;
 
   void allow_writes(uint64_t lo, uint64_t hi, const std::string& name, int granule = 1) {
     write_windows.push_back({lo, hi, name, granule});

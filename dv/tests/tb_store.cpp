@@ -501,6 +501,41 @@ class ResponseHold : public Component {
   uint64_t switch_at_ = 0;
 };
 
+// holds the read data of wb's tile loads (requester 1) back, for a span
+// from a cycle the test picks or in random spans; a load burst already
+// begun waits too, and the other reads go on
+class LoadHold : public Component {
+ public:
+  LoadHold(Env& env, AxiSlave& slave) : Component(env, "load hold"), slave_(slave) {}
+
+  bool random = false;
+  int hold_min = 40, hold_max = 300, free_min = 20, free_max = 300;
+  uint64_t until = 0;
+  uint64_t held_cycles = 0;
+
+  void hold_for(int cycles) { until = env_.cycle + (uint64_t)cycles; }
+  void release() {
+    random = false;
+    until = 0;
+    slave_.hold_r_requester = -1;
+  }
+
+  void drive() override {
+    if (random && env_.cycle >= switch_at_) {
+      holding_ = !holding_;
+      switch_at_ = env_.cycle + (uint64_t)(holding_ ? env_.rng.range(hold_min, hold_max) : env_.rng.range(free_min, free_max));
+    }
+    const bool hold = env_.cycle < until || (random && holding_);
+    if (hold) ++held_cycles;
+    slave_.hold_r_requester = hold ? 1 : -1;
+  }
+
+ private:
+  AxiSlave& slave_;
+  bool holding_ = false;
+  uint64_t switch_at_ = 0;
+};
+
 class StoreBench {
  public:
   StoreBench(int argc, char** argv) : env(argc, argv) {
@@ -533,6 +568,7 @@ class StoreBench {
     probe = new FaultProbe(env, *regs, Sig(top->irq), Sig());
     monitor = new StoreMonitor(env, top);
     hold = new ResponseHold(env, *be_axi);
+    load_hold = new LoadHold(env, *be_axi);
 
     const int latency = (int)env.args.num("latency", 100);
     const double p = env.args.real("ready", 0.7);
@@ -845,8 +881,9 @@ class StoreBench {
   }
 
   // software drains its source, drops the records and clears the fault,
-  // then a small frame from the reset state must match the model
-  void restart(const std::string& what) {
+  // then a small frame from the reset state must match the model; with
+  // two_pass the frame fills a pass first, so its last pass loads
+  void restart(const std::string& what, bool two_pass = false) {
     Rng& rng = env.scene_rng;
     env.run_until([&] { return stream->pending() == 0; }, 200000, "stream drain during the fault");
     drain_records();
@@ -861,6 +898,7 @@ class StoreBench {
     shader->mislabel_filter = nullptr;
     hold->forced = false;
     hold->random = false;
+    load_hold->release();
     monitor->on_burst = nullptr;
     monitor->on_beat = nullptr;
     const uint32_t frames_before = regs->read_now(reg::kFrameCount);
@@ -872,6 +910,10 @@ class StoreBench {
     for (int i = 0; i < 4; ++i) {
       s.set_word(1, (uint32_t)rng.range(1, 7) | 8u | 16u);
       small_triangles(s, rng, t, 30, 0, 0, t.width, t.height, 30.0);
+    }
+    for (int made = 0; two_pass && made < build.pass_prims; made += 200) {
+      s.set_word(1, (uint32_t)rng.range(1, 7) | 8u | 16u);
+      small_triangles(s, rng, t, 200, 0, 0, t.width, t.height, 8.0);
     }
     s.end_frame();
     ring_head = (uint32_t)rng.range(0, 1000) * 4;
@@ -909,6 +951,7 @@ class StoreBench {
   FaultProbe* probe = nullptr;
   StoreMonitor* monitor = nullptr;
   ResponseHold* hold = nullptr;
+  LoadHold* load_hold = nullptr;
   md::Build build;
   std::unique_ptr<md::Model> model;
   std::set<std::tuple<uint32_t, uint32_t, uint32_t, uint32_t>> windows_added;
@@ -2084,6 +2127,369 @@ int test_reset_queue(StoreBench& b) {
   return b.env.finish();
 }
 
+// the pass of a frame whose scratch loads are under way: the first later
+// pass whose stores are not all out, as the store monitor counts them
+int load_pass(const StoreMonitor& m) {
+  for (size_t p = 0; p < m.pass_ranges.size(); ++p) {
+    const auto& r = m.pass_ranges[p];
+    if (m.pass_first[p] || r.first == r.second || m.next >= r.second) continue;
+    return (int)p;
+  }
+  return -1;
+}
+
+// the pass whose store holds store burst number index
+int store_pass(const StoreMonitor& m, size_t index) {
+  for (size_t p = 0; p < m.pass_ranges.size(); ++p)
+    if (index >= m.pass_ranges[p].first && index < m.pass_ranges[p].second) return (int)p;
+  return -1;
+}
+
+// one run of a fault, reset or late packet while wb holds prepared tiles
+// whose loads are in flight
+struct PrepRun {
+  std::string source = "load_read";
+  int tiles_x = 3;
+  int tiles_y = 1;
+  int passes = 2;
+  int format = 0;
+  int pass = 1;   // pass of the frame whose loads arm the event
+  int tile = 1;   // walk position of the load that arms it
+  int delay = 0;  // clocks from that load to the event
+  int hold = 0;   // clocks the load data is held back from the arming load
+  bool hold_random = false;
+  uint32_t resp = 2;
+  bool restart_loads = false;  // the restart frame spans two passes
+  bool need_open = false;      // a load must be open when the fault is raised
+
+  std::string text() const {
+    if (source == "window")
+      return strf("window fault on the last tile, %dx%d tiles, %d passes, format %d, load data held %s", tiles_x, tiles_y,
+                  passes, format, hold_random ? "in random spans" : "never");
+    return strf("%s at a load of tile %d of pass %d plus %d clocks, %dx%d tiles, %d passes, format %d, load data held %s",
+                source.c_str(), tile, pass, delay, tiles_x, tiles_y, passes, format,
+                hold_random ? "in random spans" : strf("%d clocks", hold).c_str());
+  }
+};
+
+// the frame after the one under test, sent once the event is armed: an
+// illegal opcode in its state, or draws with NaN and infinite vertices
+Scene late_packets(StoreBench& b, const std::string& source, int format) {
+  Rng& rng = b.env.scene_rng;
+  TargetSetup t = b.target_for(1, 96, 64, format);
+  t.depth_store = true;
+  Scene s;
+  s.set_state(0, t.words());
+  if (source == "opcode") {
+    static const uint32_t ops[] = {0x04, 0x05, 0x10, 0x7f, 0x80, 0xff};
+    s.packet({ops[rng.range(0, 5)] | ((uint32_t)rng.range(0, 0xffffff) << 8)});
+    s.end_frame();
+    return s;
+  }
+  static const uint32_t bad[] = {0x7fc00000u, 0xffc00001u, 0x7f800000u, 0xff800000u};
+  for (int i = 0; i < 3; ++i) {
+    draw_state(s, rng);
+    std::vector<md::Beat> list;
+    for (int k = 0; k < 24; ++k) {
+      md::Beat tri[3];
+      random_triangle(rng, t.width, t.height, 30.0, tri, 8.0);
+      if (k % 3 == 1) {
+        md::Beat& v = tri[rng.range(0, 2)];
+        uint32_t* field[] = {&v.x, &v.y, &v.z, &v.w};
+        *field[rng.range(0, 3)] = bad[rng.range(0, 3)];
+      }
+      list.insert(list.end(), tri, tri + 3);
+    }
+    s.draw(kTriList, list);
+  }
+  s.end_frame();
+  return s;
+}
+
+int run_prep(StoreBench& b, const PrepRun& run) {
+  Rng& rng = b.env.scene_rng;
+  const int ts = b.build.tile_size;
+  const std::string& source = run.source;
+  const bool late = source == "opcode" || source == "nan";
+  const bool window = source == "window";
+  const bool aborts = source != "nan" && source != "none" && source != "reset";
+  b.env.info(run.text());
+  b.env.watchdog_cycles = 20000;
+
+  TargetSetup t = b.target_for(0, run.tiles_x * ts, run.tiles_y * ts, run.format);
+  t.depth_store = true;
+  if (window) t.color_base = t.scratch_depth_base + 0x01000000;
+  Scene s;
+  two_pass_frame(b, s, t, b.build.pass_prims * (run.passes - 1) + (int)rng.range(150, 400), 2);
+  Scene more;
+  if (late) more = late_packets(b, source, (int)rng.range(0, 2));
+
+  // a window that ends 32 bytes short of the colour surface fails the last
+  // tile in the last pass
+  uint32_t win_lo = kSurfaceBase, win_hi = 0xf0000000u;
+  md::Fault want;
+  if (window) {
+    const std::unique_ptr<md::Model> wide = trial_model(b, s, kSurfaceBase, 0xf0000000u);
+    const md::Frame& wf = wide->frames()[0];
+    win_lo = std::min({wf.color.base, wf.depth.base, wf.scratch_color.base, wf.scratch_depth.base});
+    win_hi = wf.color.base + (uint32_t)(wf.color.rows - 1) * wf.color.pitch + wf.color.row_bytes - 32;
+    const std::unique_ptr<md::Model> narrow = trial_model(b, s, win_lo, win_hi);
+    if (narrow->faults().empty() || narrow->faults()[0].code != 6) {
+      b.env.error("test scene: the model gives no window fault under the short window");
+      return b.env.finish();
+    }
+    want = narrow->faults()[0];
+  }
+
+  b.irq_enable = aborts ? reg::kIrqFault : reg::kIrqFrameDone;
+  b.rt_win_base = win_lo;
+  b.rt_win_limit = win_hi;
+  b.program();
+  b.rt_win_base = kSurfaceBase;
+  b.rt_win_limit = 0xf0000000u;
+  const uint32_t nan_before = b.regs->read_now(reg::kCntNan);
+  b.snapshot_counts();
+
+  // old bytes of every surface, from the model of the scene as sent
+  b.model->run(s.dwords, b.ring_tail, s.beats);
+  if (source == "nan") b.model->run(more.dwords, (b.ring_tail + 4 * (uint32_t)s.dwords.size()) % b.ring_size, more.beats);
+  b.model->render();
+  const OldBytes old = prefill(b);
+  prefill_scratch(b, *b.model);
+  b.new_model();
+
+  // the bench's model takes both parts; the ring gets the second once armed
+  b.model->run(s.dwords, b.ring_tail, s.beats);
+  if (late) b.model->run(more.dwords, (b.ring_tail + 4 * (uint32_t)s.dwords.size()) % b.ring_size, more.beats);
+  if (source == "opcode") {
+    if (b.model->faults().empty() || b.model->faults()[0].code != 1) {
+      b.env.error("test scene: the model gives no opcode fault for the late packets");
+      return b.env.finish();
+    }
+    want = b.model->faults()[0];
+  }
+  b.model->render();
+  b.frames_expected = (int)b.model->frame_count();
+  for (const auto& f : b.model->frames()) b.add_frame(f.index, f.rt);
+  b.expect_stores();
+  if (passes_of_frame(b, 0) != run.passes)
+    b.env.error(strf("test scene: %d passes, expected %d", passes_of_frame(b, 0), run.passes));
+
+  std::vector<AxiWriteEvent> failed, outside;
+  b.be_axi->on_write = [&](const AxiWriteEvent& ev) {
+    if (ev.resp) failed.push_back(ev);
+    for (int i = 0; i < 32; ++i)
+      if (((ev.strb >> i) & 1u) && (ev.addr + (uint64_t)i < win_lo || ev.addr + (uint64_t)i >= win_hi)) {
+        outside.push_back(ev);
+        break;
+      }
+  };
+  if (run.hold_random) b.load_hold->random = true;
+  const int tiles_x = run.tiles_x;
+  auto walk_index = [&](std::pair<int, int> xy) {
+    return (xy.second / 2) * 8 * ((tiles_x + 3) / 4) + (xy.first / 4) * 8 + (xy.second % 2) * 4 + xy.first % 4;
+  };
+  uint64_t armed = 0;
+  int armed_pass = -1;
+  b.monitor->on_load = [&](uint64_t a, int surface) {
+    if (armed || window || surface < 0 || b.monitor->surfaces[(size_t)surface].resolve) return;
+    const int p = load_pass(*b.monitor);
+    if (p < run.pass || (p == run.pass && walk_index(sample_tile(b, a, surface)) < run.tile)) return;
+    armed = b.env.cycle;
+    armed_pass = p;
+    if (run.hold > 0) b.load_hold->hold_for(run.hold);
+  };
+  int store_fault_pass = -1;
+  b.monitor->on_burst = [&](const WriteBurst&, int) {
+    if (store_fault_pass < 0 && b.be_axi->error_rules.size() && source == "store_write")
+      store_fault_pass = store_pass(*b.monitor, b.monitor->next ? b.monitor->next - 1 : 0);
+  };
+  if (window) b.probe->arm();
+  feed_scene(b.env, *b.stream, *b.regs, b.mem, s, kRingBase, b.ring_size, b.ring_tail, 500);
+
+  uint64_t fault = 0;
+  int loads_open = 0;
+  if (!window) {
+    if (!b.env.run_until([&] { return armed != 0; }, 8000000,
+                         strf("a load of tile %d of pass %d or later", run.tile, run.pass)))
+      return b.env.finish();
+    b.env.ticks((uint64_t)run.delay);
+    loads_open = b.monitor->loads_open;
+    b.env.info(strf("armed at cycle %llu by a load of pass %d, %d loads open %d clocks later, %d write bursts "
+                    "outstanding, %d quads at the shader",
+                    (unsigned long long)armed, armed_pass, loads_open, run.delay, b.be_axi->outstanding_writes(),
+                    b.shader->outstanding_count()));
+    b.env.figure("loads_open_at_event", strf("%d", loads_open));
+  }
+
+  if (source == "load_read" || source == "store_write") {
+    AxiErrorRule rule;
+    rule.requester = 1;
+    rule.reads = source == "load_read";
+    rule.writes = !rule.reads;
+    rule.resp = run.resp;
+    b.be_axi->error_rules.push_back(rule);
+    const size_t before = b.be_axi->error_events.size();
+    int pass_at_error = -1;
+    if (!b.env.run_until([&] {
+          pass_at_error = load_pass(*b.monitor);
+          loads_open = b.monitor->loads_open;
+          return b.be_axi->error_events.size() > before;
+        }, 20000, "the error response of the next " + std::string(rule.reads ? "load read" : "store")))
+      return b.env.finish();
+    const AxiErrorEvent& ev = b.be_axi->error_events[before];
+    fault = ev.cycle;
+    want.code = 8;
+    want.addr = (uint32_t)ev.addr;
+    want.prim = kNoPrim;
+    const int p = rule.reads ? pass_at_error : store_fault_pass;
+    want.pass = p >= 0 ? (uint8_t)b.model->passes()[(size_t)p].number : 0xff;
+  } else if (late) {
+    b.probe->arm();
+    feed_scene(b.env, *b.stream, *b.regs, b.mem, more, kRingBase, b.ring_size, b.ring_tail, 500);
+  } else if (source == "reset") {
+    if (run.need_open && !loads_open) b.env.error("test scene: no load burst open at the reset");
+    b.load_hold->release();
+    b.monitor->on_load = nullptr;
+    b.monitor->on_burst = nullptr;
+    b.be_axi->on_write = nullptr;
+    Scene s2;
+    TargetSetup t2 = b.target_for(1, 100, 70, (int)rng.range(0, 2));
+    t2.depth_store = true;
+    s2.set_state(0, t2.words());
+    for (int made = 0; made < (run.restart_loads ? b.build.pass_prims + 120 : 120); made += 120) {
+      draw_state(s2, rng);
+      StoreBench::small_triangles(s2, rng, t2, 120, 0, 0, t2.width, t2.height, 10.0);
+    }
+    s2.end_frame();
+    b.env.assert_reset();
+    b.stream->flush();
+    first_access_after_reset(b.env, *b.stream, *b.regs, s2.beats[0], 6, 2);
+    const uint32_t status = b.regs->read_now(reg::kStatus);
+    if (status != reg::kStatusIdle) b.env.error(strf("STATUS after reset 0x%x, expected 0x2", status));
+    if (b.regs->read_now(reg::kFrameCount) != 0) b.env.error("FRAME_COUNT not cleared by reset");
+    b.snapshot_counts();
+    b.ring_head = 0;
+    b.irq_enable = reg::kIrqFrameDone;
+    b.new_model();
+    b.program();
+    b.submit(s2, 1);
+    if (passes_of_frame(b, 0) != (run.restart_loads ? 2 : 1))
+      b.env.error(strf("test scene: the frame after the reset has %d passes", passes_of_frame(b, 0)));
+    if (b.wait_done(8000000)) b.check_all();
+    return b.env.finish();
+  }
+
+  if (!aborts) {
+    if (b.wait_done(40000000)) b.check_all();
+    const uint32_t nan = b.regs->read_now(reg::kCntNan) - nan_before;
+    if (nan != b.model->counters().nan) b.env.error(strf("CNT_NAN grew by %u, the model counts %u", nan, b.model->counters().nan));
+    b.env.figure("nan_dropped", strf("%u", nan));
+    if (source == "nan" && !nan) b.env.error("test scene: no primitive dropped for a NaN or infinite vertex");
+    if (!outside.empty()) b.env.error(strf("%zu write beats outside the render-target window", outside.size()));
+    b.env.figure("load_data_held", strf("%llu cycles", (unsigned long long)b.load_hold->held_cycles));
+    return b.env.finish();
+  }
+
+  if (fault == 0) {
+    if (!b.env.run_until([&] { return b.probe->logged_by != 0; }, window ? 8000000 : 20000, "the fault record"))
+      return b.env.finish();
+    fault = b.probe->clear_before;
+    loads_open = b.monitor->loads_open;
+    b.env.info(strf("fault logged between cycles %llu and %llu", (unsigned long long)b.probe->clear_before,
+                    (unsigned long long)b.probe->logged_by));
+  }
+  b.env.figure("loads_open_at_fault", strf("%d", loads_open));
+  if (run.need_open && !loads_open) b.env.error("test scene: no load burst open when the fault was raised");
+  const std::string what = run.source + " fault with loads in flight";
+  if (!b.await_abort(fault, what)) return b.env.finish();
+
+  // the raising fault first, then at most the shader time limit
+  const StoreBench::Record head = b.read_record();
+  const std::vector<StoreBench::Record> records = b.drain_records();
+  std::string seen;
+  for (const auto& r : records) seen += " (" + r.text() + ")";
+  b.env.info("records:" + seen);
+  bool good = !records.empty() && ((head.status >> 8) & 0xff) == 0;
+  if (good) {
+    const StoreBench::Record& r = records[0];
+    good = r.code == want.code && r.addr == want.addr && r.prim == want.prim && r.pass == want.pass &&
+           r.context == kContext;
+    for (size_t i = 1; i < records.size(); ++i) good = good && records[i].code == 11 && i == 1;
+  }
+  if (!good)
+    b.env.error(strf("%s: records%s, lost %u; expected code %u pass %u prim 0x%x addr 0x%08x first and nothing but "
+                     "one time-limit record after it",
+                     what.c_str(), seen.c_str(), (head.status >> 8) & 0xff, want.code, want.pass, want.prim, want.addr));
+  b.env.ticks(300);
+  if (b.monitor->loads_open) b.env.error(strf("%d load bursts without their last beat taken", b.monitor->loads_open));
+  if (!outside.empty())
+    b.env.error(strf("%zu write beats outside the render-target window, the first at 0x%08llx", outside.size(),
+                     (unsigned long long)outside.front().addr));
+  apply_failed_beats(b, failed);
+  b.be_axi->on_write = nullptr;
+  const StoreMonitor& m = *b.monitor;
+  const bool last_pass = m.tile >= m.tiles.size() || m.tiles[m.tile].last;
+  check_after_abort(b, old, {}, last_pass);
+  if (window && b.monitor->tile_begun(b.color_surface(0), ts, run.tiles_x - 1, run.tiles_y - 1))
+    b.env.error("the tile that failed its window check was stored");
+  if (!late && b.regs->read_now(reg::kFrameCount) != 0) b.env.error("FRAME_COUNT advanced by an aborted frame");
+  b.env.figure("load_data_held", strf("%llu cycles", (unsigned long long)b.load_hold->held_cycles));
+  b.monitor->on_load = nullptr;
+  b.restart(what, run.restart_loads);
+  return b.env.finish();
+}
+
+// a directed run from the arguments
+int test_prep_fault(StoreBench& b) {
+  PrepRun run;
+  const Args& a = b.env.args;
+  run.source = a.str("source", run.source);
+  run.tiles_x = (int)a.num("tiles_x", run.tiles_x);
+  run.tiles_y = (int)a.num("tiles_y", run.tiles_y);
+  run.passes = (int)a.num("passes", run.passes);
+  run.format = (int)a.num("format", run.format);
+  run.pass = (int)a.num("pass", run.pass);
+  run.tile = (int)a.num("tile", run.tile);
+  run.delay = (int)a.num("delay", run.delay);
+  run.hold = (int)a.num("hold", run.hold);
+  run.hold_random = a.has("hold_random");
+  run.resp = (uint32_t)a.num("resp", run.resp);
+  run.restart_loads = a.has("restart_loads");
+  run.need_open = true;
+  return run_prep(b, run);
+}
+
+// a run drawn from the seed: memory latencies, tiles, passes, the event and
+// its time; a hang fails through the cycle watchdog
+int test_prep_random(StoreBench& b) {
+  Rng& rng = b.env.scene_rng;
+  static const char* sources[] = {"load_read", "store_write", "window", "opcode", "nan", "reset", "none"};
+  PrepRun run;
+  run.source = b.env.args.str("source", sources[rng.range(0, 6)]);
+  run.tiles_x = (int)rng.range(1, 4);
+  run.tiles_y = (int)rng.range(1, 2);
+  run.passes = (int)rng.range(2, b.build.pass_prims <= 1024 ? 3 : 2);
+  run.format = (int)rng.range(0, 2);
+  run.pass = (int)rng.range(1, run.passes - 1);
+  run.tile = (int)rng.range(0, run.tiles_x * run.tiles_y - 1);
+  if (run.tiles_y == 2) run.tile = (run.tile / run.tiles_x) * 4 + run.tile % run.tiles_x;
+  run.delay = (int)rng.range(0, 60);
+  run.hold_random = rng.chance(0.4);
+  run.hold = run.hold_random ? 0 : (int)rng.range(0, 400);
+  run.resp = rng.chance(0.5) ? 2 : 3;
+  // a restart that loads costs a full pass, so only where passes are short
+  run.restart_loads = b.build.pass_prims <= 1024;
+  b.be_axi->cfg.read_latency = (int)rng.range(20, 300);
+  b.be_axi->cfg.write_latency = (int)rng.range(20, 300);
+  b.be_axi->cfg.p_rvalid = rng.uniform(0.4, 1.0);
+  b.hold->p_bvalid = rng.uniform(0.4, 1.0);
+  b.env.figure("memory", strf("read latency %d, write latency %d, rvalid %.2f, bvalid %.2f", b.be_axi->cfg.read_latency,
+                              b.be_axi->cfg.write_latency, b.be_axi->cfg.p_rvalid, b.hold->p_bvalid));
+  b.env.figure("run", run.text());
+  return run_prep(b, run);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2107,6 +2513,8 @@ int main(int argc, char** argv) {
   if (env.test == "window_ahead") return test_window_ahead(bench);
   if (env.test == "abort_loads") return test_abort_loads(bench);
   if (env.test == "reset_queue") return test_reset_queue(bench);
+  if (env.test == "prep_fault") return test_prep_fault(bench);
+  if (env.test == "prep_random") return test_prep_random(bench);
   env.error("unknown test '" + env.test + "'");
   return env.finish();
 }
