@@ -2153,6 +2153,7 @@ struct PrepRun {
   int tiles_y = 1;
   int passes = 2;
   int format = 0;
+  std::string arm = "load";  // a load of pass, or the stores that release the pass before it
   int pass = 1;   // pass of the frame whose loads arm the event
   int tile = 1;   // walk position of the load that arms it
   int delay = 0;  // clocks from that load to the event
@@ -2166,8 +2167,10 @@ struct PrepRun {
     if (source == "window")
       return strf("window fault on the last tile, %dx%d tiles, %d passes, format %d, load data held %s", tiles_x, tiles_y,
                   passes, format, hold_random ? "in random spans" : "never");
-    return strf("%s at a load of tile %d of pass %d plus %d clocks, %dx%d tiles, %d passes, format %d, load data held %s",
-                source.c_str(), tile, pass, delay, tiles_x, tiles_y, passes, format,
+    const std::string at = arm == "load" ? strf("a load of tile %d of pass %d", tile, pass)
+                                         : strf("the last tile store of pass %d", pass - 1);
+    return strf("%s at %s plus %d clocks, %dx%d tiles, %d passes, format %d, load data held %s", source.c_str(),
+                at.c_str(), delay, tiles_x, tiles_y, passes, format,
                 hold_random ? "in random spans" : strf("%d clocks", hold).c_str());
   }
 };
@@ -2292,7 +2295,7 @@ int run_prep(StoreBench& b, const PrepRun& run) {
   uint64_t armed = 0;
   int armed_pass = -1;
   b.monitor->on_load = [&](uint64_t a, int surface) {
-    if (armed || window || surface < 0 || b.monitor->surfaces[(size_t)surface].resolve) return;
+    if (armed || window || run.arm != "load" || surface < 0 || b.monitor->surfaces[(size_t)surface].resolve) return;
     const int p = load_pass(*b.monitor);
     if (p < run.pass || (p == run.pass && walk_index(sample_tile(b, a, surface)) < run.tile)) return;
     armed = b.env.cycle;
@@ -2300,9 +2303,22 @@ int run_prep(StoreBench& b, const PrepRun& run) {
     if (run.hold > 0) b.load_hold->hold_for(run.hold);
   };
   int store_fault_pass = -1;
+  // the loads of pass wait while the last tile of the pass before it stores
   b.monitor->on_burst = [&](const WriteBurst&, int) {
     if (store_fault_pass < 0 && b.be_axi->error_rules.size() && source == "store_write")
       store_fault_pass = store_pass(*b.monitor, b.monitor->next ? b.monitor->next - 1 : 0);
+    const StoreMonitor& m = *b.monitor;
+    if (armed || window || run.arm != "release" || m.next == 0) return;
+    const size_t at = m.next - 1;
+    const int p = store_pass(m, at);
+    size_t last_tile_bursts = 0;
+    for (const TileStore& x : m.tiles)
+      if (x.pass == p) last_tile_bursts = x.bursts;
+    if (p == run.pass - 1 && m.pass_ranges[(size_t)p].second - at <= last_tile_bursts) {
+      armed = b.env.cycle;
+      armed_pass = p;
+      if (run.hold > 0) b.load_hold->hold_for(run.hold);
+    }
   };
   if (window) b.probe->arm();
   feed_scene(b.env, *b.stream, *b.regs, b.mem, s, kRingBase, b.ring_size, b.ring_tail, 500);
@@ -2310,12 +2326,11 @@ int run_prep(StoreBench& b, const PrepRun& run) {
   uint64_t fault = 0;
   int loads_open = 0;
   if (!window) {
-    if (!b.env.run_until([&] { return armed != 0; }, 8000000,
-                         strf("a load of tile %d of pass %d or later", run.tile, run.pass)))
+    if (!b.env.run_until([&] { return armed != 0; }, 8000000, "the event's arming point"))
       return b.env.finish();
     b.env.ticks((uint64_t)run.delay);
     loads_open = b.monitor->loads_open;
-    b.env.info(strf("armed at cycle %llu by a load of pass %d, %d loads open %d clocks later, %d write bursts "
+    b.env.info(strf("armed at cycle %llu in pass %d, %d loads open %d clocks later, %d write bursts "
                     "outstanding, %d quads at the shader",
                     (unsigned long long)armed, armed_pass, loads_open, run.delay, b.be_axi->outstanding_writes(),
                     b.shader->outstanding_count()));
@@ -2402,7 +2417,21 @@ int run_prep(StoreBench& b, const PrepRun& run) {
   b.env.figure("loads_open_at_fault", strf("%d", loads_open));
   if (run.need_open && !loads_open) b.env.error("test scene: no load burst open when the fault was raised");
   const std::string what = run.source + " fault with loads in flight";
-  if (!b.await_abort(fault, what)) return b.env.finish();
+  const uint64_t beats_before = b.be_axi->write_beats;
+  const bool ended_in_bound = b.await_abort(fault, what);
+  b.env.figure("write_beats_in_abort", strf("%llu", (unsigned long long)(b.be_axi->write_beats - beats_before)));
+  if (!ended_in_bound) {
+    // whether the abort ends later or never, for the report
+    b.env.resume();
+    b.env.info(strf("back-end master at the bound: bvalid %d bready %d rvalid %d rready %d, STATUS 0x%x",
+                    (int)b.top->m_be_bvalid, (int)b.top->m_be_bready, (int)b.top->m_be_rvalid, (int)b.top->m_be_rready,
+                    b.regs->read_now(reg::kStatus)));
+    const bool ended = b.env.run_until([&] { return b.top->irq != 0; }, 100000, "the end of the abort");
+    b.env.figure("abort_end", strf("%s %llu cycles after the fault, %llu write beats since", ended ? "at" : "none",
+                                   (unsigned long long)(b.env.cycle - fault),
+                                   (unsigned long long)(b.be_axi->write_beats - beats_before)));
+    return b.env.finish();
+  }
 
   // the raising fault first, then at most the shader time limit
   const StoreBench::Record head = b.read_record();
@@ -2445,6 +2474,7 @@ int test_prep_fault(StoreBench& b) {
   PrepRun run;
   const Args& a = b.env.args;
   run.source = a.str("source", run.source);
+  run.arm = a.str("arm", run.arm);
   run.tiles_x = (int)a.num("tiles_x", run.tiles_x);
   run.tiles_y = (int)a.num("tiles_y", run.tiles_y);
   run.passes = (int)a.num("passes", run.passes);
@@ -2456,7 +2486,7 @@ int test_prep_fault(StoreBench& b) {
   run.hold_random = a.has("hold_random");
   run.resp = (uint32_t)a.num("resp", run.resp);
   run.restart_loads = a.has("restart_loads");
-  run.need_open = true;
+  run.need_open = run.arm == "load";
   return run_prep(b, run);
 }
 
@@ -2478,6 +2508,9 @@ int test_prep_random(StoreBench& b) {
   run.hold_random = rng.chance(0.4);
   run.hold = run.hold_random ? 0 : (int)rng.range(0, 400);
   run.resp = rng.chance(0.5) ? 2 : 3;
+  // drawn apart, so the other choices of a seed stay as they were
+  Rng arm_rng(b.env.seed * 2654435761u + 1);
+  run.arm = arm_rng.chance(0.3) ? "release" : "load";
   // a restart that loads costs a full pass, so only where passes are short
   run.restart_loads = b.build.pass_prims <= 1024;
   b.be_axi->cfg.read_latency = (int)rng.range(20, 300);
