@@ -298,9 +298,17 @@ gives the state of the test or run that covers each finding.
        with the scratch surfaces filled with random samples beforehand and
        write responses held back in spans of 200 to 1,500 cycles. Every
        surface is compared with the model, and every load is checked
-       against the write responses of the pass before it.
+       against the write responses of the pass before it. The
+       ``store_prep_*`` and ``store_t16_prep_*`` tests repeat such frames,
+       of two and three passes with their scratch surfaces filled
+       beforehand, under faults, late packets and resets while loads are in
+       flight or queued and their read data are held back, directed and
+       drawn from the seed, and end with a restart that is compared with
+       the model.
      - tests pass, the first load of pass 1 issued 10 and 11 cycles after
-       the last write response of pass 0
+       the last write response of pass 0. ``store_prep_random_4`` (``make
+       test-full``) fails its 2,000-cycle abort bound, see
+       ``dv/known_issues.txt``
    * - R4-2
      - A 512x512 RGBA8 frame at 4x with 2,049 triangles, so pass 1 holds
        one small triangle and 255 empty tiles. rast passes an empty tile in

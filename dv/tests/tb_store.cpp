@@ -2153,11 +2153,11 @@ struct PrepRun {
   int tiles_y = 1;
   int passes = 2;
   int format = 0;
-  std::string arm = "load";  // a load of pass, or the stores that release the pass before it
+  std::string arm = "load";  // or "release", the last tile store of the pass before
   int pass = 1;   // pass of the frame whose loads arm the event
   int tile = 1;   // walk position of the load that arms it
-  int delay = 0;  // clocks from that load to the event
-  int hold = 0;   // clocks the load data is held back from the arming load
+  int delay = 0;  // clocks from the arming point to the event
+  int hold = 0;   // clocks the load data is held back from the arming point
   bool hold_random = false;
   uint32_t resp = 2;
   bool restart_loads = false;  // the restart frame spans two passes
@@ -2325,6 +2325,7 @@ int run_prep(StoreBench& b, const PrepRun& run) {
 
   uint64_t fault = 0;
   int loads_open = 0;
+  int alt_pass = -1;
   if (!window) {
     if (!b.env.run_until([&] { return armed != 0; }, 8000000, "the event's arming point"))
       return b.env.finish();
@@ -2359,6 +2360,23 @@ int run_prep(StoreBench& b, const PrepRun& run) {
     want.prim = kNoPrim;
     const int p = rule.reads ? pass_at_error : store_fault_pass;
     want.pass = p >= 0 ? (uint8_t)b.model->passes()[(size_t)p].number : 0xff;
+  } else if (source == "shader") {
+    b.shader->mislabel_skip = 0;
+    b.shader->mislabel_count = 1;
+    int pass_at_tag = -1;
+    if (!b.env.run_until([&] {
+          pass_at_tag = load_pass(*b.monitor);
+          loads_open = b.monitor->loads_open;
+          return !b.shader->mislabel_events.empty();
+        }, 20000, "the wrong tag"))
+      return b.env.finish();
+    fault = b.shader->mislabel_events.front().first;
+    want.code = 9;
+    want.addr = b.shader->mislabel_events.front().second;
+    want.prim = kNoPrim;
+    want.pass = pass_at_tag >= 0 ? (uint8_t)b.model->passes()[(size_t)pass_at_tag].number : 0xff;
+    // at the release the last tile of the pass before may still be at the shader
+    if (run.arm == "release" && pass_at_tag > 0) alt_pass = b.model->passes()[(size_t)pass_at_tag - 1].number;
   } else if (late) {
     b.probe->arm();
     feed_scene(b.env, *b.stream, *b.regs, b.mem, more, kRingBase, b.ring_size, b.ring_tail, 500);
@@ -2442,8 +2460,8 @@ int run_prep(StoreBench& b, const PrepRun& run) {
   bool good = !records.empty() && ((head.status >> 8) & 0xff) == 0;
   if (good) {
     const StoreBench::Record& r = records[0];
-    good = r.code == want.code && r.addr == want.addr && r.prim == want.prim && r.pass == want.pass &&
-           r.context == kContext;
+    good = r.code == want.code && r.addr == want.addr && r.prim == want.prim &&
+           (r.pass == want.pass || (int)r.pass == alt_pass) && r.context == kContext;
     for (size_t i = 1; i < records.size(); ++i) good = good && records[i].code == 11 && i == 1;
   }
   if (!good)
@@ -2511,6 +2529,7 @@ int test_prep_random(StoreBench& b) {
   // drawn apart, so the other choices of a seed stay as they were
   Rng arm_rng(b.env.seed * 2654435761u + 1);
   run.arm = arm_rng.chance(0.3) ? "release" : "load";
+  if (!b.env.args.has("source") && arm_rng.chance(0.125)) run.source = "shader";
   // a restart that loads costs a full pass, so only where passes are short
   run.restart_loads = b.build.pass_prims <= 1024;
   b.be_axi->cfg.read_latency = (int)rng.range(20, 300);
