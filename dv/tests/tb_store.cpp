@@ -2445,9 +2445,15 @@ int run_prep(StoreBench& b, const PrepRun& run) {
                     (int)b.top->m_be_bvalid, (int)b.top->m_be_bready, (int)b.top->m_be_rvalid, (int)b.top->m_be_rready,
                     b.regs->read_now(reg::kStatus)));
     const bool ended = b.env.run_until([&] { return b.top->irq != 0; }, 100000, "the end of the abort");
-    b.env.figure("abort_end", strf("%s %llu cycles after the fault, %llu write beats since", ended ? "at" : "none",
-                                   (unsigned long long)(b.env.cycle - fault),
-                                   (unsigned long long)(b.be_axi->write_beats - beats_before)));
+    b.env.figure("abort_end", strf("%s %llu cycles after the fault, %llu write beats since, the last write response "
+                                   "%lld cycles after the fault, the last burst taken %lld",
+                                   ended ? "at" : "none", (unsigned long long)(b.env.cycle - fault),
+                                   (unsigned long long)(b.be_axi->write_beats - beats_before),
+                                   (long long)b.monitor->last_b_cycle - (long long)fault,
+                                   (long long)b.be_axi->last_activity - (long long)fault));
+    std::string seen;
+    for (const auto& r : b.drain_records()) seen += " (" + r.text() + ")";
+    b.env.info("records:" + seen);
     return b.env.finish();
   }
 
