@@ -211,10 +211,11 @@ Test plan
        queued behind the release of the pass before, and whose read data the
        memory holds back: a load-read error, a store write error, a wrong
        shader tag, a window fault on a tile ahead, an illegal opcode of the
-       next frame, and a reset. The record, the abort within 2,000 cycles, every load burst
-       drained, no write outside the render-target window, whole tiles and a
-       restart are checked against the model. NaN and infinite vertices of
-       the next frame arrive at the same point, and both frames are compared
+       next frame, and a reset. The record, the abort within 2,000 cycles,
+       every load burst drained, no write outside the render-target window,
+       whole tiles and a restart are checked against the model. NaN and
+       infinite vertices of the next frame arrive at the same point, and
+       both frames are compared
      - ``store_prep_load_read``, ``store_prep_load_read_one``,
        ``store_prep_release_load_read``, ``store_prep_store_write``,
        ``store_prep_opcode``, ``store_prep_nan``, ``store_prep_reset``,
@@ -223,7 +224,7 @@ Test plan
        ``store_t16_prep_shader``
    * - the same events, or none, drawn from the seed together with the read
        and write latencies, response rates, tile and pass counts, the point
-       that arms the event and the delay after it; a hang fails through the
+       that arms the event and the delay after it. A hang fails through the
        harness cycle watchdog of 20,000 cycles
      - ``store_t16_prep_random_*``, ``store_prep_random_*`` (``make
        test-full``)
