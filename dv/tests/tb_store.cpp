@@ -2439,14 +2439,14 @@ int run_prep(StoreBench& b, const PrepRun& run) {
   const bool ended_in_bound = b.await_abort(fault, what);
   b.env.figure("write_beats_in_abort", strf("%llu", (unsigned long long)(b.be_axi->write_beats - beats_before)));
   if (!ended_in_bound) {
-    // whether the abort ends later or never, for the report
+    // whether and when the abort ends after its bound
     b.env.resume();
     b.env.info(strf("back-end master at the bound: bvalid %d bready %d rvalid %d rready %d, STATUS 0x%x",
                     (int)b.top->m_be_bvalid, (int)b.top->m_be_bready, (int)b.top->m_be_rvalid, (int)b.top->m_be_rready,
                     b.regs->read_now(reg::kStatus)));
     const bool ended = b.env.run_until([&] { return b.top->irq != 0; }, 100000, "the end of the abort");
     b.env.figure("abort_end", strf("%s %llu cycles after the fault, %llu write beats since, the last write response "
-                                   "%lld cycles after the fault, the last burst taken %lld",
+                                   "%lld cycles after the fault, the last handshake %lld",
                                    ended ? "at" : "none", (unsigned long long)(b.env.cycle - fault),
                                    (unsigned long long)(b.be_axi->write_beats - beats_before),
                                    (long long)b.monitor->last_b_cycle - (long long)fault,
