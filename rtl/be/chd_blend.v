@@ -56,10 +56,9 @@ module chd_blend (
   localparam SET_BLOCKS = 2 * PIXEL_BLOCKS;
   localparam SET_BLOCK_W = PIXEL_BLOCK_W + 1;
   localparam CONSTANT_W = 64;
-  localparam QUAD_W = 1 + 2 * QUAD_COORD_W + QUAD_COVERAGE_W + QUAD_COLOR_W + SR_USED_W +
-      CONSTANT_W;
+  localparam STATE_W = SR_USED_W - SR_BLEND_EN;
+  localparam QUAD_W = 1 + 2 * QUAD_COORD_W + QUAD_COVERAGE_W + QUAD_COLOR_W + STATE_W + CONSTANT_W;
   localparam RD_W = 1 + 2 * QUAD_COORD_W;
-  localparam WR_W = RD_W + BLEND_QUAD_W + QUAD_SAMPLES;
 
   input wire clk;
   input wire rst_n;
@@ -72,7 +71,9 @@ module chd_blend (
   input wire [LANES*QUAD_COORD_W-1:0] zs_blend_quad_y;
   input wire [LANES*QUAD_COVERAGE_W-1:0] zs_blend_coverage;
   input wire [LANES*QUAD_COLOR_W-1:0] zs_blend_color;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [LANES*SR_USED_W-1:0] zs_blend_state;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [LANES*CONSTANT_W-1:0] zs_blend_blend_const;
 
   // tile context of a set and slot
@@ -269,7 +270,7 @@ module chd_blend (
             zs_blend_quad_y[g*QUAD_COORD_W+:QUAD_COORD_W],
             zs_blend_coverage[g*QUAD_COVERAGE_W+:QUAD_COVERAGE_W],
             zs_blend_color[g*QUAD_COLOR_W+:QUAD_COLOR_W],
-            zs_blend_state[g*SR_USED_W+:SR_USED_W],
+            zs_blend_state[g*SR_USED_W+SR_BLEND_EN+:STATE_W],
             zs_blend_blend_const[g*CONSTANT_W+:CONSTANT_W]
           }),
           .out_valid(lane_valid[g]),
@@ -316,15 +317,11 @@ module chd_blend (
   wire [BANKS-1:0] rd_in_valid;
   wire [BANKS-1:0] rd_in_ready;
   wire [BANKS*RD_W-1:0] rd_in_data;
-  wire [BANKS-1:0] wr_in_valid;
-  wire [BANKS-1:0] wr_in_ready;
-  wire [BANKS*WR_W-1:0] wr_in_data;
 
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_bank
       wire [QUAD_W-1:0] quad = bank_data[g*QUAD_W+:QUAD_W];
       wire [  RD_W-1:0] rd = rd_in_data[g*RD_W+:RD_W];
-      wire [  WR_W-1:0] wr = wr_in_data[g*WR_W+:WR_W];
 
       chd_skid #(
           .WIDTH(RD_W)
@@ -343,25 +340,6 @@ module chd_blend (
           .out_data(rd_in_data[g*RD_W+:RD_W])
       );
 
-      chd_skid #(
-          .WIDTH(WR_W)
-      ) u_wr_skid (
-          .clk(clk),
-          .rst_n(rst_n),
-          .in_valid(wb_blend_wr_valid[g]),
-          .in_ready(blend_wb_wr_ready[g]),
-          .in_data({
-            wb_blend_wr_set[g],
-            wb_blend_wr_quad_x[g*QUAD_COORD_W+:QUAD_COORD_W],
-            wb_blend_wr_quad_y[g*QUAD_COORD_W+:QUAD_COORD_W],
-            wb_blend_wr_data[g*BLEND_QUAD_W+:BLEND_QUAD_W],
-            wb_blend_wr_mask[g*QUAD_SAMPLES+:QUAD_SAMPLES]
-          }),
-          .out_valid(wr_in_valid[g]),
-          .out_ready(wr_in_ready[g]),
-          .out_data(wr_in_data[g*WR_W+:WR_W])
-      );
-
       chd_blend_bank #(
           .TILE_SIZE(TILE_SIZE),
           .PASS_PRIMS(PASS_PRIMS),
@@ -375,9 +353,9 @@ module chd_blend (
           .in_set(quad[QUAD_W-1]),
           .in_quad_x(quad[QUAD_W-2-:QUAD_COORD_W]),
           .in_quad_y(quad[QUAD_W-2-QUAD_COORD_W-:QUAD_COORD_W]),
-          .in_coverage(quad[QUAD_COLOR_W+SR_USED_W+CONSTANT_W+:QUAD_COVERAGE_W]),
-          .in_color(quad[SR_USED_W+CONSTANT_W+:QUAD_COLOR_W]),
-          .in_state(quad[CONSTANT_W+:SR_USED_W]),
+          .in_coverage(quad[QUAD_COLOR_W+STATE_W+CONSTANT_W+:QUAD_COVERAGE_W]),
+          .in_color(quad[STATE_W+CONSTANT_W+:QUAD_COLOR_W]),
+          .in_state(quad[CONSTANT_W+:STATE_W]),
           .in_constant(quad[CONSTANT_W-1:0]),
           .ctx_format(ctx_format),
           .ctx_clear(ctx_clear),
@@ -393,13 +371,13 @@ module chd_blend (
           .wb_rd_quad_y(rd[QUAD_COORD_W-1:0]),
           .rd_valid(blend_wb_rd_valid[g]),
           .rd_data(blend_wb_rd_data[g*BLEND_QUAD_W+:BLEND_QUAD_W]),
-          .wb_wr_valid(wr_in_valid[g]),
-          .wb_wr_ready(wr_in_ready[g]),
-          .wb_wr_set(wr[WR_W-1]),
-          .wb_wr_quad_x(wr[WR_W-2-:QUAD_COORD_W]),
-          .wb_wr_quad_y(wr[WR_W-2-QUAD_COORD_W-:QUAD_COORD_W]),
-          .wb_wr_data(wr[QUAD_SAMPLES+:BLEND_QUAD_W]),
-          .wb_wr_mask(wr[QUAD_SAMPLES-1:0]),
+          .wb_wr_valid(wb_blend_wr_valid[g]),
+          .wb_wr_ready(blend_wb_wr_ready[g]),
+          .wb_wr_set(wb_blend_wr_set[g]),
+          .wb_wr_quad_x(wb_blend_wr_quad_x[g*QUAD_COORD_W+:QUAD_COORD_W]),
+          .wb_wr_quad_y(wb_blend_wr_quad_y[g*QUAD_COORD_W+:QUAD_COORD_W]),
+          .wb_wr_data(wb_blend_wr_data[g*BLEND_QUAD_W+:BLEND_QUAD_W]),
+          .wb_wr_mask(wb_blend_wr_mask[g*QUAD_SAMPLES+:QUAD_SAMPLES]),
           .busy_blocks(bank_busy[g*SET_BLOCKS+:SET_BLOCKS]),
           .quiet(bank_quiet[g]),
           .progress(bank_progress[g])
@@ -409,15 +387,14 @@ module chd_blend (
 
   assign blend_block_idle = ~(bank_busy[SET_BLOCKS-1:0] | bank_busy[2*SET_BLOCKS-1:SET_BLOCKS] |
                               skid_busy);
-  assign blend_quiet = &bank_quiet & ~|lane_valid & ~|rd_in_valid & ~|wr_in_valid &
-      ~|ctx_pipe_valid;
+  assign blend_quiet = &bank_quiet & ~|lane_valid & ~|rd_in_valid & ~|ctx_pipe_valid;
 
   // load writes in the ram, one pulse each in the clock after
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       blend_wb_wr_done <= {BANKS{1'b0}};
     end else begin
-      blend_wb_wr_done <= wr_in_valid & wr_in_ready;
+      blend_wb_wr_done <= wb_blend_wr_valid & blend_wb_wr_ready;
     end
   end
 

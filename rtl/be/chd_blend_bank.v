@@ -62,13 +62,14 @@ module chd_blend_bank (
   localparam [SLICE_W-1:0] LAST_SLICE = SAMPLES[SLICE_W-1:0] - 1'b1;
   localparam GUARD_W = 4;
   localparam [GUARD_W-1:0] GUARD_LIMIT = 4'd8;
-  localparam STATE_W = SR_USED_W;
+  localparam STATE_LSB = SR_BLEND_EN;
+  localparam STATE_W = SR_USED_W - STATE_LSB;
   localparam CONSTANT_W = 64;
 
   input wire clk;
   input wire rst_n;
 
-  // retired quads of this bank
+  // retired quads of this bank, with the blend fields of the draw state
   input wire in_valid;
   output wire in_ready;
   input wire in_set;
@@ -198,7 +199,7 @@ module chd_blend_bank (
   // issue
   wire [ADDR_W-1:0] in_word = word_of(in_set, in_quad_x, in_quad_y);
   wire [SET_BLOCK_W-1:0] in_block = block_of(in_set, in_quad_x, in_quad_y);
-  wire in_blend = in_state[SR_BLEND_EN];
+  wire in_blend = in_state[SR_BLEND_EN-STATE_LSB];
   wire in_empty = (in_coverage == 0);
   reg [SLICE_W-1:0] slice;
   wire slice_last = ~in_blend | (slice == LAST_SLICE);
@@ -320,7 +321,7 @@ module chd_blend_bank (
     first_r0 <= need_read;
     stage_word[0] <= in_word;
     stage_mask[0] <= issue_mask;
-    stage_channels[0] <= in_state[SR_WRITE_MASK_LSB+:4];
+    stage_channels[0] <= in_state[SR_WRITE_MASK_LSB-STATE_LSB+:4];
     stage_pixel[0] <= issue_pixel;
     for (i = 1; i < STAGES; i = i + 1) begin
       stage_word[i]     <= stage_word[i-1];
@@ -328,6 +329,45 @@ module chd_blend_bank (
       stage_channels[i] <= stage_channels[i-1];
       stage_pixel[i]    <= stage_pixel[i-1];
     end
+  end
+
+  // one-minus of the constant for every unit, and of the source when a
+  // sample slice gives every unit the same pixel. The adders start one clock
+  // before the units' own and the extra register aligns them with the units'
+  // factor stage.
+  localparam [15:0] HALF_ONE = 16'h3C00;
+  wire [COLOR_SAMPLE_W-1:0] constant_one_minus_sum;
+  wire [COLOR_SAMPLE_W-1:0] source_one_minus_sum;
+  reg  [COLOR_SAMPLE_W-1:0] constant_one_minus;
+  reg  [COLOR_SAMPLE_W-1:0] source_one_minus;
+
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_one_minus
+      chd_hp_add u_constant (
+          .clk(clk),
+          .en (1'b1),
+          .a  (HALF_ONE),
+          .b  ({~constant_r1[16*g+15], constant_r1[16*g+:15]}),
+          .y  (constant_one_minus_sum[16*g+:16])
+      );
+
+      if (SAMPLES > 1) begin : g_source
+        chd_hp_add u_source (
+            .clk(clk),
+            .en (1'b1),
+            .a  (HALF_ONE),
+            .b  ({~src_r1[16*g+15], src_r1[16*g+:15]}),
+            .y  (source_one_minus_sum[16*g+:16])
+        );
+      end else begin : g_no_source
+        assign source_one_minus_sum[16*g+:16] = 16'h0000;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    constant_one_minus <= constant_one_minus_sum;
+    source_one_minus   <= source_one_minus_sum;
   end
 
   // sample units: a pixel slice gives unit u pixel u, a sample slice gives
@@ -349,16 +389,18 @@ module chd_blend_bank (
           .clk(clk),
           .en(1'b1),
           .format(format_r1),
-          .blend_enable(state_r1[SR_BLEND_EN]),
-          .color_equation(state_r1[SR_COLOR_EQ_LSB+:3]),
-          .alpha_equation(state_r1[SR_ALPHA_EQ_LSB+:3]),
-          .src_color_factor(state_r1[SR_SRC_COLOR_LSB+:4]),
-          .dst_color_factor(state_r1[SR_DST_COLOR_LSB+:4]),
-          .src_alpha_factor(state_r1[SR_SRC_ALPHA_LSB+:4]),
-          .dst_alpha_factor(state_r1[SR_DST_ALPHA_LSB+:4]),
+          .blend_enable(state_r1[SR_BLEND_EN-STATE_LSB]),
+          .color_equation(state_r1[SR_COLOR_EQ_LSB-STATE_LSB+:3]),
+          .alpha_equation(state_r1[SR_ALPHA_EQ_LSB-STATE_LSB+:3]),
+          .src_color_factor(state_r1[SR_SRC_COLOR_LSB-STATE_LSB+:4]),
+          .dst_color_factor(state_r1[SR_DST_COLOR_LSB-STATE_LSB+:4]),
+          .src_alpha_factor(state_r1[SR_SRC_ALPHA_LSB-STATE_LSB+:4]),
+          .dst_alpha_factor(state_r1[SR_DST_ALPHA_LSB-STATE_LSB+:4]),
           .constant(constant_r1),
           .src(src_r1[g*COLOR_SAMPLE_W+:COLOR_SAMPLE_W]),
           .dst(dst_sample),
+          .constant_one_minus(constant_one_minus),
+          .source_one_minus(source_one_minus),
           .result(unit_result[g*COLOR_SAMPLE_W+:COLOR_SAMPLE_W])
       );
     end
@@ -397,7 +439,8 @@ module chd_blend_bank (
       ({QUAD_SAMPLES{write_clear}} & ~write_bits);
 
   // load writes take the write port when no slice writes
-  wire wb_write_grant = wb_wr_valid & ~write_valid;
+  reg wb_write_open;
+  wire wb_write_grant = wb_wr_valid & wb_write_open;
   wire [ADDR_W-1:0] wb_wr_word = word_of(wb_wr_set, wb_wr_quad_x, wb_wr_quad_y);
   reg [WORD_W-1:0] wb_wr_bits;
 
@@ -408,7 +451,17 @@ module chd_blend_bank (
     end
   end
 
-  assign wb_wr_ready = wb_write_grant;
+  // ready is registered from the stage before the write, so it is low
+  // exactly when a slice writes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_write_open <= 1'b0;
+    end else begin
+      wb_write_open <= ~stage_valid[WRITE_STAGE-1];
+    end
+  end
+
+  assign wb_wr_ready = wb_write_open;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -12,6 +12,8 @@ module chd_blend_sample (
     constant,
     src,
     dst,
+    constant_one_minus,
+    source_one_minus,
     result
 );
 
@@ -37,6 +39,7 @@ module chd_blend_sample (
   localparam EXTREME_STAGE = PRODUCT_STAGE + HP_MINMAX_LATENCY;
   localparam PACK_STAGE = RESULT_STAGE + HP_TO_UNORM_LATENCY;
   localparam STATE_W = 2 + 1 + 3 + 3 + 4 * 4;
+  localparam SHARED_SOURCE = (SAMPLES > 1) ? 1 : 0;
   localparam [15:0] HALF_ONE = 16'h3C00;
 
   input wire clk;
@@ -52,6 +55,13 @@ module chd_blend_sample (
   input wire [COLOR_SAMPLE_W-1:0] constant;
   input wire [COLOR_SAMPLE_W-1:0] src;
   input wire [COLOR_SAMPLE_W-1:0] dst;
+
+  // one-minus of the constant and of the source from the bank, given at the
+  // factor stage; the source's is used only when a slice holds one pixel
+  input wire [COLOR_SAMPLE_W-1:0] constant_one_minus;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [COLOR_SAMPLE_W-1:0] source_one_minus;
+  /* verilator lint_on UNUSEDSIGNAL */
   output reg [COLOR_SAMPLE_W-1:0] result;
 
   genvar c;
@@ -164,8 +174,7 @@ module chd_blend_sample (
   wire [COLOR_SAMPLE_W-1:0] dst_product = dst_pipe[PRODUCT_STAGE];
   wire [15:0] src_alpha_factor_stage = src_pipe[FACTOR_STAGE][63:48];
 
-  // operand of a factor, or of its one-minus form, taken at issue for the
-  // one-minus adder and again at the factor stage rather than carried
+  // operand of a factor, taken at the factor stage
   function [15:0] factor_base;
     input [3:0] code;
     input integer channel;
@@ -174,16 +183,77 @@ module chd_blend_sample (
     input [COLOR_SAMPLE_W-1:0] blend_constant;
     begin
       case (code)
-        BF_SRC_COLOR, BF_ONE_MINUS_SRC_COLOR: factor_base = source[16*channel+:16];
-        BF_DST_COLOR, BF_ONE_MINUS_DST_COLOR: factor_base = destination[16*channel+:16];
-        BF_SRC_ALPHA, BF_ONE_MINUS_SRC_ALPHA: factor_base = source[63:48];
-        BF_CONSTANT_COLOR, BF_ONE_MINUS_CONSTANT_COLOR:
-        factor_base = blend_constant[16*channel+:16];
-        BF_CONSTANT_ALPHA, BF_ONE_MINUS_CONSTANT_ALPHA: factor_base = blend_constant[63:48];
+        BF_SRC_COLOR: factor_base = source[16*channel+:16];
+        BF_DST_COLOR: factor_base = destination[16*channel+:16];
+        BF_SRC_ALPHA: factor_base = source[63:48];
+        BF_CONSTANT_COLOR: factor_base = blend_constant[16*channel+:16];
+        BF_CONSTANT_ALPHA: factor_base = blend_constant[63:48];
         default: factor_base = destination[63:48];
       endcase
     end
   endfunction
+
+  // one-minus form of a factor; the saturate factor and the unused code
+  // take 1 - dst alpha
+  function [15:0] factor_one_minus;
+    input [3:0] code;
+    input integer channel;
+    input [COLOR_SAMPLE_W-1:0] source;
+    input [COLOR_SAMPLE_W-1:0] destination;
+    input [COLOR_SAMPLE_W-1:0] blend_constant;
+    begin
+      case (code)
+        BF_ONE_MINUS_SRC_COLOR: factor_one_minus = source[16*channel+:16];
+        BF_ONE_MINUS_DST_COLOR: factor_one_minus = destination[16*channel+:16];
+        BF_ONE_MINUS_SRC_ALPHA: factor_one_minus = source[63:48];
+        BF_ONE_MINUS_CONSTANT_COLOR: factor_one_minus = blend_constant[16*channel+:16];
+        BF_ONE_MINUS_CONSTANT_ALPHA: factor_one_minus = blend_constant[63:48];
+        default: factor_one_minus = destination[63:48];
+      endcase
+    end
+  endfunction
+
+  // one-minus of each channel of the destination, and of the source unless
+  // the bank makes it
+  wire [COLOR_SAMPLE_W-1:0] dst_one_minus;
+  wire [COLOR_SAMPLE_W-1:0] src_one_minus;
+
+  generate
+    for (c = 0; c < CHANNELS; c = c + 1) begin : g_one_minus
+      chd_hp_add u_dst (
+          .clk(clk),
+          .en (en),
+          .a  (HALF_ONE),
+          .b  ({~dst_s1[16*c+15], dst_s1[16*c+:15]}),
+          .y  (dst_one_minus[16*c+:16])
+      );
+
+      if (SHARED_SOURCE) begin : g_shared
+        assign src_one_minus[16*c+:16] = source_one_minus[16*c+:16];
+      end else begin : g_own
+        chd_hp_add u_src (
+            .clk(clk),
+            .en (en),
+            .a  (HALF_ONE),
+            .b  ({~src_s1[16*c+15], src_s1[16*c+:15]}),
+            .y  (src_one_minus[16*c+:16])
+        );
+      end
+    end
+  endgenerate
+
+  // saturate: min(src alpha, 1 - dst alpha), one compare for r, g and b of
+  // both factors
+  wire [15:0] saturated;
+
+  chd_hp_minmax u_saturate (
+      .clk(clk),
+      .en (en),
+      .max(1'b0),
+      .a  (src_alpha_factor_stage),
+      .b  (dst_one_minus[63:48]),
+      .y  (saturated)
+  );
 
   // factors: sf of channel c at index c, df at index 4 + c
   wire [FACTORS*16-1:0] factor_value;
@@ -196,56 +266,33 @@ module chd_blend_sample (
 
       localparam CODE_LSB = (ALPHA ? 0 : 8) + ((DESTINATION == 0) ? 4 : 0);
 
-      wire [3:0] code_s1 = state_s1[CODE_LSB+:4];
-      wire [3:0] code_factor = state_pipe[FACTOR_STAGE][CODE_LSB+:4];
-      wire [15:0] base_s1 = factor_base(code_s1, CHANNEL, src_s1, dst_s1, constant_s1);
-      wire [15:0] base_factor = factor_base(
-          code_factor,
-          CHANNEL,
-          src_pipe[FACTOR_STAGE],
-          dst_pipe[FACTOR_STAGE],
-          constant_pipe[FACTOR_STAGE]
+      wire [3:0] code = state_pipe[FACTOR_STAGE][CODE_LSB+:4];
+      wire [15:0] base = factor_base(
+          code, CHANNEL, src_pipe[FACTOR_STAGE], dst_pipe[FACTOR_STAGE], constant_pipe[FACTOR_STAGE]
       );
-      wire [15:0] one_minus;
+      wire [15:0] one_minus = factor_one_minus(
+          code, CHANNEL, src_one_minus, dst_one_minus, constant_one_minus
+      );
       reg [15:0] pick;
       reg [15:0] pick_s5;
       reg saturate_s5;
-      wire [15:0] saturated;
-
-      chd_hp_add u_one_minus (
-          .clk(clk),
-          .en (en),
-          .a  (HALF_ONE),
-          .b  ({~base_s1[15], base_s1[14:0]}),
-          .y  (one_minus)
-      );
 
       always @(*) begin
-        case (code_factor)
+        case (code)
           BF_ZERO: pick = 16'h0000;
           BF_ONE: pick = HALF_ONE;
           BF_SRC_COLOR, BF_DST_COLOR, BF_SRC_ALPHA, BF_DST_ALPHA, BF_CONSTANT_COLOR,
               BF_CONSTANT_ALPHA:
-          pick = base_factor;
+          pick = base;
           BF_SRC_ALPHA_SATURATE: pick = ALPHA ? HALF_ONE : one_minus;
           default: pick = one_minus;
         endcase
       end
 
-      // saturate: min(src alpha, 1 - dst alpha) for r, g and b
-      chd_hp_minmax u_saturate (
-          .clk(clk),
-          .en (en),
-          .max(1'b0),
-          .a  (src_alpha_factor_stage),
-          .b  (one_minus),
-          .y  (saturated)
-      );
-
       always @(posedge clk) begin
         if (en) begin
           pick_s5     <= pick;
-          saturate_s5 <= ~ALPHA & (code_factor == BF_SRC_ALPHA_SATURATE);
+          saturate_s5 <= ~ALPHA & (code == BF_SRC_ALPHA_SATURATE);
         end
       end
 
