@@ -369,50 +369,69 @@ module chd_blend_sample (
     end
   endgenerate
 
-  // conversion to the target format
-  wire [31:0] unorm8;
-  wire [15:0] unorm565;
+  // conversion to the target format: one converter per channel serves
+  // rgba8 and, at 5, 6 and 5 bits, rgb565. Below 1.0 the halved scaled value
+  // stays under 2^(bits+1), so the 8-bit rounding gives the narrow result
+  // with its upper bits zero.
+  localparam SCALED_W = 11 + 8;
+  wire narrow_result = (state_pipe[RESULT_STAGE][STATE_W-1-:2] == FMT_RGB565);
+  wire narrow_round = (state_pipe[RESULT_STAGE+1][STATE_W-1-:2] == FMT_RGB565);
+  wire [31:0] unorm;
   reg [COLOR_SAMPLE_W-1:0] half_pipe[RESULT_STAGE+1:PACK_STAGE];
 
   generate
-    for (c = 0; c < CHANNELS; c = c + 1) begin : g_to_rgba8
-      chd_hp_to_unorm #(
-          .BITS(8)
-      ) u_unorm8 (
-          .clk(clk),
-          .en (en),
-          .a  (blended[16*c+:16]),
-          .y  (unorm8[8*c+:8])
-      );
+    for (c = 0; c < CHANNELS; c = c + 1) begin : g_to_unorm
+      localparam NARROW_BITS = (c == 1) ? 6 : 5;
+      localparam [0:0] HAS_NARROW = (c < 3) ? 1'b1 : 1'b0;
+      localparam [7:0] NARROW_ONES = (8'd1 << NARROW_BITS) - 8'd1;
+
+      wire [15:0] value = blended[16*c+:16];
+      wire value_nan = (value[14:10] == 5'h1F) & (value[9:0] != 0);
+      wire value_low = value_nan | value[15];
+      wire value_high = ~value_low & (value[14:0] >= 15'h3C00);
+      wire [10:0] mant = {value[14:10] != 0, value[9:0]};
+      wire [4:0] shift = (value[14:10] == 0) ? 5'd24 : 5'd25 - value[14:10];
+      wire [SCALED_W-1:0] scaled_wide = {mant, 8'd0} - {8'd0, mant};
+      wire [SCALED_W-1:0] scaled_narrow = ({8'd0, mant} << NARROW_BITS) - {8'd0, mant};
+      reg [SCALED_W-1:0] scaled_s0;
+      reg [4:0] shift_s0;
+      reg low_s0;
+      reg high_s0;
+      reg [7:0] unorm_s1;
+
+      // stage 0: mant * (2^bits - 1)
+      always @(posedge clk) begin
+        if (en) begin
+          scaled_s0 <= (narrow_result & HAS_NARROW) ? scaled_narrow : scaled_wide;
+          shift_s0  <= shift;
+          low_s0    <= value_low;
+          high_s0   <= value_high;
+        end
+      end
+
+      // stage 1: floor(scaled * 2^-shift + 1/2)
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SCALED_W-1:0] half_down = scaled_s0 >> (shift_s0 - 5'd1);
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [7:0] rounded = half_down[8:1] + {7'd0, half_down[0]};
+
+      always @(posedge clk) begin
+        if (en) begin
+          if (low_s0) begin
+            unorm_s1 <= 8'd0;
+          end else if (high_s0) begin
+            unorm_s1 <= (narrow_round & HAS_NARROW) ? NARROW_ONES : 8'hFF;
+          end else begin
+            unorm_s1 <= rounded;
+          end
+        end
+      end
+
+      assign unorm[8*c+:8] = unorm_s1;
     end
   endgenerate
 
-  chd_hp_to_unorm #(
-      .BITS(5)
-  ) u_red5_out (
-      .clk(clk),
-      .en (en),
-      .a  (blended[15:0]),
-      .y  (unorm565[15:11])
-  );
-
-  chd_hp_to_unorm #(
-      .BITS(6)
-  ) u_green6_out (
-      .clk(clk),
-      .en (en),
-      .a  (blended[31:16]),
-      .y  (unorm565[10:5])
-  );
-
-  chd_hp_to_unorm #(
-      .BITS(5)
-  ) u_blue5_out (
-      .clk(clk),
-      .en (en),
-      .a  (blended[47:32]),
-      .y  (unorm565[4:0])
-  );
+  wire [15:0] unorm565 = {unorm[4:0], unorm[13:8], unorm[20:16]};
 
   // rgba16f keeps the value with denormals flushed and one quiet nan
   function [15:0] half_store;
@@ -448,7 +467,7 @@ module chd_blend_sample (
   always @(posedge clk) begin
     if (en) begin
       case (format_pack)
-        FMT_RGBA8: result <= {32'd0, unorm8};
+        FMT_RGBA8: result <= {32'd0, unorm};
         FMT_RGB565: result <= {48'd0, unorm565};
         default: result <= half_pipe[PACK_STAGE];
       endcase
