@@ -497,6 +497,16 @@ of the shader to the target format, applies the blend equation per sample
 and writes the covered samples under the write mask. One FP16 datapath serves
 every format, with rounding as the interface specification defines it.
 
+blend splits its tile buffers into two banks by quad column parity, and each
+bank has four sample units. An opaque quad gives every unit one pixel. A
+blended quad gives every unit one pixel when there is one sample per pixel,
+and otherwise takes one clock per pixel with every unit on one of its samples.
+The bank makes the one-minus of the blend constant, and in the second case of
+the source color, once for its four units. A load write from wb goes into the
+tile RAM in the clock it is accepted. The ready of the load port is a register
+that is low in every clock in which a blend result is written, so an accepted
+load write always finds the write port free.
+
 Tile buffer sets are released block by block, on copy. Once rast has passed
 the end token of a tile and every quad of an 8x8 block has retired, wb copies
 the block out of the color tile buffer, and out of the depth/stencil buffer
@@ -684,8 +694,9 @@ wrapper, because a macro would cost more area in halo than it saves.
 Flow control and ordering
 -------------------------
 
-Every unit boundary is a valid/ready handshake with a skid buffer, so no
-ready signal passes combinationally from one unit to another. Order is kept
+Every unit boundary is a valid/ready handshake with a registered ready, in
+most places that of a skid buffer, so no ready signal passes combinationally
+from one unit to another. Order is kept
 in three places:
 
 * primitive IDs are assigned in submission order;

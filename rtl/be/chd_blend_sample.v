@@ -391,8 +391,8 @@ module chd_blend_sample (
       wire value_high = ~value_low & (value[14:0] >= 15'h3C00);
       wire [10:0] mant = {value[14:10] != 0, value[9:0]};
       wire [4:0] shift = (value[14:10] == 0) ? 5'd24 : 5'd25 - value[14:10];
-      wire [SCALED_W-1:0] scaled_wide = {mant, 8'd0} - {8'd0, mant};
-      wire [SCALED_W-1:0] scaled_narrow = ({8'd0, mant} << NARROW_BITS) - {8'd0, mant};
+      wire [SCALED_W-1:0] mant_shifted = (narrow_result & HAS_NARROW) ?
+          {8'd0, mant} << NARROW_BITS : {mant, 8'd0};
       reg [SCALED_W-1:0] scaled_s0;
       reg [4:0] shift_s0;
       reg low_s0;
@@ -402,7 +402,7 @@ module chd_blend_sample (
       // stage 0: mant * (2^bits - 1)
       always @(posedge clk) begin
         if (en) begin
-          scaled_s0 <= (narrow_result & HAS_NARROW) ? scaled_narrow : scaled_wide;
+          scaled_s0 <= mant_shifted - {8'd0, mant};
           shift_s0  <= shift;
           low_s0    <= value_low;
           high_s0   <= value_high;
