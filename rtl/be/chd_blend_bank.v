@@ -407,7 +407,9 @@ module chd_blend_bank (
   endgenerate
 
   // write: the covered samples under the channel mask; the first write of a
-  // cleared word fills the rest of it with the clear value
+  // cleared word fills the rest of it with the clear value. The fill goes
+  // to the ram on every write, because its clear bits are masked off unless
+  // the word is cleared.
   wire write_valid = stage_valid[WRITE_STAGE];
   wire [ADDR_W-1:0] write_word = stage_word[WRITE_STAGE];
   wire [SET_BLOCK_W-1:0] write_block = block_of_word(write_word);
@@ -476,8 +478,7 @@ module chd_blend_bank (
   // tile buffer bank
   wire ram_wr_en = write_valid | wb_write_grant;
   wire [ADDR_W-1:0] ram_wr_addr = write_valid ? write_word : wb_wr_word;
-  wire [WORD_W-1:0] ram_wr_data = write_valid ? (write_cleared ? fill_data : write_data) :
-      wb_wr_data;
+  wire [WORD_W-1:0] ram_wr_data = write_valid ? fill_data : wb_wr_data;
   wire [WORD_W-1:0] ram_wr_mask = write_valid ? (write_cleared ? {WORD_W{1'b1}} : write_bits) :
       wb_wr_bits;
   wire ram_rd_en = blend_read_grant | wb_read_grant;
