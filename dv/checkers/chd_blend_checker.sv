@@ -27,6 +27,7 @@ module chd_blend_checker #(
     input logic [1:0] wb_blend_wr_set,
     input logic [2*$clog2(TILE_SIZE/2)-1:0] wb_blend_wr_quad_x,
     input logic [2*$clog2(TILE_SIZE/2)-1:0] wb_blend_wr_quad_y,
+    input logic [1:0] blend_wb_wr_done,
     input logic [2*(TILE_SIZE/8)*(TILE_SIZE/8)-1:0] blend_block_idle,
     input logic blend_quiet
 );
@@ -108,6 +109,14 @@ module chd_blend_checker #(
           wb_blend_wr_quad_x[b*QUAD_COORD_W+:QUAD_COORD_W],
           wb_blend_wr_quad_y[b*QUAD_COORD_W+:QUAD_COORD_W]
         }
+    ));
+    // a load write goes into the ram in the clock it is taken
+    a_write_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wb_blend_wr_valid[b] && blend_wb_wr_ready[b] |=> blend_wb_wr_done[b]);
+    a_done_write :
+    assert property (@(posedge clk) disable iff (!rst_n) blend_wb_wr_done[b] |-> $past(
+        wb_blend_wr_valid[b] && blend_wb_wr_ready[b]
     ));
     a_read_bank :
     assert property (@(posedge clk) disable iff (!rst_n)

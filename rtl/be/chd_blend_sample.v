@@ -68,54 +68,64 @@ module chd_blend_sample (
   genvar f;
 
   // stage 0: destination to fp16
-  wire [COLOR_SAMPLE_W-1:0] dst_rgba8;
-  wire [COLOR_SAMPLE_W-1:0] dst_rgb565;
+  reg [COLOR_SAMPLE_W-1:0] dst_unorm_s1;
   reg [COLOR_SAMPLE_W-1:0] dst_raw_s1;
   reg [COLOR_SAMPLE_W-1:0] src_s1;
   reg [COLOR_SAMPLE_W-1:0] constant_s1;
   reg [STATE_W-1:0] state_s1;
+  wire dst_narrow = (format == FMT_RGB565);
 
+  // v / (2^bits - 1) is v repeated without end after the binary point, so
+  // the significand is that pattern read from its leading one and the tail
+  // past the round bit is never zero. One converter per channel takes the 8
+  // bits of rgba8 or the 5, 6 and 5 of rgb565, left-aligned.
   generate
-    for (c = 0; c < CHANNELS; c = c + 1) begin : g_rgba8
-      chd_hp_from_unorm #(
-          .BITS(8)
-      ) u_unorm8 (
-          .clk  (clk),
-          .en   (en),
-          .value(dst[8*c+:8]),
-          .y    (dst_rgba8[16*c+:16])
-      );
+    for (c = 0; c < CHANNELS; c = c + 1) begin : g_from_unorm
+      localparam NARROW_BITS = (c == 1) ? 6 : 5;
+      localparam NARROW_LSB = (c == 0) ? 11 : (c == 1) ? 5 : 0;
+      localparam REPEATS = 32 / NARROW_BITS + 1;
+      localparam [0:0] HAS_NARROW = (c < 3) ? 1'b1 : 1'b0;
+
+      wire use_narrow = dst_narrow & HAS_NARROW;
+      wire [7:0] wide = dst[8*c+:8];
+      wire [NARROW_BITS-1:0] narrow = dst[NARROW_LSB+:NARROW_BITS];
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [REPEATS*NARROW_BITS-1:0] narrow_repeated = {REPEATS{narrow}};
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [7:0] value = use_narrow ? {narrow, {(8 - NARROW_BITS) {1'b0}}} : wide;
+      wire [31:0] pattern = use_narrow ? narrow_repeated[REPEATS*NARROW_BITS-1-:32] : {4{wide}};
+      wire all_ones = use_narrow ? &narrow : &wide;
+      reg [2:0] lz;
+      integer i;
+
+      always @(*) begin
+        lz = 3'd0;
+        for (i = 0; i < 8; i = i + 1) begin
+          if (value[i]) begin
+            lz = 3'd7 - i[2:0];
+          end
+        end
+      end
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [31:0] aligned = pattern << lz;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [10:0] frac_rounded = {1'b0, aligned[30:21]} + {10'd0, aligned[20]};
+      wire [ 4:0] exp_field = 5'd14 - {2'd0, lz} + {4'd0, frac_rounded[10]};
+
+      always @(posedge clk) begin
+        if (en) begin
+          if (value == 8'd0) begin
+            dst_unorm_s1[16*c+:16] <= 16'h0000;
+          end else if (all_ones) begin
+            dst_unorm_s1[16*c+:16] <= HALF_ONE;
+          end else begin
+            dst_unorm_s1[16*c+:16] <= {1'b0, exp_field, frac_rounded[9:0]};
+          end
+        end
+      end
     end
   endgenerate
-
-  chd_hp_from_unorm #(
-      .BITS(5)
-  ) u_red5 (
-      .clk  (clk),
-      .en   (en),
-      .value(dst[15:11]),
-      .y    (dst_rgb565[15:0])
-  );
-
-  chd_hp_from_unorm #(
-      .BITS(6)
-  ) u_green6 (
-      .clk  (clk),
-      .en   (en),
-      .value(dst[10:5]),
-      .y    (dst_rgb565[31:16])
-  );
-
-  chd_hp_from_unorm #(
-      .BITS(5)
-  ) u_blue5 (
-      .clk  (clk),
-      .en   (en),
-      .value(dst[4:0]),
-      .y    (dst_rgb565[47:32])
-  );
-
-  assign dst_rgb565[63:48] = HALF_ONE;
 
   always @(posedge clk) begin
     if (en) begin
@@ -136,8 +146,8 @@ module chd_blend_sample (
   end
 
   wire [1:0] format_s1 = state_s1[STATE_W-1-:2];
-  wire [COLOR_SAMPLE_W-1:0] dst_s1 = (format_s1 == FMT_RGBA8) ? dst_rgba8 :
-      (format_s1 == FMT_RGB565) ? dst_rgb565 : dst_raw_s1;
+  wire [COLOR_SAMPLE_W-1:0] dst_s1 = (format_s1 == FMT_RGBA8) ? dst_unorm_s1 :
+      (format_s1 == FMT_RGB565) ? {HALF_ONE, dst_unorm_s1[47:0]} : dst_raw_s1;
 
   // state and operands carried down the pipeline
   reg [STATE_W-1:0] state_pipe[1:PACK_STAGE];
