@@ -65,6 +65,8 @@ module chd_blend_bank (
   localparam STATE_LSB = SR_BLEND_EN;
   localparam STATE_W = SR_USED_W - STATE_LSB;
   localparam CONSTANT_W = 64;
+  localparam CHANNELS = 4;
+  localparam [15:0] HALF_ONE = 16'h3C00;
 
   input wire clk;
   input wire rst_n;
@@ -335,14 +337,13 @@ module chd_blend_bank (
   // sample slice gives every unit the same pixel. The adders start one clock
   // before the units' own and the extra register aligns them with the units'
   // factor stage.
-  localparam [15:0] HALF_ONE = 16'h3C00;
   wire [COLOR_SAMPLE_W-1:0] constant_one_minus_sum;
   wire [COLOR_SAMPLE_W-1:0] source_one_minus_sum;
   reg  [COLOR_SAMPLE_W-1:0] constant_one_minus;
   reg  [COLOR_SAMPLE_W-1:0] source_one_minus;
 
   generate
-    for (g = 0; g < 4; g = g + 1) begin : g_one_minus
+    for (g = 0; g < CHANNELS; g = g + 1) begin : g_one_minus
       chd_hp_add u_constant (
           .clk(clk),
           .en (1'b1),
