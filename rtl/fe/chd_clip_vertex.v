@@ -79,6 +79,8 @@ module chd_clip_vertex (
   localparam QUEUE_DEPTH = 64;
   localparam QUEUE_ADDR_W = 6;
   localparam RESULT_W = 2 * FIX_W + DEPTH_W + 1;
+  localparam LANE_DEPTH = 32;
+  localparam LANE_ADDR_W = 5;
 
   input wire clk;
   input wire rst_n;
@@ -139,9 +141,6 @@ module chd_clip_vertex (
   reg [LAST_AT:1] clip_at;
   reg [OFFSET_AT:1] word_at;
   reg [WORD_W-1:0] word_kind_at[1:OFFSET_AT];
-  reg [FP32_W-1:0] x_at[1:DIVIDE_AT];
-  reg [FP32_W-1:0] y_at[1:DIVIDE_AT];
-  reg [FP32_W-1:0] z_at[1:DIVIDE_AT];
   reg [FP32_W-1:0] value_at[DIVIDE_AT+1:OFFSET_AT];
   integer i;
 
@@ -161,20 +160,44 @@ module chd_clip_vertex (
     end
   end
 
+  // x, y and z wait out the reciprocal in a RAM ring written every clock and
+  // read DIVIDE_AT - 1 entries behind, so each comes out with its own w
+  reg [LANE_ADDR_W-1:0] lane_write;
+  wire [LANE_ADDR_W-1:0] lane_read = lane_write - (DIVIDE_AT - 1);
+  wire [3*FP32_W-1:0] lanes_delayed;
+  wire [FP32_W-1:0] x_delayed = lanes_delayed[0+:FP32_W];
+  wire [FP32_W-1:0] y_delayed = lanes_delayed[FP32_W+:FP32_W];
+  wire [FP32_W-1:0] z_delayed = lanes_delayed[2*FP32_W+:FP32_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_write <= {LANE_ADDR_W{1'b0}};
+    end else begin
+      lane_write <= lane_write + 1'b1;
+    end
+  end
+
+  chd_ram_1r1w #(
+      .WIDTH     (3 * FP32_W),
+      .DEPTH     (LANE_DEPTH),
+      .LANE_WIDTH(3 * FP32_W)
+  ) lane_delay (
+      .clk    (clk),
+      .wr_en  (1'b1),
+      .wr_addr(lane_write),
+      .wr_data({lane_z, lane_y, lane_x}),
+      .wr_mask(1'b1),
+      .rd_en  (1'b1),
+      .rd_addr(lane_read),
+      .rd_data(lanes_delayed)
+  );
+
   always @(posedge clk) begin
     word_kind_at[1] <= in_word_kind;
-    x_at[1] <= lane_x;
-    y_at[1] <= lane_y;
-    z_at[1] <= lane_z;
     for (i = 2; i <= OFFSET_AT; i = i + 1) begin
       word_kind_at[i] <= word_kind_at[i-1];
     end
-    for (i = 2; i <= DIVIDE_AT; i = i + 1) begin
-      x_at[i] <= x_at[i-1];
-      y_at[i] <= y_at[i-1];
-      z_at[i] <= z_at[i-1];
-    end
-    value_at[DIVIDE_AT+1] <= x_at[DIVIDE_AT];
+    value_at[DIVIDE_AT+1] <= x_delayed;
     for (i = DIVIDE_AT + 2; i <= OFFSET_AT; i = i + 1) begin
       value_at[i] <= value_at[i-1];
     end
@@ -235,7 +258,7 @@ module chd_clip_vertex (
   chd_fp_mul divide_x (
       .clk(clk),
       .en (1'b1),
-      .a  (x_at[DIVIDE_AT]),
+      .a  (x_delayed),
       .b  (w_reciprocal),
       .y  (x_ndc)
   );
@@ -243,7 +266,7 @@ module chd_clip_vertex (
   chd_fp_mul divide_y (
       .clk(clk),
       .en (1'b1),
-      .a  (y_at[DIVIDE_AT]),
+      .a  (y_delayed),
       .b  (w_reciprocal),
       .y  (y_ndc)
   );
@@ -251,7 +274,7 @@ module chd_clip_vertex (
   chd_fp_mul divide_z (
       .clk(clk),
       .en (1'b1),
-      .a  (z_at[DIVIDE_AT]),
+      .a  (z_delayed),
       .b  (w_reciprocal),
       .y  (z_ndc)
   );
