@@ -12,7 +12,10 @@ module chd_clip_distance (
     offset_y,
     band_limit,
     band_constants,
-    distance
+    operand_p,
+    operand_a,
+    operand_q,
+    operand_b
 );
 
   parameter TILE_SIZE = 32;
@@ -55,7 +58,10 @@ module chd_clip_distance (
   input wire [FP32_W-1:0] offset_y;
   input wire [FP32_W-1:0] band_limit;
   input wire [CONSTANTS*FP32_W-1:0] band_constants;
-  output wire [FP32_W-1:0] distance;
+  output reg [FP32_W-1:0] operand_p;
+  output reg [FP32_W-1:0] operand_a;
+  output reg [FP32_W-1:0] operand_q;
+  output reg [FP32_W-1:0] operand_b;
 
   function [FP32_W-1:0] negated;
     input [FP32_W-1:0] value;
@@ -70,10 +76,6 @@ module chd_clip_distance (
   wire [FP32_W-1:0] y_high = band_constants[CONST_Y_HIGH*FP32_W+:FP32_W];
 
   // each result is fadd(fmul(p, a), fmul(q, b)), where the unit factors are exact
-  reg  [FP32_W-1:0] operand_p;
-  reg  [FP32_W-1:0] operand_a;
-  reg  [FP32_W-1:0] operand_q;
-  reg  [FP32_W-1:0] operand_b;
 
   always @(posedge clk) begin
     if (in_const) begin
@@ -150,32 +152,5 @@ module chd_clip_distance (
       endcase
     end
   end
-
-  wire [FP32_W-1:0] product_p;
-  wire [FP32_W-1:0] product_q;
-
-  chd_fp_mul mul_p (
-      .clk(clk),
-      .en (1'b1),
-      .a  (operand_p),
-      .b  (operand_a),
-      .y  (product_p)
-  );
-
-  chd_fp_mul mul_q (
-      .clk(clk),
-      .en (1'b1),
-      .a  (operand_q),
-      .b  (operand_b),
-      .y  (product_q)
-  );
-
-  chd_fp_add sum_add (
-      .clk(clk),
-      .en (1'b1),
-      .a  (product_p),
-      .b  (product_q),
-      .y  (distance)
-  );
 
 endmodule

@@ -11,7 +11,13 @@ module chd_clip_intersect (
     q,
     quotient_near,
     t,
-    result
+    result,
+    share_product,
+    share_sum,
+    operand_p,
+    operand_a,
+    operand_q,
+    operand_b
 );
 
   parameter TILE_SIZE = 32;
@@ -47,6 +53,12 @@ module chd_clip_intersect (
   output wire [FP32_W-1:0] quotient_near;
   input wire [FP32_W-1:0] t;
   output wire [HALF_W-1:0] result;
+  input wire share_product;
+  input wire share_sum;
+  input wire [FP32_W-1:0] operand_p;
+  input wire [FP32_W-1:0] operand_a;
+  input wire [FP32_W-1:0] operand_q;
+  input wire [FP32_W-1:0] operand_b;
 
   function [FP32_W-1:0] negated;
     input [FP32_W-1:0] value;
@@ -90,6 +102,28 @@ module chd_clip_intersect (
   wire [FP32_W-1:0] step_t = step_upper ? t_held : t;
   wire [HALF_W-1:0] diff;
   wire [HALF_W-1:0] product;
+
+  // The plane distances fadd(fmul(p, a), fmul(q, b)) borrow the first two
+  // lanes, because the clipper never computes distances and intersections
+  // at the same time. The sum keeps p * a as its first operand.
+  wire [FP32_W-1:0] step_a[0:LERP_LANES-1];
+  wire [FP32_W-1:0] step_b[0:LERP_LANES-1];
+  wire [FP32_W-1:0] sum_a[0:LERP_LANES-1];
+  wire [FP32_W-1:0] sum_b[0:LERP_LANES-1];
+
+  assign step_a[0] = share_product ? operand_p : step_t;
+  assign step_b[0] = share_product ? operand_a : diff[0+:FP32_W];
+  assign step_a[1] = share_product ? operand_q : step_t;
+  assign step_b[1] = share_product ? operand_b : diff[FP32_W+:FP32_W];
+  assign step_a[2] = step_t;
+  assign step_b[2] = diff[2*FP32_W+:FP32_W];
+  assign sum_a[0]  = share_sum ? product[0+:FP32_W] : base_half[0+:FP32_W];
+  assign sum_b[0]  = share_sum ? product[FP32_W+:FP32_W] : product[0+:FP32_W];
+  assign sum_a[1]  = base_half[FP32_W+:FP32_W];
+  assign sum_b[1]  = product[FP32_W+:FP32_W];
+  assign sum_a[2]  = base_half[2*FP32_W+:FP32_W];
+  assign sum_b[2]  = product[2*FP32_W+:FP32_W];
+
   genvar k;
 
   generate
@@ -105,16 +139,16 @@ module chd_clip_intersect (
       chd_fp_mul step_mul (
           .clk(clk),
           .en (1'b1),
-          .a  (step_t),
-          .b  (diff[k*FP32_W+:FP32_W]),
+          .a  (step_a[k]),
+          .b  (step_b[k]),
           .y  (product[k*FP32_W+:FP32_W])
       );
 
       chd_fp_add sum_add (
           .clk(clk),
           .en (1'b1),
-          .a  (base_half[k*FP32_W+:FP32_W]),
-          .b  (product[k*FP32_W+:FP32_W]),
+          .a  (sum_a[k]),
+          .b  (sum_b[k]),
           .y  (result[k*FP32_W+:FP32_W])
       );
     end

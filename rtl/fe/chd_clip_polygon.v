@@ -202,6 +202,24 @@ module chd_clip_polygon (
     end
   endgenerate
 
+  // edges of the polygon against the current plane; the inside vertex is
+  // copied at issue and the intersection lands after it
+  wire [MAX_VERTICES-1:0] outside;
+  wire [SLOT_W-1:0] issue_next = (issue_index == count - 1'b1) ? {SLOT_W{1'b0}} :
+      issue_index + 1'b1;
+  wire issue_outside = outside[issue_index];
+  wire issue_crossing = issue_outside ^ outside[issue_next];
+  wire copy_second = segment & issue_outside;
+  wire issue_copy = copy_second ? ~outside[1] : ~issue_outside;
+  wire [SLOT_W-1:0] copy_index = copy_second ? 4'd1 : issue_index;
+  wire [SLOT_W-1:0] copy_slot = copy_second ? 4'd1 : running_slot;
+  wire [SLOT_W-1:0] crossing_slot = running_slot + {3'd0, ~issue_outside};
+  // a crossing edge takes two clocks of the interpolation, so the edge after
+  // it waits a clock
+  reg edge_wait;
+  wire edge_issue = (state == ST_EDGE) & ~issue_done & ~edge_wait;
+  wire last_edge = segment | (issue_index == count - 1'b1);
+
   // distances of the polygon to every remaining plane
   wire distance_issue = (state == ST_CONST) | ((state == ST_DISTANCE) & ~issue_done);
   wire distance_clear;
@@ -210,9 +228,15 @@ module chd_clip_polygon (
   wire [SLOT_W-1:0] edge_second_index;
   wire [FP32_W-1:0] edge_first_distance;
   wire [FP32_W-1:0] edge_second_distance;
-  wire [MAX_VERTICES-1:0] outside;
   wire plane_bad;
   wire distance_busy;
+  wire distance_product_issue;
+  wire distance_sum_issue;
+  wire [FP32_W-1:0] distance_operand_p;
+  wire [FP32_W-1:0] distance_operand_a;
+  wire [FP32_W-1:0] distance_operand_q;
+  wire [FP32_W-1:0] distance_operand_b;
+  wire [HALF_W-1:0] edge_result;
 
   // the weights take no part in the distances
   /* verilator lint_off UNUSEDSIGNAL */
@@ -245,31 +269,23 @@ module chd_clip_polygon (
       .offset_y       (offset_y),
       .plane          (plane),
       .clear          (distance_clear),
-      .first_index    (edge_first_index),
-      .second_index   (edge_second_index),
+      .read           (edge_issue),
+      .read_first     (issue_index),
+      .read_second    (issue_next),
       .first_distance (edge_first_distance),
       .second_distance(edge_second_distance),
       .outside        (outside),
       .plane_bad      (plane_bad),
-      .busy           (distance_busy)
+      .busy           (distance_busy),
+      .product_issue  (distance_product_issue),
+      .sum_issue      (distance_sum_issue),
+      .operand_p      (distance_operand_p),
+      .operand_a      (distance_operand_a),
+      .operand_q      (distance_operand_q),
+      .operand_b      (distance_operand_b),
+      .distance_sum   (edge_result[0+:FP32_W])
   );
 
-  // edges of the polygon against the current plane; the inside vertex is
-  // copied at issue and the intersection lands after it
-  wire [SLOT_W-1:0] issue_next = (issue_index == count - 1'b1) ? {SLOT_W{1'b0}} :
-      issue_index + 1'b1;
-  wire issue_outside = outside[issue_index];
-  wire issue_crossing = issue_outside ^ outside[issue_next];
-  wire copy_second = segment & issue_outside;
-  wire issue_copy = copy_second ? ~outside[1] : ~issue_outside;
-  wire [SLOT_W-1:0] copy_index = copy_second ? 4'd1 : issue_index;
-  wire [SLOT_W-1:0] copy_slot = copy_second ? 4'd1 : running_slot;
-  wire [SLOT_W-1:0] crossing_slot = running_slot + {3'd0, ~issue_outside};
-  // a crossing edge takes two clocks of the interpolation, so the edge after
-  // it waits a clock
-  reg edge_wait;
-  wire edge_issue = (state == ST_EDGE) & ~issue_done & ~edge_wait;
-  wire last_edge = segment | (issue_index == count - 1'b1);
 
   wire [SLOT_W-1:0] edge_diff_near_index;
   wire [SLOT_W-1:0] edge_diff_far_index;
@@ -280,7 +296,6 @@ module chd_clip_polygon (
   wire edge_done;
   wire edge_done_upper;
   wire [SLOT_W-1:0] edge_done_slot;
-  wire [HALF_W-1:0] edge_result;
   wire edge_bad;
   wire edge_busy;
 
@@ -320,7 +335,13 @@ module chd_clip_polygon (
       .done_slot      (edge_done_slot),
       .result         (edge_result),
       .bad            (edge_bad),
-      .busy           (edge_busy)
+      .busy           (edge_busy),
+      .share_product  (distance_product_issue),
+      .share_sum      (distance_sum_issue),
+      .operand_p      (distance_operand_p),
+      .operand_a      (distance_operand_a),
+      .operand_q      (distance_operand_q),
+      .operand_b      (distance_operand_b)
   );
 
   // the flags of every plane clear when the distances start and when a plane is rebuilt

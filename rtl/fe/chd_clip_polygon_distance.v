@@ -15,13 +15,21 @@ module chd_clip_polygon_distance (
     offset_y,
     plane,
     clear,
-    first_index,
-    second_index,
+    read,
+    read_first,
+    read_second,
     first_distance,
     second_distance,
     outside,
     plane_bad,
-    busy
+    busy,
+    product_issue,
+    sum_issue,
+    operand_p,
+    operand_a,
+    operand_q,
+    operand_b,
+    distance_sum
 );
 
   parameter TILE_SIZE = 32;
@@ -40,8 +48,8 @@ module chd_clip_polygon_distance (
 
   localparam CORNER_W = 4 * FP32_W;
   localparam [PLANE_W-1:0] PLANE_WMIN = 0;
-  localparam DISTANCE_SLOTS = PLANES * MAX_VERTICES;
-  localparam DISTANCE_SLOT_W = 7;
+  localparam DISTANCE_SLOT_W = PLANE_W + SLOT_W;
+  localparam DISTANCE_SLOTS = PLANES << SLOT_W;
   localparam DISTANCE_AT = FP_MUL_LATENCY + FP_ADD_LATENCY;
   localparam [FP32_W-1:0] FP_BAND = 32'h45800000;
   localparam [FP32_W-1:0] FP_SEGMENT_BAND = 32'h457C0000;
@@ -70,22 +78,21 @@ module chd_clip_polygon_distance (
   input wire [FP32_W-1:0] offset_y;
   input wire [PLANE_W-1:0] plane;
   input wire clear;
-  input wire [SLOT_W-1:0] first_index;
-  input wire [SLOT_W-1:0] second_index;
+  input wire read;
+  input wire [SLOT_W-1:0] read_first;
+  input wire [SLOT_W-1:0] read_second;
   output wire [FP32_W-1:0] first_distance;
   output wire [FP32_W-1:0] second_distance;
   output wire [MAX_VERTICES-1:0] outside;
   output wire plane_bad;
   output wire busy;
-
-  // distances of every remaining plane, plane * MAX_VERTICES + i
-  function [DISTANCE_SLOT_W-1:0] distance_at;
-    input [PLANE_W-1:0] plane_number;
-    input [SLOT_W-1:0] slot;
-    begin
-      distance_at = {plane_number, 3'b000} + {3'b000, plane_number, 1'b0} + {3'b000, slot};
-    end
-  endfunction
+  output wire product_issue;
+  output wire sum_issue;
+  output wire [FP32_W-1:0] operand_p;
+  output wire [FP32_W-1:0] operand_a;
+  output wire [FP32_W-1:0] operand_q;
+  output wire [FP32_W-1:0] operand_b;
+  input wire [FP32_W-1:0] distance_sum;
 
   // issue stage
   reg s1_valid;
@@ -134,8 +141,8 @@ module chd_clip_polygon_distance (
   wire [FP32_W-1:0] band_limit = segment ? FP_SEGMENT_BAND : FP_BAND;
   reg [FP32_W-1:0] band[0:CONSTANTS-1];
 
-  // operands are registered inside, which is the second stage
-  wire [FP32_W-1:0] distance_sum;
+  // operands are registered inside, which is the second stage; the
+  // intersection lanes form the products and the sum
 
   chd_clip_distance #(
       .TILE_SIZE      (TILE_SIZE),
@@ -158,8 +165,14 @@ module chd_clip_polygon_distance (
       .band_constants({
         band[CONST_Y_HIGH], band[CONST_Y_LOW], band[CONST_X_HIGH], band[CONST_X_LOW]
       }),
-      .distance(distance_sum)
+      .operand_p(operand_p),
+      .operand_a(operand_a),
+      .operand_q(operand_q),
+      .operand_b(operand_b)
   );
+
+  assign product_issue = s2_valid;
+  assign sum_issue = valid_at[FP_MUL_LATENCY];
 
   always @(posedge clk) begin
     s2_const <= s1_const;
@@ -180,22 +193,48 @@ module chd_clip_polygon_distance (
   wire done_const = const_at[DISTANCE_AT];
   wire [SLOT_W-1:0] done_index = index_at[DISTANCE_AT];
   wire [PLANE_W-1:0] done_plane = plane_at[DISTANCE_AT];
-  wire [DISTANCE_SLOT_W-1:0] done_slot = distance_at(done_plane, done_index);
+  wire [DISTANCE_SLOT_W-1:0] done_slot = {done_plane, done_index};
   wire done_negative = distance_sum[SIGN] & (distance_sum[30:23] != 8'd0);
   wire done_bad = (distance_sum[30:23] == 8'hFF);
-  reg [FP32_W-1:0] distance[0:DISTANCE_SLOTS-1];
-
   always @(posedge clk) begin
     if (done && done_const) begin
       band[done_index[1:0]] <= distance_sum;
     end
-    if (done && !done_const) begin
-      distance[done_slot] <= distance_sum;
-    end
   end
 
-  assign first_distance  = distance[distance_at(plane, first_index)];
-  assign second_distance = distance[distance_at(plane, second_index)];
+  // distances of every remaining plane at plane * 16 + vertex, one copy per
+  // endpoint of an edge; an edge issue reads both for the next clock
+  wire distance_write = done & ~done_const;
+
+  chd_ram_1r1w #(
+      .WIDTH     (FP32_W),
+      .DEPTH     (DISTANCE_SLOTS),
+      .LANE_WIDTH(FP32_W)
+  ) first_distances (
+      .clk    (clk),
+      .wr_en  (distance_write),
+      .wr_addr(done_slot),
+      .wr_data(distance_sum),
+      .wr_mask(1'b1),
+      .rd_en  (read),
+      .rd_addr({plane, read_first}),
+      .rd_data(first_distance)
+  );
+
+  chd_ram_1r1w #(
+      .WIDTH     (FP32_W),
+      .DEPTH     (DISTANCE_SLOTS),
+      .LANE_WIDTH(FP32_W)
+  ) second_distances (
+      .clk    (clk),
+      .wr_en  (distance_write),
+      .wr_addr(done_slot),
+      .wr_data(distance_sum),
+      .wr_mask(1'b1),
+      .rd_en  (read),
+      .rd_addr({plane, read_second}),
+      .rd_data(second_distance)
+  );
 
   // side of each vertex and non-finite distances, per plane
   reg [MAX_VERTICES-1:0] outside_plane[0:PLANES-1];

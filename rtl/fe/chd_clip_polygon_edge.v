@@ -28,7 +28,13 @@ module chd_clip_polygon_edge (
     done_slot,
     result,
     bad,
-    busy
+    busy,
+    share_product,
+    share_sum,
+    operand_p,
+    operand_a,
+    operand_q,
+    operand_b
 );
 
   parameter TILE_SIZE = 32;
@@ -87,6 +93,12 @@ module chd_clip_polygon_edge (
   output wire [HALF_W-1:0] result;
   output wire bad;
   output wire busy;
+  input wire share_product;
+  input wire share_sum;
+  input wire [FP32_W-1:0] operand_p;
+  input wire [FP32_W-1:0] operand_a;
+  input wire [FP32_W-1:0] operand_q;
+  input wire [FP32_W-1:0] operand_b;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function not_finite;
@@ -213,7 +225,13 @@ module chd_clip_polygon_edge (
       .q            (q),
       .quotient_near(divide_dividend),
       .t            (divide_quotient),
-      .result       (result)
+      .result       (result),
+      .share_product(share_product),
+      .share_sum    (share_sum),
+      .operand_p    (operand_p),
+      .operand_a    (operand_a),
+      .operand_q    (operand_q),
+      .operand_b    (operand_b)
   );
 
   assign divide_issue   = valid_at[EDGE_Q_AT];
