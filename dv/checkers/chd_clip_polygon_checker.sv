@@ -23,7 +23,12 @@ module chd_clip_polygon_checker #(
     input logic         issue_done,
     input logic         edge_issue,
     input logic         emit_valid,
-    input logic [  3:0] fan_index
+    input logic [  3:0] fan_index,
+    input logic         distance_issue,
+    input logic         edge_diff_reading,
+    input logic         corner_write,
+    input logic         copy_pending,
+    input logic         edge_done
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -91,6 +96,22 @@ module chd_clip_polygon_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       state == ST_EMIT && out_kind == 2'd0 |-> fan_index >= 1 && fan_index + 2 <= count);
 
+  // the buffer takes one write a clock, and the difference reads of port a
+  // and port b never meet the issue reads that share those ports
+  one_buffer_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {corner_write, copy_pending, edge_done}
+  ));
+
+  diff_reads_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      edge_diff_reading |-> !edge_issue && !distance_issue && state == ST_EDGE);
+
+  // an item to clip waits at the input while its corners are written
+  corners_before_capture :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      in_valid && in_clip && !busy && !in_ready |=> in_valid && in_clip);
+
   emit_only_in_emit :
   assert property (@(posedge clk) disable iff (!rst_n) emit_valid |-> state == ST_EMIT);
 
@@ -125,24 +146,29 @@ bind chd_clip_polygon chd_clip_polygon_checker #(
     .SAMPLES        (SAMPLES),
     .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
 ) polygon_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .flush       (flush),
-    .in_valid    (in_valid),
-    .in_ready    (in_ready),
-    .in_clip     (in_clip),
-    .out_valid   (out_valid),
-    .out_ready   (out_ready),
-    .out_data    (out_data),
-    .out_kind    (out_kind),
-    .busy        (busy),
-    .segment     (segment),
-    .state       (state),
-    .count       (count),
-    .next_count  (next_count),
-    .running_slot(running_slot),
-    .issue_done  (issue_done),
-    .edge_issue  (edge_issue),
-    .emit_valid  (emit_valid),
-    .fan_index   (fan_index)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .flush            (flush),
+    .in_valid         (in_valid),
+    .in_ready         (in_ready),
+    .in_clip          (in_clip),
+    .out_valid        (out_valid),
+    .out_ready        (out_ready),
+    .out_data         (out_data),
+    .out_kind         (out_kind),
+    .busy             (busy),
+    .segment          (segment),
+    .state            (state),
+    .count            (count),
+    .next_count       (next_count),
+    .running_slot     (running_slot),
+    .issue_done       (issue_done),
+    .edge_issue       (edge_issue),
+    .emit_valid       (emit_valid),
+    .fan_index        (fan_index),
+    .distance_issue   (distance_issue),
+    .edge_diff_reading(edge_diff_reading),
+    .corner_write     (corner_write),
+    .copy_pending     (copy_pending),
+    .edge_done        (edge_done)
 );

@@ -48,8 +48,8 @@ module chd_clip_polygon (
   // two banks sized for the largest polygon, a triangle after seven planes
   localparam MAX_VERTICES = 10;
   localparam SLOT_W = 4;
-  localparam ENTRIES = 2 * MAX_VERTICES;
-  localparam ENTRY_INDEX_W = 5;
+  localparam ENTRY_INDEX_W = 1 + SLOT_W;
+  localparam ENTRIES = 1 << ENTRY_INDEX_W;
   localparam ENTRY_W = 6 * FP32_W;
   localparam HALF_W = 3 * FP32_W;
   localparam [FP32_W-1:0] FP_WEIGHT_ONE = 32'h3F800000;
@@ -125,13 +125,28 @@ module chd_clip_polygon (
 
   assign busy = (state != ST_IDLE);
 
-  // items that need no clipping pass straight through while the clipper is idle
-  wire capture = (state == ST_IDLE) & in_valid & in_clip & out_ready;
+  // items that need no clipping pass straight through while the clipper is
+  // idle; an item to clip is held for two clocks while its first two corners
+  // are written, and taken with the third
+  reg [1:0] corner_count;
+  wire corner_write = (state == ST_IDLE) & in_valid & in_clip;
+  wire corners_written = (corner_count == 2'd2);
+  wire capture = corner_write & corners_written & out_ready;
   wire pass = in_valid & ~in_clip & out_ready & ~busy;
   wire [STOK_W-1:0] emit_data;
   wire emit_fire = emit_valid & out_ready;
 
-  assign in_ready  = out_ready & ~busy;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corner_count <= 2'd0;
+    end else if (flush || capture) begin
+      corner_count <= 2'd0;
+    end else if (corner_write && !corners_written) begin
+      corner_count <= corner_count + 2'd1;
+    end
+  end
+
+  assign in_ready  = out_ready & ~busy & ~(in_valid & in_clip & ~corners_written);
   assign out_valid = busy ? emit_valid : (in_valid & ~in_clip);
   assign out_data  = busy ? emit_data : in_data;
   assign out_kind  = busy ? (segment ? KIND_SEGMENT : KIND_TRIANGLE) : in_kind;
@@ -174,16 +189,11 @@ module chd_clip_polygon (
     end
   end
 
-  // polygon buffer, entry b * MAX_VERTICES + i, with x, y, z, w and two weights
-  reg [ENTRY_W-1:0] entries[0:ENTRIES-1];
-
-  function automatic [ENTRY_INDEX_W-1:0] entry_at;
-    input bank;
-    input [SLOT_W-1:0] slot;
-    begin
-      entry_at = bank ? ({1'b0, slot} + 5'd10) : {1'b0, slot};
-    end
-  endfunction
+  // polygon buffer entries {bank, slot} with x, y, z, w and two weights, read
+  // through three ports that return their data a clock after the index
+  wire [ENTRY_W-1:0] port_a_data;
+  wire [ENTRY_W-1:0] port_b_data;
+  wire [ENTRY_W-1:0] port_c_data;
 
   wire [ENTRY_W-1:0] corner_entry[0:2];
   genvar k;
@@ -211,7 +221,6 @@ module chd_clip_polygon (
   wire issue_crossing = issue_outside ^ outside[issue_next];
   wire copy_second = segment & issue_outside;
   wire issue_copy = copy_second ? ~outside[1] : ~issue_outside;
-  wire [SLOT_W-1:0] copy_index = copy_second ? 4'd1 : issue_index;
   wire [SLOT_W-1:0] copy_slot = copy_second ? 4'd1 : running_slot;
   wire [SLOT_W-1:0] crossing_slot = running_slot + {3'd0, ~issue_outside};
   // a crossing edge takes two clocks of the interpolation, so the edge after
@@ -223,9 +232,6 @@ module chd_clip_polygon (
   // distances of the polygon to every remaining plane
   wire distance_issue = (state == ST_CONST) | ((state == ST_DISTANCE) & ~issue_done);
   wire distance_clear;
-  wire [SLOT_W-1:0] distance_vertex_index;
-  wire [SLOT_W-1:0] edge_first_index;
-  wire [SLOT_W-1:0] edge_second_index;
   wire [FP32_W-1:0] edge_first_distance;
   wire [FP32_W-1:0] edge_second_distance;
   wire plane_bad;
@@ -237,11 +243,6 @@ module chd_clip_polygon (
   wire [FP32_W-1:0] distance_operand_q;
   wire [FP32_W-1:0] distance_operand_b;
   wire [HALF_W-1:0] edge_result;
-
-  // the weights take no part in the distances
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ENTRY_W-1:0] distance_entry = entries[entry_at(source_bank, distance_vertex_index)];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   chd_clip_polygon_distance #(
       .TILE_SIZE      (TILE_SIZE),
@@ -260,8 +261,7 @@ module chd_clip_polygon (
       .issue_const    (state == ST_CONST),
       .issue_index    (issue_index),
       .issue_plane    (issue_plane),
-      .vertex_index   (distance_vertex_index),
-      .vertex         (distance_entry[CORNER_W-1:0]),
+      .vertex         (port_a_data[CORNER_W-1:0]),
       .segment        (segment),
       .scale_x        (scale_x),
       .scale_y        (scale_y),
@@ -287,6 +287,7 @@ module chd_clip_polygon (
   );
 
 
+  wire edge_diff_reading;
   wire [SLOT_W-1:0] edge_diff_near_index;
   wire [SLOT_W-1:0] edge_diff_far_index;
   wire [SLOT_W-1:0] edge_sum_near_index;
@@ -314,18 +315,17 @@ module chd_clip_polygon (
       .issue_first    (issue_index),
       .issue_second   (issue_next),
       .issue_slot     (crossing_slot),
-      .first_index    (edge_first_index),
-      .second_index   (edge_second_index),
-      .first_entry    (entries[entry_at(source_bank, edge_first_index)]),
-      .second_entry   (entries[entry_at(source_bank, edge_second_index)]),
+      .first_entry    (port_a_data),
+      .second_entry   (port_b_data),
       .first_distance (edge_first_distance),
       .second_distance(edge_second_distance),
+      .diff_reading   (edge_diff_reading),
       .diff_near_index(edge_diff_near_index),
       .diff_far_index (edge_diff_far_index),
       .sum_near_index (edge_sum_near_index),
-      .diff_near_entry(entries[entry_at(source_bank, edge_diff_near_index)]),
-      .diff_far_entry (entries[entry_at(source_bank, edge_diff_far_index)]),
-      .sum_near_entry (entries[entry_at(source_bank, edge_sum_near_index)]),
+      .diff_near_entry(port_a_data),
+      .diff_far_entry (port_b_data),
+      .sum_near_entry (port_c_data),
       .divide_issue   (edge_divide_issue),
       .divide_dividend(edge_dividend),
       .divide_divisor (edge_divisor),
@@ -354,11 +354,6 @@ module chd_clip_polygon (
   wire [SLOT_W-1:0] project_late_index;
   wire project_divide_issue;
   wire [CORNER_W-1:0] project_entry;
-  // the first read takes the coordinates, the late read w and the weights
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ENTRY_W-1:0] project_read = entries[entry_at(source_bank, project_entry_index)];
-  wire [ENTRY_W-1:0] late_entry = entries[entry_at(source_bank, project_late_index)];
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [SLOT_W-1:0] fan_load = (state == ST_EMIT) ? fan_index + 1'b1 : 4'd1;
   wire last_fan = segment | (fan_index == count - 4'd2);
   wire fan_empty = ~segment & (count < 4'd3);
@@ -380,9 +375,9 @@ module chd_clip_polygon (
       .issue        (project_issue),
       .issue_index  (issue_index),
       .entry_index  (project_entry_index),
-      .entry        (project_read[CORNER_W-1:0]),
+      .entry        (port_a_data[CORNER_W-1:0]),
       .late_index   (project_late_index),
-      .late_entry   (late_entry[3*FP32_W+:3*FP32_W]),
+      .late_entry   (port_c_data[HALF_W+:HALF_W]),
       .project_issue(project_divide_issue),
       .project_entry(project_entry),
       .projected_x  (projected_x),
@@ -409,23 +404,88 @@ module chd_clip_polygon (
 
   assign emit_load = ((state == ST_PROJECT) & issue_done & ~project_busy) | (emit_fire & ~last_fan);
 
-  // buffer writes
-  always @(posedge clk) begin
-    if (capture) begin
-      entries[0] <= corner_entry[0];
-      entries[1] <= corner_entry[1];
-      entries[2] <= corner_entry[2];
-    end
-    if (edge_issue && issue_copy) begin
-      entries[entry_at(~source_bank, copy_slot)] <= entries[entry_at(source_bank, copy_index)];
-    end
-    if (edge_done && !edge_done_upper) begin
-      entries[entry_at(~source_bank, edge_done_slot)][0+:HALF_W] <= edge_result;
-    end
-    if (edge_done && edge_done_upper) begin
-      entries[entry_at(~source_bank, edge_done_slot)][HALF_W+:HALF_W] <= edge_result;
+  // buffer writes, one a clock: the corners before the capture, each copy a
+  // clock after its edge issue, then the intersections
+  reg copy_pending;
+  reg copy_pending_second;
+  reg [SLOT_W-1:0] copy_pending_slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_pending <= 1'b0;
+    end else begin
+      copy_pending <= ~flush & edge_issue & issue_copy;
     end
   end
+
+  always @(posedge clk) begin
+    if (edge_issue) begin
+      copy_pending_second <= copy_second;
+      copy_pending_slot   <= copy_slot;
+    end
+  end
+
+  wire [ENTRY_W-1:0] corner_write_entry = (corner_count == 2'd0) ? corner_entry[0] :
+      (corner_count == 2'd1) ? corner_entry[1] : corner_entry[2];
+  wire [ENTRY_W-1:0] copy_entry = copy_pending_second ? port_b_data : port_a_data;
+  wire write_enable = corner_write | copy_pending | edge_done;
+  wire [ENTRY_INDEX_W-1:0] write_address = corner_write ? {3'd0, corner_count} :
+      copy_pending ? {~source_bank, copy_pending_slot} : {~source_bank, edge_done_slot};
+  wire [ENTRY_W-1:0] write_data = corner_write ? corner_write_entry :
+      copy_pending ? copy_entry : {edge_result, edge_result};
+  wire [1:0] write_halves = (corner_write | copy_pending) ? 2'b11 : edge_done_upper ? 2'b10 : 2'b01;
+
+  // port a: distance, projection and edge first or diff-near reads; port b:
+  // edge second or diff-far reads; port c: sum-near and late reads
+  wire [SLOT_W-1:0] port_a_slot = (state == ST_PROJECT) ? project_entry_index :
+      edge_diff_reading ? edge_diff_near_index : issue_index;
+  wire [SLOT_W-1:0] port_b_slot = edge_diff_reading ? edge_diff_far_index : issue_next;
+  wire [SLOT_W-1:0] port_c_slot = (state == ST_PROJECT) ? project_late_index : edge_sum_near_index;
+
+  chd_ram_1r1w #(
+      .WIDTH     (ENTRY_W),
+      .DEPTH     (ENTRIES),
+      .LANE_WIDTH(HALF_W)
+  ) port_a (
+      .clk    (clk),
+      .wr_en  (write_enable),
+      .wr_addr(write_address),
+      .wr_data(write_data),
+      .wr_mask(write_halves),
+      .rd_en  (1'b1),
+      .rd_addr({source_bank, port_a_slot}),
+      .rd_data(port_a_data)
+  );
+
+  chd_ram_1r1w #(
+      .WIDTH     (ENTRY_W),
+      .DEPTH     (ENTRIES),
+      .LANE_WIDTH(HALF_W)
+  ) port_b (
+      .clk    (clk),
+      .wr_en  (write_enable),
+      .wr_addr(write_address),
+      .wr_data(write_data),
+      .wr_mask(write_halves),
+      .rd_en  (1'b1),
+      .rd_addr({source_bank, port_b_slot}),
+      .rd_data(port_b_data)
+  );
+
+  chd_ram_1r1w #(
+      .WIDTH     (ENTRY_W),
+      .DEPTH     (ENTRIES),
+      .LANE_WIDTH(HALF_W)
+  ) port_c (
+      .clk    (clk),
+      .wr_en  (write_enable),
+      .wr_addr(write_address),
+      .wr_data(write_data),
+      .wr_mask(write_halves),
+      .rd_en  (1'b1),
+      .rd_addr({source_bank, port_c_slot}),
+      .rd_data(port_c_data)
+  );
 
   // decision after the distances of a plane
   reg [SLOT_W-1:0] outside_count;

@@ -6,7 +6,6 @@ module chd_clip_polygon_distance (
     issue_const,
     issue_index,
     issue_plane,
-    vertex_index,
     vertex,
     segment,
     scale_x,
@@ -69,7 +68,6 @@ module chd_clip_polygon_distance (
   input wire issue_const;
   input wire [SLOT_W-1:0] issue_index;
   input wire [PLANE_W-1:0] issue_plane;
-  output wire [SLOT_W-1:0] vertex_index;
   input wire [CORNER_W-1:0] vertex;
   input wire segment;
   input wire [FP32_W-1:0] scale_x;
@@ -135,7 +133,6 @@ module chd_clip_polygon_distance (
     end
   end
 
-  assign vertex_index = s1_index;
 
   // segments are clipped 64 pixels inside the band, so their expansion stays in it
   wire [FP32_W-1:0] band_limit = segment ? FP_SEGMENT_BAND : FP_BAND;

@@ -7,12 +7,11 @@ module chd_clip_polygon_edge (
     issue_first,
     issue_second,
     issue_slot,
-    first_index,
-    second_index,
     first_entry,
     second_entry,
     first_distance,
     second_distance,
+    diff_reading,
     diff_near_index,
     diff_far_index,
     sum_near_index,
@@ -71,12 +70,11 @@ module chd_clip_polygon_edge (
   input wire [SLOT_W-1:0] issue_first;
   input wire [SLOT_W-1:0] issue_second;
   input wire [SLOT_W-1:0] issue_slot;
-  output wire [SLOT_W-1:0] first_index;
-  output wire [SLOT_W-1:0] second_index;
   input wire [ENTRY_W-1:0] first_entry;
   input wire [ENTRY_W-1:0] second_entry;
   input wire [FP32_W-1:0] first_distance;
   input wire [FP32_W-1:0] second_distance;
+  output wire diff_reading;
   output wire [SLOT_W-1:0] diff_near_index;
   output wire [SLOT_W-1:0] diff_far_index;
   output wire [SLOT_W-1:0] sum_near_index;
@@ -151,9 +149,6 @@ module chd_clip_polygon_edge (
     end
   end
 
-  assign first_index  = s1_first;
-  assign second_index = s1_second;
-
   // the endpoint with the smaller key is the near one, so a shared edge is
   // cut by the same arithmetic from both sides
   wire first_is_near = (entry_key(first_entry) < entry_key(second_entry));
@@ -167,12 +162,16 @@ module chd_clip_polygon_edge (
   reg [SLOT_W-1:0] slot_at[1:EDGE_LAST_AT];
   integer stage;
 
+  // the endpoint reads follow the issue index, so the clock after a crossing
+  // edge keeps its choice for the second half
   always @(posedge clk) begin
-    s2_near <= first_is_near ? s1_first : s1_second;
-    s2_far <= first_is_near ? s1_second : s1_first;
+    if (s1_valid) begin
+      s2_near <= first_is_near ? s1_first : s1_second;
+      s2_far <= first_is_near ? s1_second : s1_first;
+      s2_distance_near <= first_is_near ? first_distance : second_distance;
+      s2_distance_far <= first_is_near ? second_distance : first_distance;
+    end
     s2_slot <= s1_slot;
-    s2_distance_near <= first_is_near ? first_distance : second_distance;
-    s2_distance_far <= first_is_near ? second_distance : first_distance;
     near_at[1] <= s2_near;
     far_at[1] <= s2_far;
     slot_at[1] <= s2_slot;
@@ -187,22 +186,13 @@ module chd_clip_polygon_edge (
     end
   end
 
-  // endpoints read again for the differences and for the final sums; the
-  // next crossing edge is at least two clocks behind, so each read is held
-  // for the second half of the interpolation
-  reg [ENTRY_W-1:0] diff_near;
-  reg [ENTRY_W-1:0] diff_far;
-  reg [ENTRY_W-1:0] sum_near;
-
+  // endpoints read again for the differences and for the final sums, with
+  // the data a clock later; the next crossing edge is at least two clocks
+  // behind, so each read repeats for the second half of the interpolation
+  assign diff_reading = valid_at[EDGE_DIFF_READ_AT] | valid_at[EDGE_DIFF_READ_AT+1];
   assign diff_near_index = near_at[EDGE_DIFF_READ_AT];
-  assign diff_far_index  = far_at[EDGE_DIFF_READ_AT];
-  assign sum_near_index  = near_at[EDGE_SUM_READ_AT];
-
-  always @(posedge clk) begin
-    diff_near <= diff_near_entry;
-    diff_far  <= diff_far_entry;
-    sum_near  <= sum_near_entry;
-  end
+  assign diff_far_index = far_at[EDGE_DIFF_READ_AT];
+  assign sum_near_index = near_at[EDGE_SUM_READ_AT];
 
   // the division of t goes through the vertex divide as soon as q is known
   wire [FP32_W-1:0] q;
@@ -216,9 +206,9 @@ module chd_clip_polygon_edge (
       .clk          (clk),
       .distance_near(s2_distance_near),
       .distance_far (s2_distance_far),
-      .diff_near    (diff_near),
-      .diff_far     (diff_far),
-      .sum_near     (sum_near),
+      .diff_near    (diff_near_entry),
+      .diff_far     (diff_far_entry),
+      .sum_near     (sum_near_entry),
       .diff_upper   (valid_at[EDGE_DIFF_READ_AT+2]),
       .step_upper   (valid_at[EDGE_T_AT+1]),
       .sum_upper    (valid_at[EDGE_P_AT+1]),

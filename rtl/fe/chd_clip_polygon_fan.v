@@ -79,7 +79,6 @@ module chd_clip_polygon_fan (
   reg [SLOT_W-1:0] s1_index;
   reg s2_valid;
   reg [SLOT_W-1:0] s2_index;
-  reg [CORNER_W-1:0] s2_entry;
   reg [PROJECT_AT:1] valid_at;
   reg [SLOT_W-1:0] index_at[1:PROJECT_AT];
   integer stage;
@@ -107,7 +106,6 @@ module chd_clip_polygon_fan (
   assign entry_index = s1_index;
 
   always @(posedge clk) begin
-    s2_entry <= entry;
     s2_index <= s1_index;
     index_at[1] <= s2_index;
     for (stage = 2; stage <= PROJECT_AT; stage = stage + 1) begin
@@ -115,21 +113,20 @@ module chd_clip_polygon_fan (
     end
   end
 
-  // divide, viewport and fixed point in the vertex pipeline
+  // divide, viewport and fixed point in the vertex pipeline; the polygon
+  // buffer returns the entry a clock after its index
   assign project_issue = s2_valid;
-  assign project_entry = s2_entry;
+  assign project_entry = entry;
 
   // w and the two weights are read again near the end, where the weights
-  // become source-record units
-  reg [LATE_W-1:0] late_at;
+  // become source-record units, and arrive a clock after the index
   reg [FP32_W-1:0] w_at[1:FP_F2I_LATENCY];
   integer late_stage;
 
   assign late_index = index_at[LATE_AT];
 
   always @(posedge clk) begin
-    late_at <= late_entry;
-    w_at[1] <= late_at[0+:FP32_W];
+    w_at[1] <= late_entry[0+:FP32_W];
     for (late_stage = 2; late_stage <= FP_F2I_LATENCY; late_stage = late_stage + 1) begin
       w_at[late_stage] <= w_at[late_stage-1];
     end
@@ -145,7 +142,7 @@ module chd_clip_polygon_fan (
   ) fix_weight1 (
       .clk         (clk),
       .en          (1'b1),
-      .a           (late_at[FP32_W+:FP32_W]),
+      .a           (late_entry[FP32_W+:FP32_W]),
       .y           (weight1_fixed),
       .out_of_range()
   );
@@ -156,7 +153,7 @@ module chd_clip_polygon_fan (
   ) fix_weight2 (
       .clk         (clk),
       .en          (1'b1),
-      .a           (late_at[2*FP32_W+:FP32_W]),
+      .a           (late_entry[2*FP32_W+:FP32_W]),
       .y           (weight2_fixed),
       .out_of_range()
   );
