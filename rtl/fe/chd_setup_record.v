@@ -45,6 +45,8 @@ module chd_setup_record (
   localparam LATENCY = FP_I2F_LATENCY + FP_RECIP_LATENCY + FP_MUL_LATENCY;
   localparam SLOT_W = $clog2(LATENCY + 1);
   localparam SLOTS = 1 << SLOT_W;
+  localparam SLOPE_DEPTH = 32;
+  localparam SLOPE_ADDR_W = 5;
   localparam PAYLOAD_W = 1 + 1 + 1 + STATE_INDEX_W + DRAW_STATE_W + 3 * AXI_ADDR_W + XY_W +
       DEPTH_W + SOURCE_W;
   localparam [AXI_ADDR_W-1:0] STATE_OFFSET = PASS_STATE_OFFSET;
@@ -145,16 +147,41 @@ module chd_setup_record (
       .y    (dzy_float)
   );
 
-  reg [2*FP32_W-1:0] slope_delay[0:FP_RECIP_LATENCY-1];
+  // The numerators wait out the reciprocal in a RAM ring written at every
+  // advance and read FP_RECIP_LATENCY - 1 entries behind, so the read
+  // register moves with the pipeline.
+  reg [SLOPE_ADDR_W-1:0] slope_write;
+  wire [SLOPE_ADDR_W-1:0] slope_read = slope_write - (FP_RECIP_LATENCY - 1);
+  wire [2*FP32_W-1:0] slope_delayed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slope_write <= {SLOPE_ADDR_W{1'b0}};
+    end else if (advance) begin
+      slope_write <= slope_write + 1'b1;
+    end
+  end
+
+  chd_ram_1r1w #(
+      .WIDTH     (2 * FP32_W),
+      .DEPTH     (SLOPE_DEPTH),
+      .LANE_WIDTH(2 * FP32_W)
+  ) u_slope_delay (
+      .clk    (clk),
+      .wr_en  (advance),
+      .wr_addr(slope_write),
+      .wr_data({dzy_float, dzx_float}),
+      .wr_mask(1'b1),
+      .rd_en  (advance),
+      .rd_addr(slope_read),
+      .rd_data(slope_delayed)
+  );
+
   reg [FP32_W-1:0] rarea_delay[0:FP_MUL_LATENCY-1];
   integer i;
 
   always @(posedge clk) begin
     if (advance) begin
-      slope_delay[0] <= {dzy_float, dzx_float};
-      for (i = 1; i < FP_RECIP_LATENCY; i = i + 1) begin
-        slope_delay[i] <= slope_delay[i-1];
-      end
       rarea_delay[0] <= rarea_float;
       for (i = 1; i < FP_MUL_LATENCY; i = i + 1) begin
         rarea_delay[i] <= rarea_delay[i-1];
@@ -168,7 +195,7 @@ module chd_setup_record (
   chd_fp_mul u_dzdx (
       .clk(clk),
       .en (advance),
-      .a  (slope_delay[FP_RECIP_LATENCY-1][0+:FP32_W]),
+      .a  (slope_delayed[0+:FP32_W]),
       .b  (rarea_float),
       .y  (dzdx_float)
   );
@@ -176,7 +203,7 @@ module chd_setup_record (
   chd_fp_mul u_dzdy (
       .clk(clk),
       .en (advance),
-      .a  (slope_delay[FP_RECIP_LATENCY-1][FP32_W+:FP32_W]),
+      .a  (slope_delayed[FP32_W+:FP32_W]),
       .b  (rarea_float),
       .y  (dzdy_float)
   );
