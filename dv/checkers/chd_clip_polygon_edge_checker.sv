@@ -9,7 +9,9 @@ module chd_clip_polygon_edge_checker #(
     input logic [SLOT_W-1:0] issue_second,
     input logic [SLOT_W-1:0] issue_slot,
     input logic              done,
-    input logic [SLOT_W-1:0] done_slot
+    input logic [SLOT_W-1:0] done_slot,
+    input logic              q_issue,
+    input logic              diff_reading
 );
 
   localparam logic [SLOT_W-1:0] MAX_VERTICES = 10;
@@ -28,6 +30,12 @@ module chd_clip_polygon_edge_checker #(
   crossing_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue && issue_crossing |=> !(issue && issue_crossing));
+
+  // the denominator borrows the third difference adder, which must be free
+  q_adder_free :
+  assert property (@(posedge clk) disable iff (!rst_n) q_issue |-> !diff_reading && !$past(
+      diff_reading
+  ));
 
   result_slot :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> done_slot < MAX_VERTICES);
@@ -48,5 +56,7 @@ bind chd_clip_polygon_edge chd_clip_polygon_edge_checker #(
     .issue_second  (issue_second),
     .issue_slot    (issue_slot),
     .done          (done),
-    .done_slot     (done_slot)
+    .done_slot     (done_slot),
+    .q_issue       (s2_valid),
+    .diff_reading  (diff_reading)
 );

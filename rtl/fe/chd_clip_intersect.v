@@ -1,5 +1,6 @@
 module chd_clip_intersect (
     clk,
+    q_issue,
     distance_near,
     distance_far,
     diff_near,
@@ -41,6 +42,7 @@ module chd_clip_intersect (
   localparam Q_AT = FP_ADD_LATENCY;
 
   input wire clk;
+  input wire q_issue;
   input wire [FP32_W-1:0] distance_near;
   input wire [FP32_W-1:0] distance_far;
   input wire [ENTRY_W-1:0] diff_near;
@@ -77,15 +79,9 @@ module chd_clip_intersect (
     end
   end
 
-  // t = dE / (dE - dF), in the vertex divide; dE goes with q as its dividend
-  chd_fp_add q_add (
-      .clk(clk),
-      .en (1'b1),
-      .a  (distance_near),
-      .b  (negated(distance_far)),
-      .y  (q)
-  );
-
+  // t = dE / (dE - dF), in the vertex divide; dE goes with q as its dividend.
+  // The denominator takes the third difference adder, because every edge of
+  // a plane is issued long before the first differences of that plane start.
   assign quotient_near = distance_at[Q_AT];
 
   // c = cE + t (cF - cE), three components a clock: x, y and z, then w and
@@ -106,6 +102,8 @@ module chd_clip_intersect (
   // The plane distances fadd(fmul(p, a), fmul(q, b)) borrow the first two
   // lanes, because the clipper never computes distances and intersections
   // at the same time. The sum keeps p * a as its first operand.
+  wire [FP32_W-1:0] diff_a[0:LERP_LANES-1];
+  wire [FP32_W-1:0] diff_b[0:LERP_LANES-1];
   wire [FP32_W-1:0] step_a[0:LERP_LANES-1];
   wire [FP32_W-1:0] step_b[0:LERP_LANES-1];
   wire [FP32_W-1:0] sum_a[0:LERP_LANES-1];
@@ -115,14 +113,21 @@ module chd_clip_intersect (
   assign step_b[0] = share_product ? operand_a : diff[0+:FP32_W];
   assign step_a[1] = share_product ? operand_q : step_t;
   assign step_b[1] = share_product ? operand_b : diff[FP32_W+:FP32_W];
+  assign diff_a[0] = far_half[0+:FP32_W];
+  assign diff_b[0] = negated(near_half[0+:FP32_W]);
+  assign diff_a[1] = far_half[FP32_W+:FP32_W];
+  assign diff_b[1] = negated(near_half[FP32_W+:FP32_W]);
+  assign diff_a[2] = q_issue ? distance_near : far_half[2*FP32_W+:FP32_W];
+  assign diff_b[2] = negated(q_issue ? distance_far : near_half[2*FP32_W+:FP32_W]);
+  assign q = diff[2*FP32_W+:FP32_W];
   assign step_a[2] = step_t;
   assign step_b[2] = diff[2*FP32_W+:FP32_W];
-  assign sum_a[0]  = share_sum ? product[0+:FP32_W] : base_half[0+:FP32_W];
-  assign sum_b[0]  = share_sum ? product[FP32_W+:FP32_W] : product[0+:FP32_W];
-  assign sum_a[1]  = base_half[FP32_W+:FP32_W];
-  assign sum_b[1]  = product[FP32_W+:FP32_W];
-  assign sum_a[2]  = base_half[2*FP32_W+:FP32_W];
-  assign sum_b[2]  = product[2*FP32_W+:FP32_W];
+  assign sum_a[0] = share_sum ? product[0+:FP32_W] : base_half[0+:FP32_W];
+  assign sum_b[0] = share_sum ? product[FP32_W+:FP32_W] : product[0+:FP32_W];
+  assign sum_a[1] = base_half[FP32_W+:FP32_W];
+  assign sum_b[1] = product[FP32_W+:FP32_W];
+  assign sum_a[2] = base_half[2*FP32_W+:FP32_W];
+  assign sum_b[2] = product[2*FP32_W+:FP32_W];
 
   genvar k;
 
@@ -131,8 +136,8 @@ module chd_clip_intersect (
       chd_fp_add diff_add (
           .clk(clk),
           .en (1'b1),
-          .a  (far_half[k*FP32_W+:FP32_W]),
-          .b  (negated(near_half[k*FP32_W+:FP32_W])),
+          .a  (diff_a[k]),
+          .b  (diff_b[k]),
           .y  (diff[k*FP32_W+:FP32_W])
       );
 

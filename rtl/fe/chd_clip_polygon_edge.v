@@ -204,6 +204,7 @@ module chd_clip_polygon_edge (
       .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
   ) crossing (
       .clk          (clk),
+      .q_issue      (s2_valid),
       .distance_near(s2_distance_near),
       .distance_far (s2_distance_far),
       .diff_near    (diff_near_entry),
