@@ -183,10 +183,13 @@ The clipper sits between primitive assembly and the expansion of points and
 lines. A primitive that needs it is loaded into a polygon buffer of two banks
 of ten vertices, the largest polygon that seven planes can leave of a
 triangle, and assembly behind it stalls until its fan has left, so
-primitive order is kept without a reorder buffer. The distances of the
-polygon to every plane not yet applied are computed in one sweep through a
-pipelined pair of multiplies and an add, so a plane that cuts nothing costs a
-single cycle. A cutting plane sends its edges with their endpoints in
+primitive order is kept without a reorder buffer. The buffer takes one write
+a clock, so the primitive waits at the clipper's input for two clocks while
+its first two corners are written and is taken with the third. The distances
+of the polygon to every plane not yet applied are computed in one sweep, so a
+plane that cuts nothing costs a single cycle. They use two multiplies and an
+add of the interpolation lanes, which are idle until the distances are
+known. A cutting plane sends its edges with their endpoints in
 canonical order, one per clock, and each crossing edge through a reciprocal
 and six interpolations. The interpolations run three at a time (x, y and z,
 then w and the two source weights), so a crossing edge holds the next edge
@@ -198,10 +201,12 @@ the viewport words of the clipped primitive replace those of the stream.
 Primitives that need no clipping pass the clipper without delay.
 
 The vertex pipeline does not stall. A stream item carries only its operands,
-and a viewport word of a state token, through the stages. Everything else
-assembly reads (item kind, token fields, clip-space coordinates, outcode and
-the NaN flag) waits in a side queue from the input, and the screen position
-joins it in a result queue at the end of the pipeline. Both queues are
+and a viewport word of a state token, through the stages, and x, y and z wait
+for the reciprocal of w in a RAM written every clock and read 21 entries
+behind. Everything else assembly reads (item kind, token fields, clip-space
+coordinates, outcode and the NaN flag) waits in a side queue from the input,
+and the screen position joins it in a result queue at the end of the
+pipeline. Both queues are
 one-read one-write RAMs behind the wrapper with 64 entries, more than the 35
 stages, so the stream keeps one vertex per clock while assembly takes it. When
 the clipper holds assembly, the stream fills the queues and then waits at the
@@ -211,10 +216,11 @@ add no latency.
 
 The clipper's sequencer and polygon buffer are in ``chd_clip_polygon``. It
 issues work to three pipelines, each in its own module, which read the buffer
-through its ports: ``chd_clip_polygon_distance`` holds the band constants,
-the distance table and the per-plane outside flags,
+through three copies, each returning an entry a clock after its index. Every
+copy takes the same writes. ``chd_clip_polygon_distance`` holds the band
+constants, the distance table and the per-plane outside flags,
 ``chd_clip_polygon_edge`` orders the endpoints of each crossing edge and
-interpolates the new vertex, and ``chd_clip_polygon_fan`` sends the final
+interpolates the new vertex in lanes that also form the distances, and ``chd_clip_polygon_fan`` sends the final
 corners to the vertex pipeline, converts their weights and builds the fan
 triangles. The vertex pipeline and its queues are in ``chd_clip_vertex``.
 
@@ -643,6 +649,15 @@ Memories
    * - clip result queue
      - 64 × 67 bits
      - one read, one write
+   * - clip coordinate delay
+     - 32 × 96 bits, x, y and z during the reciprocal
+     - one read, one write
+   * - clip polygon buffer
+     - 3 copies of 2 banks × 16 × 192 bits, one copy per read port
+     - one read, one write, two lanes
+   * - clip distance table
+     - 2 copies of 7 planes × 16 × 32 bits, one per edge endpoint
+     - one read, one write
    * - coarse mask
      - 2 × (2048/``TILE_SIZE``)² × ``PASS_PRIMS``/64 bits, one row per block
      - one port
@@ -651,6 +666,9 @@ Memories
      - one read, one write
    * - setup record beats
      - 32 × 256 bits, with three head entries in flops
+     - one read, one write
+   * - setup slope delay
+     - 32 × 64 bits, the depth slope numerators during the reciprocal
      - one read, one write
    * - record cache
      - at least 64 × 256 bits
