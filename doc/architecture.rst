@@ -220,9 +220,9 @@ through three copies, each returning an entry a clock after its index. Every
 copy takes the same writes. ``chd_clip_polygon_distance`` holds the band
 constants, the distance table and the per-plane outside flags,
 ``chd_clip_polygon_edge`` orders the endpoints of each crossing edge and
-interpolates the new vertex in lanes that also form the distances, and ``chd_clip_polygon_fan`` sends the final
-corners to the vertex pipeline, converts their weights and builds the fan
-triangles. The vertex pipeline and its queues are in ``chd_clip_vertex``.
+interpolates the new vertex in lanes that also form the distances, and
+``chd_clip_polygon_fan`` sends the final corners to the vertex pipeline,
+converts their weights and builds the fan triangles. The vertex pipeline and its queues are in ``chd_clip_vertex``.
 
 Triangle setup
 ~~~~~~~~~~~~~~
