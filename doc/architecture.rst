@@ -222,7 +222,8 @@ constants, the distance table and the per-plane outside flags,
 ``chd_clip_polygon_edge`` orders the endpoints of each crossing edge and
 interpolates the new vertex in lanes that also form the distances, and
 ``chd_clip_polygon_fan`` sends the final corners to the vertex pipeline,
-converts their weights and builds the fan triangles. The vertex pipeline and its queues are in ``chd_clip_vertex``.
+converts their weights and builds the fan triangles. The vertex pipeline and
+its queues are in ``chd_clip_vertex``.
 
 Triangle setup
 ~~~~~~~~~~~~~~
