@@ -655,7 +655,7 @@ Memories
      - one read, one write
    * - clip polygon buffer
      - 3 copies of 2 banks × 16 × 192 bits, one copy per read port
-     - one read, one write, two lanes
+     - one read, one write
    * - clip distance table
      - 2 copies of 7 planes × 16 × 32 bits, one per edge endpoint
      - one read, one write

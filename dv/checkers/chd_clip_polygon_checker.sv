@@ -28,7 +28,7 @@ module chd_clip_polygon_checker #(
     input logic         edge_diff_reading,
     input logic         corner_write,
     input logic         copy_pending,
-    input logic         edge_done
+    input logic         edge_write
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -100,7 +100,7 @@ module chd_clip_polygon_checker #(
   // and port b never meet the issue reads that share those ports
   one_buffer_write :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {corner_write, copy_pending, edge_done}
+      {corner_write, copy_pending, edge_write}
   ));
 
   diff_reads_alone :
@@ -170,5 +170,5 @@ bind chd_clip_polygon chd_clip_polygon_checker #(
     .edge_diff_reading(edge_diff_reading),
     .corner_write     (corner_write),
     .copy_pending     (copy_pending),
-    .edge_done        (edge_done)
+    .edge_write       (edge_write)
 );

@@ -405,7 +405,9 @@ module chd_clip_polygon (
   assign emit_load = ((state == ST_PROJECT) & issue_done & ~project_busy) | (emit_fire & ~last_fan);
 
   // buffer writes, one a clock: the corners before the capture, each copy a
-  // clock after its edge issue, then the intersections
+  // clock after its edge issue, then the intersections. An intersection is
+  // written whole with its second half, because a lane mask would fan out to
+  // every bit of the three copies.
   reg copy_pending;
   reg copy_pending_second;
   reg [SLOT_W-1:0] copy_pending_slot;
@@ -428,12 +430,20 @@ module chd_clip_polygon (
   wire [ENTRY_W-1:0] corner_write_entry = (corner_count == 2'd0) ? corner_entry[0] :
       (corner_count == 2'd1) ? corner_entry[1] : corner_entry[2];
   wire [ENTRY_W-1:0] copy_entry = copy_pending_second ? port_b_data : port_a_data;
-  wire write_enable = corner_write | copy_pending | edge_done;
+  reg [HALF_W-1:0] lower_result;
+
+  always @(posedge clk) begin
+    if (edge_done && !edge_done_upper) begin
+      lower_result <= edge_result;
+    end
+  end
+
+  wire edge_write = edge_done & edge_done_upper;
+  wire write_enable = corner_write | copy_pending | edge_write;
   wire [ENTRY_INDEX_W-1:0] write_address = corner_write ? {3'd0, corner_count} :
       copy_pending ? {~source_bank, copy_pending_slot} : {~source_bank, edge_done_slot};
   wire [ENTRY_W-1:0] write_data = corner_write ? corner_write_entry :
-      copy_pending ? copy_entry : {edge_result, edge_result};
-  wire [1:0] write_halves = (corner_write | copy_pending) ? 2'b11 : edge_done_upper ? 2'b10 : 2'b01;
+      copy_pending ? copy_entry : {edge_result, lower_result};
 
   // port a: distance, projection and edge first or diff-near reads; port b:
   // edge second or diff-far reads; port c: sum-near and late reads
@@ -445,13 +455,13 @@ module chd_clip_polygon (
   chd_ram_1r1w #(
       .WIDTH     (ENTRY_W),
       .DEPTH     (ENTRIES),
-      .LANE_WIDTH(HALF_W)
+      .LANE_WIDTH(ENTRY_W)
   ) port_a (
       .clk    (clk),
       .wr_en  (write_enable),
       .wr_addr(write_address),
       .wr_data(write_data),
-      .wr_mask(write_halves),
+      .wr_mask(1'b1),
       .rd_en  (1'b1),
       .rd_addr({source_bank, port_a_slot}),
       .rd_data(port_a_data)
@@ -460,13 +470,13 @@ module chd_clip_polygon (
   chd_ram_1r1w #(
       .WIDTH     (ENTRY_W),
       .DEPTH     (ENTRIES),
-      .LANE_WIDTH(HALF_W)
+      .LANE_WIDTH(ENTRY_W)
   ) port_b (
       .clk    (clk),
       .wr_en  (write_enable),
       .wr_addr(write_address),
       .wr_data(write_data),
-      .wr_mask(write_halves),
+      .wr_mask(1'b1),
       .rd_en  (1'b1),
       .rd_addr({source_bank, port_b_slot}),
       .rd_data(port_b_data)
@@ -475,13 +485,13 @@ module chd_clip_polygon (
   chd_ram_1r1w #(
       .WIDTH     (ENTRY_W),
       .DEPTH     (ENTRIES),
-      .LANE_WIDTH(HALF_W)
+      .LANE_WIDTH(ENTRY_W)
   ) port_c (
       .clk    (clk),
       .wr_en  (write_enable),
       .wr_addr(write_address),
       .wr_data(write_data),
-      .wr_mask(write_halves),
+      .wr_mask(1'b1),
       .rd_en  (1'b1),
       .rd_addr({source_bank, port_c_slot}),
       .rd_data(port_c_data)
