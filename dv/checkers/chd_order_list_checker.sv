@@ -66,6 +66,12 @@ module chd_order_list_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {ready_take, chain_load, response_load}
   ));
+  // the where table is read for the slot without forwarding the write of issue stage 1
+  a_slot_not_issuing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_s1_valid |=> !retire_slot_valid || retire_slot_tag != $past(
+      issue_s1_tag
+  ));
   a_slot_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     retire_slot_valid && !retire_valid |=> retire_slot_valid && $stable(

@@ -13,13 +13,14 @@ cover: depth 20
 smtbmc bitwuzla
 
 [script]
-read_slang -I . -G TAG_BITS=3 -G POS_BITS=1 chd_order_pick.v chd_order_list.v order_formal.sv --top order_formal
+read_slang -I . -G TAG_BITS=3 -G POS_BITS=1 chd_ram_1r1w.v chd_order_pick.v chd_order_list.v order_formal.sv --top order_formal
 prep -top order_formal
 
 [files]
 ../../rtl/include/chd_params.vh
 ../../rtl/include/chd_defs.vh
 ../../rtl/include/chd_fp.vh
+../../rtl/common/chd_ram_1r1w.v
 ../../rtl/be/chd_order_pick.v
 ../../rtl/be/chd_order_list.v
 order_formal.sv

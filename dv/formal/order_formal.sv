@@ -162,6 +162,8 @@ module order_formal #(
   wire merge = dut.merge;
 
   wire in_issue_s1[0:TAG_COUNT-1];
+  reg [TAG_COUNT-1:0] list_at_head;
+  reg [TAG_COUNT-1:0] list_at_tail;
   reg [POS_COUNT-1:0] list_busy;
   reg [TAG_BITS-1:0] list_head[0:POS_COUNT-1];
   reg [TAG_BITS-1:0] list_tail[0:POS_COUNT-1];
@@ -172,27 +174,37 @@ module order_formal #(
   always @(*) begin
     for (int p = 0; p < POS_COUNT; p = p + 1) begin
       list_busy[p] = dut.busy[p];
-      list_head[p] = dut.head[p];
-      list_tail[p] = dut.tail[p];
+      list_tail[p] = dut.u_tail.g_flop.entries[p];
     end
     for (int t = 0; t < TAG_COUNT; t = t + 1) begin
-      list_next[t]  = dut.next[t];
-      list_where[t] = dut.where[t];
+      list_next[t]  = dut.u_next.g_flop.entries[t];
+      list_where[t] = dut.u_where.g_flop.entries[t];
     end
+    list_at_head = dut.at_head;
+    list_at_tail = dut.at_tail;
     listed = dut.inlist;
     if (issue_s1_valid) begin
       list_busy[issue_s1_pos] = 1'b1;
       if (issue_s1_linked) list_next[issue_s1_prev] = issue_s1_tag;
-      else list_head[issue_s1_pos] = issue_s1_tag;
+      list_at_head[issue_s1_tag] = !issue_s1_linked;
+      list_at_tail[issue_s1_tag] = 1'b1;
+      if (issue_s1_linked) list_at_tail[issue_s1_prev] = 1'b0;
       list_tail[issue_s1_pos] = issue_s1_tag;
       list_where[issue_s1_tag] = issue_s1_pos;
       listed[issue_s1_tag] = 1'b1;
     end
     if (retire_s1_valid) begin
       if (retire_s1_last && !merge) list_busy[retire_s1_pos] = 1'b0;
-      if (merge) list_head[retire_s1_pos] = issue_s1_tag;
-      else if (!retire_s1_last) list_head[retire_s1_pos] = retire_s1_next;
+      if (merge) list_at_head[issue_s1_tag] = 1'b1;
+      else if (!retire_s1_last) list_at_head[retire_s1_next] = 1'b1;
       listed[retire_s1_tag] = 1'b0;
+    end
+    // the head of a position is its listed quad marked as the head
+    for (int p = 0; p < POS_COUNT; p = p + 1) begin
+      list_head[p] = {TAG_BITS{1'b0}};
+      for (int t = 0; t < TAG_COUNT; t = t + 1) begin
+        if (listed[t] && list_at_head[t] && list_where[t] == p) list_head[p] = t;
+      end
     end
   end
 
@@ -227,8 +239,10 @@ module order_formal #(
           assert (list_where[b] == position[b]);
           assert (dut.held[b]);
           assert (!older[b][b]);
+          assert (list_at_head[b] == (older[b] == {TAG_COUNT{1'b0}}));
+          assert (list_at_tail[b] == (list_tail[position[b]] == b));
           if (!in_issue_s1[b]) begin
-            assert (dut.where[b] == position[b]);
+            assert (list_where[b] == position[b]);
             assert (answered[b] == dut.returned[b]);
           end else begin
             assert (!answered[b]);
@@ -277,9 +291,12 @@ module order_formal #(
         assert (!dut.inlist[issue_s1_tag] && !dut.pending[issue_s1_tag]);
         if (retire_s1_valid && retire_s1_pos == issue_s1_pos && retire_s1_last) assert (merge);
       end
+      if (issue_s1_valid && issue_s1_linked) begin
+        assert (issue_s1_prev == dut.u_tail.g_flop.entries[issue_s1_pos]);
+      end
       if (retire_s1_valid) begin
         assert (dut.inlist[retire_s1_tag] && dut.busy[retire_s1_pos]);
-        assert (dut.where[retire_s1_tag] == retire_s1_pos);
+        assert (dut.u_where.g_flop.entries[retire_s1_tag] == retire_s1_pos);
         assert (!(issue_s1_valid && issue_s1_tag == retire_s1_tag));
       end
       if (rsp_s1_valid && rsp_s1_accept) begin
@@ -293,6 +310,9 @@ module order_formal #(
       if (slot_valid) begin
         assert (live[slot_tag] && answered[slot_tag] && !in_issue_s1[slot_tag]);
         assert (dut.ready[slot_tag]);
+        assert (dut.retire_pos == dut.u_where.g_flop.entries[slot_tag]);
+        assert ((dut.next_bypass ? dut.next_bypass_tag : dut.next_data) ==
+                dut.u_next.g_flop.entries[slot_tag]);
       end
 
       // the allocation slot holds a tag out of every list, with no response due

@@ -72,14 +72,12 @@ module chd_order_list (
 
   output wire drained;
 
-  // lists per position
+  // lists per position, with the tail, next and where tables in RAMs
   reg [LIST_POSITIONS-1:0] busy;
-  reg [BANK_TAG_W-1:0] head[0:LIST_POSITIONS-1];
-  reg [BANK_TAG_W-1:0] tail[0:LIST_POSITIONS-1];
 
   // per tag
-  reg [BANK_TAG_W-1:0] next[0:BANK_TAGS-1];
-  reg [LIST_POS_W-1:0] where[0:BANK_TAGS-1];
+  reg [BANK_TAGS-1:0] at_head;
+  reg [BANK_TAGS-1:0] at_tail;
   reg [BANK_TAGS-1:0] inlist;
   reg [BANK_TAGS-1:0] pending;
   reg [BANK_TAGS-1:0] returned;
@@ -92,7 +90,9 @@ module chd_order_list (
   reg [LIST_POS_W-1:0] issue_s1_pos;
   reg [BANK_TAG_W-1:0] issue_s1_tag;
   reg issue_s1_linked;
-  reg [BANK_TAG_W-1:0] issue_s1_prev;
+  reg issue_s1_forward;
+  reg [BANK_TAG_W-1:0] issue_s1_forward_tag;
+  wire [BANK_TAG_W-1:0] issue_s1_prev;
   reg [LIST_POS_W-1:0] retire_s1_pos;
   reg retire_s1_last;
   reg [BANK_TAG_W-1:0] retire_s1_next;
@@ -137,21 +137,39 @@ module chd_order_list (
   wire merge = retire_s1_valid & retire_s1_last & issue_s1_valid &
       (issue_s1_pos == retire_s1_pos) & issue_s1_linked & (issue_s1_prev == retire_s1_tag);
 
-  // issue stage 0: link onto the newest quad at the position
+  // issue stage 0: link onto the newest quad at the position. The tail table
+  // is read here and its data used in stage 1, where the quad in stage 1 now
+  // replaces it if it was issued at the same position.
+  wire issue_forward = issue_s1_valid & (issue_s1_pos == issue_pos);
   reg issue_linked;
-  reg [BANK_TAG_W-1:0] issue_prev;
+  wire [BANK_TAG_W-1:0] tail_data;
 
   always @(*) begin
-    issue_prev = tail[issue_pos];
-    if (issue_s1_valid && issue_s1_pos == issue_pos) begin
+    if (issue_forward) begin
       issue_linked = 1'b1;
-      issue_prev   = issue_s1_tag;
     end else if (retire_s1_valid && retire_s1_pos == issue_pos && retire_s1_last) begin
       issue_linked = 1'b0;
     end else begin
       issue_linked = busy[issue_pos];
     end
   end
+
+  chd_ram_1r1w #(
+      .WIDTH(BANK_TAG_W),
+      .DEPTH(LIST_POSITIONS),
+      .LANE_WIDTH(BANK_TAG_W)
+  ) u_tail (
+      .clk(clk),
+      .wr_en(issue_s1_valid),
+      .wr_addr(issue_s1_pos),
+      .wr_data(issue_s1_tag),
+      .wr_mask(1'b1),
+      .rd_en(issue_valid),
+      .rd_addr(issue_pos),
+      .rd_data(tail_data)
+  );
+
+  assign issue_s1_prev = issue_s1_forward ? issue_s1_forward_tag : tail_data;
 
   // retire pick into the retire slot
   wire ready_found;
@@ -179,6 +197,20 @@ module chd_order_list (
       .index(ready_tag)
   );
 
+  reg [BANK_TAG_W-1:0] slot_tag_next;
+
+  always @(*) begin
+    if (chain_load) begin
+      slot_tag_next = retire_s1_next;
+    end else if (response_load) begin
+      slot_tag_next = rsp_s1_tag;
+    end else if (ready_take) begin
+      slot_tag_next = ready_tag;
+    end else begin
+      slot_tag_next = retire_slot_tag;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retire_slot_valid <= 1'b0;
@@ -188,17 +220,54 @@ module chd_order_list (
   end
 
   always @(posedge clk) begin
-    if (chain_load) begin
-      retire_slot_tag <= retire_s1_next;
-    end else if (response_load) begin
-      retire_slot_tag <= rsp_s1_tag;
-    end else if (ready_take) begin
-      retire_slot_tag <= ready_tag;
-    end
+    retire_slot_tag <= slot_tag_next;
+  end
+
+  // where and next of the slot's tag, read as the slot loads. A tag entering
+  // the slot is never the one in issue stage 1, so only the next table needs
+  // the write of that clock passed around it.
+  wire [LIST_POS_W-1:0] retire_pos;
+  wire [BANK_TAG_W-1:0] next_data;
+  wire link_write = issue_s1_valid & issue_s1_linked;
+  reg next_bypass;
+  reg [BANK_TAG_W-1:0] next_bypass_tag;
+
+  chd_ram_1r1w #(
+      .WIDTH(LIST_POS_W),
+      .DEPTH(BANK_TAGS),
+      .LANE_WIDTH(LIST_POS_W)
+  ) u_where (
+      .clk(clk),
+      .wr_en(issue_s1_valid),
+      .wr_addr(issue_s1_tag),
+      .wr_data(issue_s1_pos),
+      .wr_mask(1'b1),
+      .rd_en(1'b1),
+      .rd_addr(slot_tag_next),
+      .rd_data(retire_pos)
+  );
+
+  chd_ram_1r1w #(
+      .WIDTH(BANK_TAG_W),
+      .DEPTH(BANK_TAGS),
+      .LANE_WIDTH(BANK_TAG_W)
+  ) u_next (
+      .clk(clk),
+      .wr_en(link_write),
+      .wr_addr(issue_s1_prev),
+      .wr_data(issue_s1_tag),
+      .wr_mask(1'b1),
+      .rd_en(1'b1),
+      .rd_addr(slot_tag_next),
+      .rd_data(next_data)
+  );
+
+  always @(posedge clk) begin
+    next_bypass <= link_write & (issue_s1_prev == slot_tag_next);
+    next_bypass_tag <= issue_s1_tag;
   end
 
   // retire stage 0
-  wire [LIST_POS_W-1:0] retire_pos = where[retire_slot_tag];
   reg retire_last;
   reg [BANK_TAG_W-1:0] retire_next;
 
@@ -209,12 +278,14 @@ module chd_order_list (
     if (issue_s1_valid && issue_s1_pos == retire_pos) begin
       retire_last = 1'b0;
     end else begin
-      retire_last = (tail[retire_pos] == retire_slot_tag);
+      retire_last = at_tail[retire_slot_tag];
     end
-    if (issue_s1_valid && issue_s1_linked && issue_s1_prev == retire_slot_tag) begin
+    if (link_write && issue_s1_prev == retire_slot_tag) begin
       retire_next = issue_s1_tag;
+    end else if (next_bypass) begin
+      retire_next = next_bypass_tag;
     end else begin
-      retire_next = next[retire_slot_tag];
+      retire_next = next_data;
     end
   end
 
@@ -242,36 +313,16 @@ module chd_order_list (
   wire response_valid = rsp_valid | (sweep_step & sweep_missing);
   wire response_timeout = ~rsp_valid;
   wire [BANK_TAG_W-1:0] response_tag = rsp_valid ? rsp_tag : sweep_tag;
-  wire [LIST_POS_W-1:0] response_pos = where[response_tag];
   wire response_expected = pending[response_tag] &
       ~(response_in_s1_accept & ~rsp_s1_timeout & rsp_s1_tag == response_tag);
   wire response_accept = response_timeout | response_expected;
-  reg response_head;
-  reg head_known;
-  reg [BANK_TAG_W-1:0] head_tag;
 
-  // is the responding quad the oldest at its position once stage 1 is done
-  // A merge makes the quad in issue stage 1 the head, but that quad is not yet
-  // pending and no response to it is accepted, so a merge leaves the head
-  // unknown here like any last retire.
-  always @(*) begin
-    head_known = busy[response_pos];
-    head_tag   = head[response_pos];
-    if (retire_s1_valid && retire_s1_pos == response_pos) begin
-      if (retire_s1_last) begin
-        head_known = 1'b0;
-      end else begin
-        head_known = 1'b1;
-        head_tag   = retire_s1_next;
-      end
-    end else if (issue_s1_valid && issue_s1_pos == response_pos && !issue_s1_linked) begin
-      head_known = 1'b1;
-      head_tag   = issue_s1_tag;
-    end
-    response_head = response_accept & inlist[response_tag] &
-        ~(retire_s1_valid & retire_s1_tag == response_tag) & head_known &
-        (head_tag == response_tag);
-  end
+  // is the responding quad the oldest at its position once stage 1 is done.
+  // The quad in issue stage 1 is not yet listed, so only a retire in stage 1
+  // can make a listed quad the head in this clock.
+  wire response_head = response_accept & inlist[response_tag] &
+      ~(retire_s1_valid & retire_s1_tag == response_tag) &
+      (at_head[response_tag] | (retire_s1_valid & ~retire_s1_last & retire_s1_next == response_tag));
 
   // stage 1 reads
   wire next_returned = returned[retire_s1_next] |
@@ -302,7 +353,8 @@ module chd_order_list (
       issue_s1_pos <= issue_pos;
       issue_s1_tag <= slot_tag;
       issue_s1_linked <= issue_linked;
-      issue_s1_prev <= issue_prev;
+      issue_s1_forward <= issue_forward;
+      issue_s1_forward_tag <= issue_s1_tag;
     end
     if (retire_valid) begin
       retire_s1_pos <= retire_pos;
@@ -329,6 +381,8 @@ module chd_order_list (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy <= {LIST_POSITIONS{1'b0}};
+      at_head <= {BANK_TAGS{1'b0}};
+      at_tail <= {BANK_TAGS{1'b0}};
       inlist <= {BANK_TAGS{1'b0}};
       pending <= {BANK_TAGS{1'b0}};
       returned <= {BANK_TAGS{1'b0}};
@@ -347,14 +401,22 @@ module chd_order_list (
 
       if (issue_s1_valid) begin
         busy[issue_s1_pos] <= 1'b1;
-        inlist[issue_s1_tag] <= 1'b1;
-        pending[issue_s1_tag] <= 1'b1;
+        at_head[issue_s1_tag] <= ~issue_s1_linked;
+        at_tail[issue_s1_tag] <= 1'b1;
+        if (issue_s1_linked) at_tail[issue_s1_prev] <= 1'b0;
+        inlist[issue_s1_tag]   <= 1'b1;
+        pending[issue_s1_tag]  <= 1'b1;
         returned[issue_s1_tag] <= 1'b0;
-        nocover[issue_s1_tag] <= 1'b0;
+        nocover[issue_s1_tag]  <= 1'b0;
       end
 
       if (retire_s1_valid) begin
         if (retire_s1_last && !merge) busy[retire_s1_pos] <= 1'b0;
+        if (merge) begin
+          at_head[issue_s1_tag] <= 1'b1;
+        end else if (!retire_s1_last) begin
+          at_head[retire_s1_next] <= 1'b1;
+        end
         if (!retire_s1_last && next_returned) ready[retire_s1_next] <= 1'b1;
         inlist[retire_s1_tag] <= 1'b0;
       end
@@ -364,25 +426,6 @@ module chd_order_list (
       if (claim) held[free_tag] <= 1'b1;
       if (release_retire) held[retire_s1_tag] <= 1'b0;
       if (release_response) held[rsp_s1_tag] <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (issue_s1_valid) begin
-      if (issue_s1_linked) begin
-        next[issue_s1_prev] <= issue_s1_tag;
-      end else begin
-        head[issue_s1_pos] <= issue_s1_tag;
-      end
-      tail[issue_s1_pos]  <= issue_s1_tag;
-      where[issue_s1_tag] <= issue_s1_pos;
-    end
-    if (retire_s1_valid) begin
-      if (merge) begin
-        head[retire_s1_pos] <= issue_s1_tag;
-      end else if (!retire_s1_last) begin
-        head[retire_s1_pos] <= retire_s1_next;
-      end
     end
   end
 
