@@ -229,15 +229,13 @@ module chd_pfetch (
   wire [TILE_W-1:0] tile_head;
   wire [RT_W-1:0] tile_head_rt;
   wire tile_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(TILE_DEPTH):0] tile_level;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire record_in_ready;
 
   assign in_take = in_valid & ~fe_abort & record_in_ready & (in_prim | tile_push_ready);
 
-  chd_fifo #(
+  chd_fifo_ram #(
       .WIDTH(TILE_W + RT_W),
       .DEPTH(TILE_DEPTH)
   ) u_tiles (
@@ -504,7 +502,7 @@ module chd_pfetch (
     end
   end
 
-  assign pfetch_quiet = ~in_valid & ~tile_head_valid & record_idle & state_idle & ~out_valid &
+  assign pfetch_quiet = ~in_valid & (tile_level == 0) & record_idle & state_idle & ~out_valid &
       read_idle;
 
 endmodule
