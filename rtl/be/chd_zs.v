@@ -136,7 +136,8 @@ module chd_zs (
   // beat and lane layouts
   localparam HEADER_W = 2 + 1 + 2 * TILE_COORD_W + 8 + PRIM_ID_W + SR_USED_W + BLEND_CONST_W;
   localparam RT_STATE_W = 10 * 32;
-  localparam EARLY_PAYLOAD_W = 1 + 2 * QUAD_COORD_W + QUAD_BARY_W;
+  localparam LANE_PAYLOAD_W = 1 + 2 * QUAD_COORD_W;
+  localparam EARLY_PAYLOAD_W = LANE_PAYLOAD_W + QUAD_BARY_W;
   localparam RETIRE_PAYLOAD_W = 1 + 2 * QUAD_COORD_W + QUAD_COLOR_W + SR_USED_W + BLEND_CONST_W;
   localparam PIPES = 2 * LANES;
 
@@ -311,7 +312,7 @@ module chd_zs (
   wire [LANES*QUAD_COORD_W-1:0] e_quad_y;
   wire [LANES*QUAD_COVERAGE_W-1:0] e_coverage;
   wire [LANES*QUAD_DEPTHS_W-1:0] e_depth;
-  wire [LANES*QUAD_BARY_W-1:0] e_bary;
+  wire [LANES*QUAD_BARY_W-1:0] s2_bary;
   reg [RAMS-1:0] r_ram_use;
 
   chd_zs_early #(
@@ -366,7 +367,7 @@ module chd_zs (
       .lane_y(e_quad_y),
       .coverage(e_coverage),
       .depth(e_depth),
-      .bary(e_bary),
+      .bary_s2(s2_bary),
       .zs_tile_valid(zs_tile_valid),
       .zs_tile_kind(zs_tile_kind),
       .zs_tile_set(zs_tile_set),
@@ -461,7 +462,7 @@ module chd_zs (
     for (l = 0; l < PIPES; l = l + 1) begin : g_pipe
       localparam RETIRE = (l >= LANES);
       localparam LANE = RETIRE ? l - LANES : l;
-      localparam PAYLOAD_W = RETIRE ? 1 : EARLY_PAYLOAD_W;
+      localparam PAYLOAD_W = RETIRE ? 1 : LANE_PAYLOAD_W;
       localparam [0:0] BANK = LANE[0];
 
       wire [QUAD_COVERAGE_W-1:0] coverage;
@@ -507,10 +508,11 @@ module chd_zs (
         assign payload = {
           e_lane_late[LANE],
           e_quad_x[LANE*QUAD_COORD_W+:QUAD_COORD_W],
-          e_quad_y[LANE*QUAD_COORD_W+:QUAD_COORD_W],
-          e_bary[LANE*QUAD_BARY_W+:QUAD_BARY_W]
+          e_quad_y[LANE*QUAD_COORD_W+:QUAD_COORD_W]
         };
-        assign e_out_payload[LANE*EARLY_PAYLOAD_W+:EARLY_PAYLOAD_W] = out_payload;
+        assign e_out_payload[LANE*EARLY_PAYLOAD_W+:EARLY_PAYLOAD_W] = {
+          out_payload, s2_bary[LANE*QUAD_BARY_W+:QUAD_BARY_W]
+        };
       end
 
       // the bank of a pipe is fixed when there are two lanes

@@ -45,7 +45,7 @@ module chd_zs_early (
     lane_y,
     coverage,
     depth,
-    bary,
+    bary_s2,
     zs_tile_valid,
     zs_tile_kind,
     zs_tile_set,
@@ -79,12 +79,17 @@ module chd_zs_early (
   localparam LATE_COUNT_W = 4;
   localparam [LATE_COUNT_W-1:0] LATE_COUNT_MAX = {LATE_COUNT_W{1'b1}};
   localparam HEADER_W = 2 + 1 + 2 * TILE_COORD_W + 8 + PRIM_ID_W + SR_USED_W + BLEND_CONST_W;
-  localparam TOKEN_W = 2 + 1 + 2 * TILE_COORD_W + 8 + 2 + 1 + 1;
-  localparam QUAD_W = 2 * QUAD_COORD_W + QUAD_COVERAGE_W + QUAD_DEPTHS_W + QUAD_BARY_W;
   localparam RT_STATE_W = 10 * 32;
-  localparam RAST_W = TOKEN_W + RT_STATE_W + PRIM_ID_W + SR_USED_W + BLEND_CONST_W + 1 + LANES +
-      LANES * QUAD_W;
-  localparam QUAD_Y_LSB = LANES * (QUAD_COVERAGE_W + QUAD_DEPTHS_W + QUAD_BARY_W);
+
+  // a beat carries either the quads' samples or a tile token's flags and
+  // render-target state, never both, so the two share the body of the record
+  localparam TILE_BODY_W = 4 + RT_STATE_W;
+  localparam BODY_W = LANES * (QUAD_COVERAGE_W + QUAD_DEPTHS_W);
+  localparam BARY_DEPTH = 8;
+  localparam BARY_PTR_W = $clog2(BARY_DEPTH);
+  localparam RAST_W = 2 + 1 + 2 * TILE_COORD_W + 8 + PRIM_ID_W + SR_USED_W + BLEND_CONST_W + 1 +
+      LANES + 2 * LANES * QUAD_COORD_W + BODY_W;
+  localparam QUAD_Y_LSB = BODY_W;
   localparam QUAD_X_LSB = QUAD_Y_LSB + LANES * QUAD_COORD_W;
 
   input wire clk;
@@ -141,7 +146,7 @@ module chd_zs_early (
   output wire [LANES*QUAD_COORD_W-1:0] lane_y;
   output wire [LANES*QUAD_COVERAGE_W-1:0] coverage;
   output wire [LANES*QUAD_DEPTHS_W-1:0] depth;
-  output wire [LANES*QUAD_BARY_W-1:0] bary;
+  output wire [LANES*QUAD_BARY_W-1:0] bary_s2;
 
   // tile tokens as they enter
   output reg zs_tile_valid;
@@ -160,6 +165,10 @@ module chd_zs_early (
 
   genvar l;
   integer k;
+
+  wire [BODY_W-1:0] rast_body = (rast_kind == TTOK_PRIM) ? {rast_coverage, rast_depth} : {
+    {(BODY_W - TILE_BODY_W) {1'b0}}, rast_first, rast_last, rast_buffer, rast_final_tile, rast_rt
+  };
 
   // input skid and stage e
   reg e_valid;
@@ -181,11 +190,6 @@ module chd_zs_early (
         rast_tile_x,
         rast_tile_y,
         rast_pass,
-        rast_first,
-        rast_last,
-        rast_buffer,
-        rast_final_tile,
-        rast_rt,
         rast_prim,
         rast_state,
         rast_blend_const,
@@ -193,9 +197,7 @@ module chd_zs_early (
         rast_quad_valid,
         rast_quad_x,
         rast_quad_y,
-        rast_coverage,
-        rast_depth,
-        rast_bary
+        rast_body
       }),
       .out_valid(s_valid),
       .out_ready(s_ready),
@@ -245,6 +247,7 @@ module chd_zs_early (
   wire [BLEND_CONST_W-1:0] e_blend_const;
   wire e_late;
   wire [LANES-1:0] e_quad_valid;
+  wire [BODY_W-1:0] e_body;
 
   assign {
         e_kind,
@@ -252,11 +255,6 @@ module chd_zs_early (
         e_tile_x,
         e_tile_y,
         e_pass,
-        e_first,
-        e_last,
-        e_buffer,
-        e_final_tile,
-        e_rt,
         e_prim,
         state,
         e_blend_const,
@@ -264,10 +262,11 @@ module chd_zs_early (
         e_quad_valid,
         lane_x,
         lane_y,
-        coverage,
-        depth,
-        bary
+        e_body
       } = e_data;
+
+  assign {coverage, depth} = e_body;
+  assign {e_first, e_last, e_buffer, e_final_tile, e_rt} = e_body[TILE_BODY_W-1:0];
 
   assign header = {e_kind, set, e_tile_x, e_tile_y, e_pass, e_prim, state, e_blend_const};
 
@@ -312,6 +311,49 @@ module chd_zs_early (
   assign fire = e_valid & (fe_abort | (room & ~conflict & ~|lane_full));
   assign go = fire & ~fe_abort;
   assign lane_go = lane_quad & {LANES{go}};
+
+  // The barycentrics wait in a side queue, written as rast hands over a
+  // primitive beat and read in the clock after the beat leaves stage e, so
+  // they reach the order queue with their quads two clocks after go. The
+  // skid, stage e and the read hold at most four beats between the two.
+  wire bary_write = rast_valid & rast_ready & (rast_kind == TTOK_PRIM);
+  wire bary_leave = fire & e_quads;
+  reg [BARY_PTR_W-1:0] bary_write_ptr;
+  reg [BARY_PTR_W-1:0] bary_read_ptr;
+  reg bary_read;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bary_write_ptr <= {BARY_PTR_W{1'b0}};
+      bary_read_ptr <= {BARY_PTR_W{1'b0}};
+      bary_read <= 1'b0;
+    end else begin
+      bary_write_ptr <= bary_write_ptr + bary_write;
+      bary_read_ptr <= bary_read_ptr + bary_leave;
+      bary_read <= go & e_quads;
+    end
+  end
+
+  reg [BARY_PTR_W-1:0] bary_read_addr;
+
+  always @(posedge clk) begin
+    if (bary_leave) bary_read_addr <= bary_read_ptr;
+  end
+
+  chd_ram_1r1w #(
+      .WIDTH(LANES * QUAD_BARY_W),
+      .DEPTH(BARY_DEPTH),
+      .LANE_WIDTH(LANES * QUAD_BARY_W)
+  ) u_bary (
+      .clk(clk),
+      .wr_en(bary_write),
+      .wr_addr(bary_write_ptr),
+      .wr_data(rast_bary),
+      .wr_mask(1'b1),
+      .rd_en(bary_read),
+      .rd_addr(bary_read_addr),
+      .rd_data(bary_s2)
+  );
 
   // tile tokens for wb
   always @(posedge clk or negedge rst_n) begin
