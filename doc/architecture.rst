@@ -397,7 +397,9 @@ the quad is marked late and tested when it retires. zs counts the late quads
 outstanding at each position itself, because they come back through it.
 The count of each quad is read from the table as its beat enters the early
 stage, a register behind the input skid, and is updated there with every
-change at its position until the beat leaves. Early tests update the tile
+change at its position until the beat leaves. The barycentrics take no part
+in the tests, so they wait in a side queue from the input to the early queue
+and meet their quads again there. Early tests update the tile
 buffer and the block bounds (kept conservative) and drop quads whose coverage
 becomes empty. The depth and stencil buffers
 are double-buffered so that the late quads of one tile can finish while the
@@ -469,8 +471,11 @@ The quads at one position of one tile buffer set form a list in issue order.
 A quad retires when its response has returned and every older quad at its
 position has retired. Quads at different positions retire freely, two per
 clock, one from each color bank. The lists are held as a
-head and tail per position, a next pointer per tag and a returned flag per
-tag, updated over two stages with forwarding. A tag is outstanding from the
+tail per position, a next pointer and a position per tag, and head, tail and
+returned flags per tag, updated over two stages with forwarding. The tail,
+next and position tables are RAMs. The tail is read in the first issue stage
+and used in the second, and the next pointer and position of a tag are read
+as it enters the retire slot. A tag is outstanding from the
 clock after its issue until its first response. A response with a tag that is
 not outstanding is a fault and is dropped, and a tag returns to the pool when
 its quad has retired and its response has arrived.
