@@ -328,20 +328,22 @@ time.
        in flight
      - k-induction of length 8, proved (1, 1, 1, 2, 3 and 15 s)
    * - ``order`` ``prove``
-     - ``chd_order_list`` and ``chd_order_pick`` at 8 tags and 2 positions
+     - ``chd_order_list``, its three ``chd_ram_1r1w`` tables and
+       ``chd_order_pick`` at 8 tags and 2 positions
      - a quad retires only when it is listed and answered and no older quad
        at its position is listed, a new tag is never listed or awaiting a
        response, a real response is accepted exactly when its tag is
        outstanding, an answered oldest quad is always queued, and while
        retire is enabled at most one clock passes without a retire when an
        answered oldest quad waits
-     - k-induction of length 4, proved (188 s)
+     - k-induction of length 4, proved (225 s, in a run of the two
+       ``order`` tasks alone that took 454 s of wall-clock time)
    * - ``order`` ``cover``
      - the same
      - an older quad retires after a younger one at its position was
        answered, and an issue links onto a quad that retires in the same
        clock
-     - cover to depth 20, both reached (6 s)
+     - cover to depth 20, both reached (9 s, in the same run)
    * - ``pass`` ``prove``
      - ``chd_bin`` with its coverage pipeline cut out
      - the buffer states are free, binning, ready and rendering in turn, a
