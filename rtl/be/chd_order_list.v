@@ -223,9 +223,9 @@ module chd_order_list (
     retire_slot_tag <= slot_tag_next;
   end
 
-  // where and next of the slot's tag, read as the slot loads. A tag entering
-  // the slot is never the one in issue stage 1, so only the next table needs
-  // the write of that clock passed around it.
+  // where and next of the slot's tag, read in every clock at the tag the slot
+  // holds next. A tag entering the slot is never the one in issue stage 1, so
+  // only the next table needs the write of that clock passed around it.
   wire [LIST_POS_W-1:0] retire_pos;
   wire [BANK_TAG_W-1:0] next_data;
   wire link_write = issue_s1_valid & issue_s1_linked;
