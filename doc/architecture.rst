@@ -534,9 +534,13 @@ A block is prepared for the new tile as soon as the previous tile of the set
 has released it and the new tile has passed its window check. A tile that
 starts from the clear values sets the block's clear flags in zs and blend,
 and the block is ready (its ready bit rises for rast) in the clock after
-that. A tile that loads sends a load job for the block once its begin token
-has also reached zs. The block is then ready once zs and blend have both
-reported the last load write of the block in their buffers. No fixed delay is involved. zs and blend pulse
+that. A tile that loads sends a load job for the block at the same point, as
+long as no tile that wb took before it still has a block to prepare, so the
+loads go out in tile order and the tile that rast needs next is loaded first.
+Without that rule blocks of set 0, which are picked first, would take the
+read bandwidth from an older tile of set 1. The block is ready once zs and
+blend have both reported the last load write of the block in their buffers.
+No fixed delay is involved. zs and blend pulse
 ``zs_wb_wr_done`` and ``blend_wb_wr_done`` once for every load write, per
 bank and in the order they took the writes, in the clock after the write is
 in the RAM. wb counts the writes taken and the pulses returned on each of the
@@ -852,7 +856,10 @@ block is prepared, loaded or copied in that cycle. Because tiles are copied
 and drained in order, at most one started tile still has bursts to issue.
 A store to a scratch multisample surface stops at a burst boundary, because
 the aborted frame is abandoned. Loads keep few enough bursts outstanding to
-drain quickly.
+drain quickly. Every load read that has been issued has all of its data
+taken before wb reports quiet, abort or not, because the bus cannot cancel a
+read and a beat left on the shared read channel would hold pfetch's data
+behind it. During the abort the data is taken and dropped.
 
 order waits for the responses of the quads it has issued for at most the
 shader time limit of 256 cycles after abort. After that, each quad without a

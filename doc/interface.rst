@@ -1203,9 +1203,14 @@ rounded down to 32 bytes.
 
 A tile load of a pass is not issued before every store burst of the
 previous pass of the frame has received its write response, so a load never
-reads a tile whose store is still in the store buffer or in flight. A pass
-ends, and ``frame done`` is set for the last pass of a frame, only after
-every store burst of the pass has received its write response.
+reads a tile whose store is still in the store buffer or in flight. Within
+that limit the load of a block starts once its tile has passed the window
+check and the previous tile of the same tile buffer set has released the
+block, but not before every tile opened earlier has started the loads of all
+its blocks. Loads are therefore issued in tile order, and can run while
+earlier tiles are still rendering or storing. A pass ends, and ``frame done``
+is set for the last pass of a frame, only after every store burst of the pass
+has received its write response.
 
 Window checks
 ~~~~~~~~~~~~~

@@ -58,7 +58,9 @@ be/chd_wb_store.v
 be/chd_wb_store_job.v
 be/chd_wb_store_copy.v
 be/chd_wb_store_seq.v
+be/chd_wb_intake.v
 be/chd_wb_tiles.v
+be/chd_wb_passes.v
 be/chd_wb_blocks.v
 be/chd_zs.v
 be/chd_zs_early.v

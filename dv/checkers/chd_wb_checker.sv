@@ -10,6 +10,9 @@ module chd_wb_checker #(
     input logic fe_abort,
     input logic rast_tile_done_valid,
     input logic rast_tile_done_set,
+    input logic walk_wb_tile_valid,
+    input logic walk_wb_tile_ready,
+    input logic walk_wb_tile_set,
     input logic [2*(TILE_SIZE/8)*(TILE_SIZE/8)-1:0] wb_block_ready,
     input logic wb_tile_credit_valid,
     input logic [1:0] wb_zs_rd_valid,
@@ -52,6 +55,7 @@ module chd_wb_checker #(
     input logic [7:0] wb_arlen,
     input logic [2:0] wb_arsize,
     input logic [1:0] wb_arburst,
+    input logic wb_rvalid,
     input logic wb_rready,
     input logic be_release_valid,
     input logic be_release_buffer,
@@ -242,6 +246,63 @@ module chd_wb_checker #(
   a_copy_prepared :
   assert property (@(posedge clk) disable iff (!rst_n) store_valid && store_ready |->
     prepared[{store_set, store_block}]);
+
+  // Loads start in tile order: a block is prepared for the oldest tile of
+  // its set that has not had it, and a load goes out only once every tile
+  // taken before its own has prepared all of its blocks.
+  typedef struct {
+    logic set;
+    logic [BLOCKS-1:0] done;
+  } tile_prep_t;
+  tile_prep_t preps[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || fe_abort) begin
+      preps.delete();
+    end else begin
+      if (wb_zs_clear_valid) begin
+        automatic int owner = -1;
+        for (int i = 0; i < preps.size(); i++) begin
+          if (owner < 0 && preps[i].set == wb_zs_clear_set && !preps[i].done[wb_zs_clear_block]) begin
+            owner = i;
+          end
+        end
+        a_prep_tile : assert (owner >= 0);
+        if (owner >= 0) begin
+          for (int i = 0; i < owner; i++) begin
+            a_load_order : assert (!wb_zs_clear_load || &preps[i].done);
+          end
+          preps[owner].done[wb_zs_clear_block] = 1'b1;
+        end
+        while (preps.size() != 0 && &preps[0].done) void'(preps.pop_front());
+      end
+      if (walk_wb_tile_valid && walk_wb_tile_ready) begin
+        automatic tile_prep_t taken;
+        taken.set  = walk_wb_tile_set;
+        taken.done = '0;
+        preps.push_back(taken);
+      end
+    end
+  end
+
+  // every read issued has all its data taken before wb reports quiet, abort
+  // or not, because the bus cannot cancel a read and a beat left on the read
+  // channel holds the other requester's data behind it
+  int unsigned read_beats;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_beats <= 0;
+    end else begin
+      read_beats <= read_beats + ((wb_arvalid && wb_arready) ? int'(wb_arlen) + 1 : 0) -
+          ((wb_rvalid && wb_rready) ? 1 : 0);
+    end
+  end
+
+  a_read_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_rvalid |-> read_beats != 0);
+  a_quiet_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_quiet |-> read_beats == 0);
 
   // no credit and no release during an abort, releases alternate buffers
   a_credit_abort :

@@ -3,25 +3,20 @@ module chd_wb_tiles_checker #(
     parameter TILE_SIZE = 32,
     parameter PASS_PRIMS = 2048,
     parameter SAMPLES = 4,
-    parameter QUADS_PER_CLOCK = 2
+    parameter QUADS_PER_CLOCK = 2,
+    parameter TILE_W = 2
 ) (
     input logic clk,
     input logic rst_n,
     input logic fe_abort,
     input logic tile_take,
     input logic [1:0] take_index,
-    input logic walk_wb_tile_valid,
-    input logic walk_wb_tile_ready,
-    input logic walk_wb_tile_set,
-    input logic [$clog2(2048/TILE_SIZE)-1:0] walk_wb_tile_x,
-    input logic [$clog2(2048/TILE_SIZE)-1:0] walk_wb_tile_y,
+    input logic [TILE_W-1:0] take_tile,
     input logic zs_tile_valid,
     input logic [1:0] zs_tile_kind,
     input logic zs_tile_set,
     input logic [$clog2(2048/TILE_SIZE)-1:0] zs_tile_x,
     input logic [$clog2(2048/TILE_SIZE)-1:0] zs_tile_y,
-    input logic [3:0] live,
-    input logic check_push_ready,
     input logic tile_complete_go,
     input logic copy_passed,
     input logic [2:0] order_in,
@@ -31,14 +26,6 @@ module chd_wb_tiles_checker #(
     input logic rast_tile_done_set
 );
   /* verilator lint_on UNUSEDPARAM */
-
-  // a tile is taken only into a free slot, and the check queue has room
-  a_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> !live[take_index]);
-  a_check_room :
-  assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> check_push_ready);
-  a_take_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_wb_tile_ready |-> walk_wb_tile_valid);
 
   // the begin tokens that reach zs name the tiles that wb took, in the same
   // order in each set, so the ready bits and the copies refer to the tile
@@ -60,7 +47,9 @@ module chd_wb_tiles_checker #(
       if (zs_tile_valid && zs_tile_kind == 2'd1) begin
         begun[zs_tile_set].push_back({zs_tile_x, zs_tile_y});
       end
-      if (tile_take) taken[walk_wb_tile_set].push_back({walk_wb_tile_x, walk_wb_tile_y});
+      // the tile record starts with x, then y
+      if (tile_take) taken[take_index[1]].push_back({take_tile[0+:$bits(position_t)/2],
+                                                      take_tile[$bits(position_t)/2+:$bits(position_t)/2]});
       for (int s = 0; s < 2; s++) begin
         while (taken[s].size() != 0 && begun[s].size() != 0) begin
           a_begin_position : assert (taken[s][0] == begun[s][0]);
@@ -122,5 +111,6 @@ bind chd_wb_tiles chd_wb_tiles_checker #(
     .TILE_SIZE(TILE_SIZE),
     .PASS_PRIMS(PASS_PRIMS),
     .SAMPLES(SAMPLES),
-    .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+    .QUADS_PER_CLOCK(QUADS_PER_CLOCK),
+    .TILE_W(TILE_W)
 ) u_chd_wb_tiles_checker (.*);

@@ -15,7 +15,9 @@
 ../../rtl/be/chd_blend_bank.v
 ../../rtl/be/chd_blend.v
 ../../rtl/be/chd_wb_resolve.v
+../../rtl/be/chd_wb_intake.v
 ../../rtl/be/chd_wb_tiles.v
+../../rtl/be/chd_wb_passes.v
 ../../rtl/be/chd_wb_blocks.v
 ../../rtl/be/chd_wb_check.v
 ../../rtl/be/chd_wb_store.v

@@ -368,28 +368,32 @@ module chd_wb (
   wire tiles_quiet;
   wire tiles_progress;
 
-  // loads need neither the slot, the pass buffer nor the store choices
-  /* verilator lint_off PINCONNECTEMPTY */
-  chd_wb_tiles #(
+  // tiles as walk opens them, and their window checks
+  wire restart;
+  wire tile_take;
+  wire [1:0] take_index;
+  wire [SEQ_W-1:0] take_seq;
+  wire [TILE_W-1:0] take_tile;
+  wire [4*PIXEL_BLOCKS_PER_AXIS-1:0] take_nx;
+  wire [4*PIXEL_BLOCKS_PER_AXIS-1:0] take_ny;
+  wire [5:0] take_width;
+  wire take_dep_valid;
+  wire take_dep_slot;
+  wire [SEQ_W-1:0] take_dep_seq;
+  wire [3:0] live;
+  wire [4*SEQ_W-1:0] slot_seqs;
+  wire [4*TILE_W-1:0] slot_tiles;
+
+  chd_wb_intake #(
       .TILE_SIZE(TILE_SIZE),
       .PASS_PRIMS(PASS_PRIMS),
       .SAMPLES(SAMPLES),
       .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
-  ) u_tiles (
+  ) u_intake (
       .clk(clk),
       .rst_n(rst_n),
       .fe_abort(fe_abort),
-      .zs_tile_valid(zs_tile_valid),
-      .zs_tile_kind(zs_tile_kind),
-      .zs_tile_set(zs_tile_set),
-      .zs_tile_x(zs_tile_x),
-      .zs_tile_y(zs_tile_y),
-      .zs_tile_pass(zs_tile_pass),
-      .zs_tile_first(zs_tile_first),
-      .zs_tile_last(zs_tile_last),
-      .zs_tile_buffer(zs_tile_buffer),
-      .zs_tile_final(zs_tile_final),
-      .zs_tile_rt(zs_tile_rt),
+      .restart(restart),
       .walk_wb_tile_valid(walk_wb_tile_valid),
       .walk_wb_tile_ready(walk_wb_tile_ready),
       .walk_wb_tile_set(walk_wb_tile_set),
@@ -399,30 +403,25 @@ module chd_wb (
       .walk_wb_tile_first(walk_wb_tile_first),
       .walk_wb_tile_last(walk_wb_tile_last),
       .walk_wb_tile_buffer(walk_wb_tile_buffer),
-      .walk_wb_tile_final(walk_wb_tile_final),
       .walk_wb_tile_rt(walk_wb_tile_rt),
-      .rast_tile_done_valid(rast_tile_done_valid),
-      .rast_tile_done_set(rast_tile_done_set),
-      .zs_block_idle(zs_block_idle),
-      .blend_block_idle(blend_block_idle),
-      .wb_block_ready(wb_block_ready),
-      .wb_tile_credit_valid(wb_tile_credit_valid),
-      .wb_tile_credit_set(wb_tile_credit_set),
+      .live(live),
+      .slot_seqs(slot_seqs),
+      .slot_tiles(slot_tiles),
+      .tile_take(tile_take),
+      .take_index(take_index),
+      .take_seq(take_seq),
+      .take_tile(take_tile),
+      .take_nx(take_nx),
+      .take_ny(take_ny),
+      .take_width(take_width),
+      .take_dep_valid(take_dep_valid),
+      .take_dep_slot(take_dep_slot),
+      .take_dep_seq(take_dep_seq),
       .wb_blend_ctx_valid(wb_blend_ctx_valid),
       .wb_blend_ctx_set(wb_blend_ctx_set),
       .wb_blend_ctx_slot(wb_blend_ctx_slot),
       .wb_blend_ctx_format(wb_blend_ctx_format),
       .wb_blend_ctx_clear(wb_blend_ctx_clear),
-      .wb_zs_clear_valid(wb_zs_clear_valid),
-      .wb_zs_clear_set(wb_zs_clear_set),
-      .wb_zs_clear_block(wb_zs_clear_block),
-      .wb_zs_clear_load(wb_zs_clear_load),
-      .wb_zs_clear_value(wb_zs_clear_value),
-      .wb_blend_clear_valid(wb_blend_clear_valid),
-      .wb_blend_clear_set(wb_blend_clear_set),
-      .wb_blend_clear_block(wb_blend_clear_block),
-      .wb_blend_clear_slot(wb_blend_clear_slot),
-      .wb_blend_clear_load(wb_blend_clear_load),
       .check_valid(check_valid),
       .check_ready(check_ready),
       .check_set(check_set),
@@ -440,7 +439,63 @@ module chd_wb (
       .check_color_base(check_color_base),
       .check_depth_base(check_depth_base),
       .check_scratch_color(check_scratch_color),
-      .check_scratch_depth(check_scratch_depth),
+      .check_scratch_depth(check_scratch_depth)
+  );
+
+  // loads need neither the slot, the pass buffer nor the store choices
+  /* verilator lint_off PINCONNECTEMPTY */
+  chd_wb_tiles #(
+      .TILE_SIZE(TILE_SIZE),
+      .PASS_PRIMS(PASS_PRIMS),
+      .SAMPLES(SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) u_tiles (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fe_abort(fe_abort),
+      .restart(restart),
+      .zs_tile_valid(zs_tile_valid),
+      .zs_tile_kind(zs_tile_kind),
+      .zs_tile_set(zs_tile_set),
+      .zs_tile_x(zs_tile_x),
+      .zs_tile_y(zs_tile_y),
+      .zs_tile_pass(zs_tile_pass),
+      .zs_tile_first(zs_tile_first),
+      .zs_tile_last(zs_tile_last),
+      .zs_tile_buffer(zs_tile_buffer),
+      .zs_tile_final(zs_tile_final),
+      .zs_tile_rt(zs_tile_rt),
+      .tile_take(tile_take),
+      .take_index(take_index),
+      .take_seq(take_seq),
+      .take_tile(take_tile),
+      .take_nx(take_nx),
+      .take_ny(take_ny),
+      .take_width(take_width),
+      .take_final(walk_wb_tile_final),
+      .take_dep_valid(take_dep_valid),
+      .take_dep_slot(take_dep_slot),
+      .take_dep_seq(take_dep_seq),
+      .live(live),
+      .slot_seqs(slot_seqs),
+      .slot_tiles(slot_tiles),
+      .rast_tile_done_valid(rast_tile_done_valid),
+      .rast_tile_done_set(rast_tile_done_set),
+      .zs_block_idle(zs_block_idle),
+      .blend_block_idle(blend_block_idle),
+      .wb_block_ready(wb_block_ready),
+      .wb_tile_credit_valid(wb_tile_credit_valid),
+      .wb_tile_credit_set(wb_tile_credit_set),
+      .wb_zs_clear_valid(wb_zs_clear_valid),
+      .wb_zs_clear_set(wb_zs_clear_set),
+      .wb_zs_clear_block(wb_zs_clear_block),
+      .wb_zs_clear_load(wb_zs_clear_load),
+      .wb_zs_clear_value(wb_zs_clear_value),
+      .wb_blend_clear_valid(wb_blend_clear_valid),
+      .wb_blend_clear_set(wb_blend_clear_set),
+      .wb_blend_clear_block(wb_blend_clear_block),
+      .wb_blend_clear_slot(wb_blend_clear_slot),
+      .wb_blend_clear_load(wb_blend_clear_load),
       .check_done_valid(check_done_valid),
       .check_done_set(check_done_set),
       .check_done_slot(check_done_slot),
@@ -871,7 +926,7 @@ module chd_wb (
 
   assign wb_fault_prim = 16'hFFFF;
 
-  assign wb_quiet = tiles_quiet & check_quiet & store_quiet & beat_quiet & load_quiet & fault_quiet;
+  assign wb_quiet = tiles_quiet & ~check_valid & ~wb_blend_ctx_valid & check_quiet & store_quiet & beat_quiet & load_quiet & fault_quiet;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

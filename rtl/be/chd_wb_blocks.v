@@ -12,7 +12,7 @@ module chd_wb_blocks (
     checked,
     failed,
     end_seen,
-    begun,
+    load_turn,
     started,
     fence,
     slot_loaded,
@@ -139,7 +139,7 @@ module chd_wb_blocks (
   input wire [SLOTS-1:0] checked;
   input wire [SLOTS-1:0] failed;
   input wire [SLOTS-1:0] end_seen;
-  input wire [SLOTS-1:0] begun;
+  input wire [SLOTS-1:0] load_turn;
   input wire [SLOTS-1:0] started;
   input wire [SLOTS-1:0] fence;
   input wire [SLOTS-1:0] slot_loaded;
@@ -305,7 +305,7 @@ module chd_wb_blocks (
   localparam SF_LAST = 7;
   localparam SF_DEPTH_STORE = 8;
   localparam SF_PAIR = 9;
-  localparam SF_BEGUN = 10;
+  localparam SF_TURN = 10;
   localparam SF_W = 11;
 
   // restart clears the slots in the cycle the abort ends, so nothing may be
@@ -323,7 +323,7 @@ module chd_wb_blocks (
       slot_flags[s*SF_W+SF_PREP] = live[s] & checked[s] & ~failed[s] & ~aborting;
       slot_flags[s*SF_W+SF_FENCE] = (gen[~buffer] == fence[s]);
       slot_flags[s*SF_W+SF_END] = end_seen[s];
-      slot_flags[s*SF_W+SF_BEGUN] = begun[s];
+      slot_flags[s*SF_W+SF_TURN] = load_turn[s];
       slot_flags[s*SF_W+SF_CONTINUE] = (~fe_abort | (started[s] & tile[s][T_LAST])) & ~restart;
       // a render-target tile starts its store only once every block of it
       // is prepared, so an abort can complete it without new clears or
@@ -401,7 +401,7 @@ module chd_wb_blocks (
       always @(*) begin
         prep_load[g] = loads;
         prep_want[g] = (phase[g] == PHASE_WAIT) & owned & flags[SF_PREP] &
-            (~loads | (flags[SF_FENCE] & flags[SF_BEGUN] & load_free));
+            (~loads | (flags[SF_FENCE] & flags[SF_TURN] & load_free));
         skip_want[g] = copy_ready & empty;
         store_want[g] = copy_ready & ~empty & zs_idle_q[g] & blend_idle_q[g] & flags[SF_LOADED] &
             ~dep_wait & store_free & room;
