@@ -2240,7 +2240,8 @@ std::vector<std::pair<uint64_t, uint64_t>> tile_rows(const FaultBench& b, const 
 
 // two write-back fault sources within a few clocks of each other in a
 // two-pass RGBA16F frame at 4x. With pair=load_store, once the first scratch
-// load of tile number tile in the last pass is issued, every load and store
+// load of tile number tile in the last pass is issued (with arm=store its
+// first resolve store), every load and store
 // of wb for the next span cycles is answered SLVERR, so load and
 // write-response faults arrive together; span is shorter than the memory
 // latency, so every failing burst is issued before the first fault. With
