@@ -41,8 +41,8 @@ module chd_wb_passes (
   reg [1:0] final_seen;
   reg [LIVE_W-1:0] live_tiles[0:1];
 
-  // the fence a tile waits on before it loads: the release count of the
-  // other buffer it must see, one past the present one while that is open
+  // the value of the other buffer's gen that a new tile waits for before it
+  // loads, which is the next one while that buffer is still open
   assign take_fence = gen[~take_buffer] ^ open[~take_buffer];
 
   // passes release in order, so a pass that finishes early waits for its
