@@ -7,7 +7,7 @@ module chd_wb_store_seq_checker #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic fe_abort,
+    input logic abort_q,
     input logic [3:0] buffer_ready,
     input logic [1:0] seq_next,
     input logic drop,
@@ -27,9 +27,10 @@ module chd_wb_store_seq_checker #(
   a_emit_ready :
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> buffer_ready[seq_next]);
 
-  // rows are dropped only in an abort and only at their start
+  // rows are dropped only in an abort, from its second clock, and only at
+  // their start
   a_drop_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) drop |-> fe_abort && unit_start);
+  assert property (@(posedge clk) disable iff (!rst_n) drop |-> abort_q && unit_start);
   a_stall :
   assert property (@(posedge clk) disable iff (!rst_n) emit |-> !stall);
 

@@ -259,7 +259,12 @@ module chd_wb_store_seq (
   // counts as started too
   wire started_here = started_valid & (started_set == seq_job[J_SET]) &
       (started_seq == seq_job[J_SEQ+:SEQ_W]);
-  wire keep = ~fe_abort | (seq_job[J_RT] & (tile_started[seq_tile] | started_here));
+  // Rows are dropped from the clock after the abort arrives, because the
+  // path from cmd's abort register through this decision and the chunk
+  // credit adder does not fit a cycle. A row of a tile not started that
+  // begins in that clock still reaches the drain, which drops every burst of
+  // such a tile.
+  wire keep = ~abort_q | (seq_job[J_RT] & (tile_started[seq_tile] | started_here));
   wire drop = seq_have & unit_start & ~keep;
   wire emit = seq_have & ~drop & ~stall;
   wire seq_buffer_done = drop | (emit & buffer_end);
