@@ -581,6 +581,14 @@ the sequencer one clock after its last quad is written, because a read in
 the clock of that write returns the old entry. The clock is lost only while
 the sequencer waits on the copy, so it adds latency but not throughput.
 
+The format and resolve pipeline takes the beat from the staging read
+directly. The fp16 resolve takes 11 clocks, and the other beats (sample rows
+and the integer resolve of RGBA8 and RGB565) must reach the store buffer in
+the same order, so every beat is written at the end of those 11 clocks. Only
+its valid, commit and fp16 flags run beside the resolve lanes. Its data,
+store buffer address and strobe fields wait in a side queue of 16 entries
+and are read out as the beat reaches the end.
+
 Copy time per block, with the read ports and the store buffer free, is set
 by the larger of the reads (8 clocks) and the beats written (8 for RGB565 and
 RGBA8 resolve, 16 for RGBA16F resolve, and ``8 * SAMPLES * bytes / 32`` per
@@ -664,6 +672,9 @@ Memories
    * - wb staging
      - 4 quad rows, as 4 RAMs of 4 color quads and 4 of 4 depth/stencil quads
      - one read, one write
+   * - wb beat side queue
+     - 16 × 276 bits
+     - one read, one write
    * - wb store buffer
      - 4 KB, 128 beats of 256 bits in 32 chunks of four beats
      - one read, one write, byte mask
@@ -677,9 +688,10 @@ Memories
 Every array is instantiated through the RAM wrappers. On ASAP7 a wrapper maps
 one-port arrays to fakeram7 macros and arrays that need a read and a write in
 one clock to fakeregfile macros, banked by quad position parity so that the
-two quads of a clock never meet in one bank. An array of 4,096 bits or
-fewer, such as each of wb's staging RAMs, stays in flip-flops inside its
-wrapper, because a macro would cost more area in halo than it saves.
+two quads of a clock never meet in one bank. An array of fewer than 2,048
+bits stays in flip-flops inside its wrapper. wb's staging RAMs are of 4,096
+and 2,048 bits but only four entries deep, so each is a row of
+fakeregfile_32x46 macros of which four of the 32 rows are used.
 
 Flow control and ordering
 -------------------------

@@ -3,6 +3,7 @@
 ../../rtl/common/chd_fifo.v
 ../../rtl/common/chd_fault_arb.v
 ../../rtl/common/chd_ram_1r1w.v
+../../rtl/common/chd_fifo_ram.v
 ../../rtl/fp/chd_fp_add.v
 ../../rtl/fp/chd_hp_mul.v
 ../../rtl/fp/chd_hp_add.v

@@ -44,12 +44,12 @@ module chd_wb_beat (
   localparam WINDOWS = ROW_BYTES_W / 256;
   localparam RESOLVE_W = 1024;
   localparam LANES_FP = 16;
-  localparam RESOLVE_LATENCY = HP_TO_FP32_LATENCY + 2 * FP_ADD_LATENCY + HP_FROM_FP32_LATENCY;
-  localparam STAGES = RESOLVE_LATENCY + 1;
+  localparam STAGES = HP_TO_FP32_LATENCY + 2 * FP_ADD_LATENCY + HP_FROM_FP32_LATENCY;
   localparam [1:0] MODE_RESOLVE = 2'd1;
   localparam [1:0] MODE_HALF_RESOLVE = 2'd2;
   localparam RAM_ADDR_W = 7;
-  localparam LINE_W = 2 + 32 + RAM_ADDR_W + 256;
+  localparam SIDE_W = RAM_ADDR_W + 3 + 1 + 9 + 256;
+  localparam SIDE_DEPTH = 16;
 
   input wire clk;
   input wire rst_n;
@@ -123,8 +123,7 @@ module chd_wb_beat (
 
   // beat window of the row; a 16-byte row sits in the upper half when its
   // address is 16 bytes into the beat
-  reg  [255:0] direct;
-  wire [ 31:0] strobe;
+  reg [255:0] direct;
 
   always @(*) begin
     case (beat_index)
@@ -142,18 +141,6 @@ module chd_wb_beat (
     end
   end
 
-  generate
-    for (g = 0; g < 32; g = g + 1) begin : g_strobe
-      localparam [4:0] LANE = g;
-      wire [8:0] offset = {1'b0, beat_index, LANE};
-      wire [2:0] index_back = beat_index - {2'd0, ~LANE[4]};
-      wire [8:0] half_offset = {1'b0, index_back, ~LANE[4], LANE[3:0]};
-      wire half_in = (LANE[4] | (beat_index != 3'd0)) & (half_offset < beat_bytes);
-
-      assign strobe[g] = beat_half ? half_in : (offset < beat_bytes);
-    end
-  endgenerate
-
   // resolve operands: four pixels of fp16 samples, or eight of unorm ones
   // packed to 32 bits
   wire [RESOLVE_W-1:0] resolve_in;
@@ -169,37 +156,6 @@ module chd_wb_beat (
     end
   endgenerate
 
-  // stage 0
-  reg [STAGES-1:0] stage_valid;
-  reg [STAGES-1:0] stage_commit;
-  reg [RAM_ADDR_W-1:0] first_ram_addr;
-  reg [1:0] first_mode;
-  reg [31:0] first_strobe;
-  reg [255:0] first_data;
-  reg [1:0] a_format;
-  reg a_half;
-  reg [RESOLVE_W-1:0] a_resolve;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_valid  <= {STAGES{1'b0}};
-      stage_commit <= {STAGES{1'b0}};
-    end else begin
-      stage_valid  <= {stage_valid[STAGES-2:0], beat_valid};
-      stage_commit <= {stage_commit[STAGES-2:0], beat_valid & beat_commit};
-    end
-  end
-
-  always @(posedge clk) begin
-    first_ram_addr <= beat_ram_addr;
-    first_mode <= beat_mode;
-    first_strobe <= strobe;
-    first_data <= direct;
-    a_format <= beat_format;
-    a_half <= beat_half;
-    a_resolve <= resolve_in;
-  end
-
   // integer resolve of eight pixels, (c0 + c1 + c2 + c3 + 2) >> 2 per channel
   wire [255:0] rgba8_beat;
   wire [127:0] rgb565_beat;
@@ -208,10 +164,10 @@ module chd_wb_beat (
   /* verilator lint_off UNUSEDSIGNAL */
   generate
     for (g = 0; g < ROW_PIXELS; g = g + 1) begin : g_integer
-      wire [31:0] sample0 = a_resolve[(g*4+0)*32+:32];
-      wire [31:0] sample1 = a_resolve[(g*4+1)*32+:32];
-      wire [31:0] sample2 = a_resolve[(g*4+2)*32+:32];
-      wire [31:0] sample3 = a_resolve[(g*4+3)*32+:32];
+      wire [31:0] sample0 = resolve_in[(g*4+0)*32+:32];
+      wire [31:0] sample1 = resolve_in[(g*4+1)*32+:32];
+      wire [31:0] sample2 = resolve_in[(g*4+2)*32+:32];
+      wire [31:0] sample3 = resolve_in[(g*4+3)*32+:32];
 
       for (k = 0; k < 4; k = k + 1) begin : g_channel
         wire [9:0] sum = 10'd2 + {2'd0, sample0[8*k+:8]} + {2'd0, sample1[8*k+:8]} +
@@ -230,20 +186,58 @@ module chd_wb_beat (
   endgenerate
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [255:0] integer_beat = (a_format == FMT_RGBA8) ? rgba8_beat :
-      (a_format == FMT_RGB565 && a_half) ? {rgb565_beat, 128'd0} : {128'd0, rgb565_beat};
+  wire [255:0] integer_beat = (beat_format == FMT_RGBA8) ? rgba8_beat :
+      (beat_format == FMT_RGB565 && beat_half) ? {rgb565_beat, 128'd0} : {128'd0, rgb565_beat};
+  wire [255:0] beat_data = (beat_mode == MODE_RESOLVE) ? integer_beat : direct;
 
-  // stages 1 to STAGES-1 as one shift line of {mode, strobe, address, data};
-  // the store buffer takes a beat every clock, so the line never stalls
-  wire [255:0] second_data = (first_mode == MODE_RESOLVE) ? integer_beat : first_data;
-  reg [(STAGES-1)*LINE_W-1:0] line;
-  wire [LINE_W-1:0] line_out = line[(STAGES-2)*LINE_W+:LINE_W];
+  // Only valid, commit and the fp16 flag run beside the resolve lanes. The
+  // beat's address, strobe fields and direct data wait in a side queue and
+  // leave it when the beat reaches the end, STAGES clocks later, which is
+  // well past the queue's two-clock read.
+  reg [STAGES-1:0] stage_valid;
+  reg [STAGES-1:0] stage_commit;
+  reg [STAGES-1:0] stage_half;
+  wire [SIDE_W-1:0] side;
 
-  always @(posedge clk) begin
-    line <= {line[0+:(STAGES-2)*LINE_W], first_mode, first_strobe, first_ram_addr, second_data};
+  // read only by the checker, as at most STAGES beats are ever queued
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire side_push_ready;
+  wire side_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid  <= {STAGES{1'b0}};
+      stage_commit <= {STAGES{1'b0}};
+    end else begin
+      stage_valid  <= {stage_valid[STAGES-2:0], beat_valid};
+      stage_commit <= {stage_commit[STAGES-2:0], beat_valid & beat_commit};
+    end
   end
 
-  // fp16 resolve of four pixels, latency STAGES - 1 from stage 0
+  always @(posedge clk) begin
+    stage_half <= {stage_half[STAGES-2:0], beat_mode == MODE_HALF_RESOLVE};
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  chd_fifo_ram #(
+      .WIDTH(SIDE_W),
+      .DEPTH(SIDE_DEPTH)
+  ) u_side (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .push_valid(beat_valid),
+      .push_ready(side_push_ready),
+      .push_data({beat_ram_addr, beat_index, beat_half, beat_bytes, beat_data}),
+      .pop_valid(side_valid),
+      .pop_ready(stage_valid[STAGES-1]),
+      .pop_data(side),
+      .level()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // fp16 resolve of four pixels, latency STAGES
   wire [255:0] half_beat;
 
   generate
@@ -254,7 +248,7 @@ module chd_wb_beat (
         wire [63:0] channel_samples;
 
         for (k = 0; k < 4; k = k + 1) begin : g_sample
-          assign channel_samples[16*k+:16] = a_resolve[(PIXEL*4+k)*64+16*CHANNEL+:16];
+          assign channel_samples[16*k+:16] = resolve_in[(PIXEL*4+k)*64+16*CHANNEL+:16];
         end
 
         chd_wb_resolve u_resolve (
@@ -270,10 +264,24 @@ module chd_wb_beat (
   endgenerate
 
   // store buffer write
-  wire [1:0] last_mode = line_out[LINE_W-1-:2];
-  wire [31:0] last_strobe = line_out[RAM_ADDR_W+256+:32];
-  wire [RAM_ADDR_W-1:0] last_ram_addr = line_out[256+:RAM_ADDR_W];
-  wire [255:0] last_data = line_out[255:0];
+  wire [RAM_ADDR_W-1:0] last_ram_addr = side[SIDE_W-1-:RAM_ADDR_W];
+  wire [2:0] last_index = side[256+9+1+:3];
+  wire last_half = side[256+9];
+  wire [8:0] last_bytes = side[256+:9];
+  wire [255:0] last_data = side[255:0];
+  wire [31:0] last_strobe;
+
+  generate
+    for (g = 0; g < 32; g = g + 1) begin : g_strobe
+      localparam [4:0] LANE = g;
+      wire [8:0] offset = {1'b0, last_index, LANE};
+      wire [2:0] index_back = last_index - {2'd0, ~LANE[4]};
+      wire [8:0] half_offset = {1'b0, index_back, ~LANE[4], LANE[3:0]};
+      wire half_in = (LANE[4] | (last_index != 3'd0)) & (half_offset < last_bytes);
+
+      assign last_strobe[g] = last_half ? half_in : (offset < last_bytes);
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,7 +295,7 @@ module chd_wb_beat (
 
   always @(posedge clk) begin
     ram_wr_addr <= last_ram_addr;
-    ram_wr_data <= (last_mode == MODE_HALF_RESOLVE) ? half_beat : last_data;
+    ram_wr_data <= stage_half[STAGES-1] ? half_beat : last_data;
     ram_wr_mask <= last_strobe;
   end
 
