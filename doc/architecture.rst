@@ -857,7 +857,10 @@ before the abort. Such a tile goes on copying its blocks as they retire,
 including the blocks that lie outside the render target, and the drain
 issues every one of its bursts, color and depth. Every other tile is dropped
 unwritten: its quads are waited for and discarded, the sequencer drops its
-staged rows, and the drain drops its bursts and frees their chunks. Chunks
+staged rows, and the drain drops its bursts and frees their chunks. The
+sequencer drops rows from the second clock of the abort, to keep the abort
+off its path into the chunk credit, and a row it writes in the first clock
+is dropped by the drain with the rest of its tile. Chunks
 that a dropped tile held for a block row it had not finished are freed in the
 cycle the back end's abort ends, which also clears the tile slots, so no
 block is prepared, loaded or copied in that cycle. Because tiles are copied
