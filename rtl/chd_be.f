@@ -34,16 +34,19 @@ common/chd_fifo_ram.v
 be/chd_pfetch_read.v
 be/chd_rast.v
 be/chd_rast_bary.v
+be/chd_rast_bary_mul.v
 be/chd_rast_block.v
 be/chd_rast_delay.v
 be/chd_rast_delay_ram.v
 be/chd_rast_mul.v
 be/chd_rast_multiples.v
 be/chd_rast_offsets.v
+be/chd_rast_out.v
 be/chd_rast_quad.v
 be/chd_rast_setup.v
 be/chd_rast_setup_depth.v
 be/chd_rast_setup_edge.v
+be/chd_rast_slice.v
 be/chd_walk.v
 be/chd_walk_ids.v
 be/chd_walk_iter.v

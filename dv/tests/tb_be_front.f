@@ -14,14 +14,17 @@
 ../../rtl/be/chd_pfetch.v
 ../../rtl/be/chd_pfetch_read.v
 ../../rtl/be/chd_rast_bary.v
+../../rtl/be/chd_rast_bary_mul.v
 ../../rtl/be/chd_rast_delay.v
 ../../rtl/be/chd_rast_delay_ram.v
 ../../rtl/be/chd_rast_mul.v
 ../../rtl/be/chd_rast_multiples.v
 ../../rtl/be/chd_rast_offsets.v
+../../rtl/be/chd_rast_out.v
 ../../rtl/be/chd_rast_setup.v
 ../../rtl/be/chd_rast_setup_depth.v
 ../../rtl/be/chd_rast_setup_edge.v
+../../rtl/be/chd_rast_slice.v
 ../../rtl/be/chd_rast_block.v
 ../../rtl/be/chd_rast_quad.v
 ../../rtl/be/chd_rast.v

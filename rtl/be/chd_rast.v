@@ -73,7 +73,6 @@ module chd_rast (
   localparam GX_W = 41;
   localparam GX3_W = GX_W + 2;
   localparam DEPTH_ACC_W = 54;
-  localparam ZRISE_W = 50;
   localparam CLIP_W = TILE_SHIFT;
   localparam BOX_W = 4 * CLIP_W;
   localparam AXIS_W = (PIXEL_BLOCKS_PER_AXIS > 1) ? $clog2(PIXEL_BLOCKS_PER_AXIS) : 1;
@@ -84,8 +83,6 @@ module chd_rast (
   localparam PRIM_DEPTH = 4;
   localparam PRIM_W = 3 * (2 * COEF_W + 2 * COEF3_W) + 2 * (GX_W + GX3_W) + FP32_W + BOX_W +
       2 * CLIP_W + PRIM_ID_W + SR_USED_W + 64 + 1;
-  localparam LANE_OUT_W = 1 + 2 * QUAD_COORD_W + QUAD_COVERAGE_W + QUAD_DEPTHS_W + QUAD_BARY_W;
-  localparam OUT_W = 2 + TILE_W + RT_W + LANES * LANE_OUT_W + PRIM_ID_W + SR_USED_W + 64 + 1;
 
   input wire clk;
   input wire rst_n;
@@ -147,7 +144,7 @@ module chd_rast (
   input wire wb_tile_credit_set;
 
   output wire rast_quiet;
-  output reg rast_progress;
+  output wire rast_progress;
 
   // token input
   wire in_valid;
@@ -158,14 +155,15 @@ module chd_rast (
   wire [TILE_W-1:0] in_tile;
   wire [RT_W-1:0] in_rt;
   wire in_take;
+  wire in_slice_ready;
 
-  chd_skid #(
+  chd_rast_slice #(
       .WIDTH(IN_W)
-  ) u_in_skid (
+  ) u_in_slice (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(pfetch_tok_valid),
-      .in_ready(pfetch_tok_ready),
+      .in_ready(in_slice_ready),
       .in_data({
         pfetch_tok_kind,
         pfetch_tok_prim,
@@ -186,27 +184,32 @@ module chd_rast (
       .out_data({in_kind, in_prim, in_record, in_state, in_tile, in_rt})
   );
 
+  // the port refuses tokens in reset
+  assign pfetch_tok_ready = in_slice_ready & rst_n;
+
   wire in_prim_token = (in_kind == TTOK_PRIM);
   wire [TILE_COORD_W-1:0] in_tile_x = in_tile[TILE_W-1-:TILE_COORD_W];
   wire [TILE_COORD_W-1:0] in_tile_y = in_tile[TILE_W-TILE_COORD_W-1-:TILE_COORD_W];
   wire in_set = in_tile[12];
 
-  // tile tokens wait for their place in the output
-  wire tile_push_ready;
+  // tile tokens wait for their place in the output. Room is taken from the
+  // level rather than push_ready, which is gated by the reset.
   wire tile_head_valid;
   wire [TILE_W-1:0] tile_head;
   wire [RT_W-1:0] tile_head_rt;
   wire tile_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(TILE_DEPTH):0] tile_level;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tile_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire tile_room = (tile_level != TILE_DEPTH[$clog2(TILE_DEPTH):0]);
 
   wire setup_in_ready;
-  wire setup_in_valid = in_valid & ~fe_abort & (in_prim_token | tile_push_ready);
+  wire setup_in_valid = in_valid & ~fe_abort & (in_prim_token | tile_room);
 
   assign in_take = setup_in_valid & setup_in_ready;
 
-  chd_fifo #(
+  chd_fifo_ram #(
       .WIDTH(TILE_W + RT_W),
       .DEPTH(TILE_DEPTH)
   ) u_tiles (
@@ -240,15 +243,11 @@ module chd_rast (
   wire [3*COEF3_W-1:0] setup_a3;
   wire [3*COEF_W-1:0] setup_b;
   wire [3*COEF3_W-1:0] setup_b3;
-  wire [3*EDGE_ACC_W-1:0] setup_rise;
-  wire [3*EDGE_ACC_W-1:0] setup_fall;
   wire [DEPTH_ACC_W-1:0] setup_d_tile;
   wire [GX_W-1:0] setup_gx;
   wire [GX3_W-1:0] setup_gx3;
   wire [GX_W-1:0] setup_gy;
   wire [GX3_W-1:0] setup_gy3;
-  wire [ZRISE_W-1:0] setup_zrise;
-  wire [ZRISE_W-1:0] setup_zfall;
   wire [BOX_W-1:0] setup_box;
   wire setup_box_empty;
   wire [2*CLIP_W-1:0] setup_clip;
@@ -291,15 +290,11 @@ module chd_rast (
       .out_a3          (setup_a3),
       .out_b           (setup_b),
       .out_b3          (setup_b3),
-      .out_rise        (setup_rise),
-      .out_fall        (setup_fall),
       .out_d_tile      (setup_d_tile),
       .out_gx          (setup_gx),
       .out_gx3         (setup_gx3),
       .out_gy          (setup_gy),
       .out_gy3         (setup_gy3),
-      .out_zrise       (setup_zrise),
-      .out_zfall       (setup_zfall),
       .out_box         (setup_box),
       .out_box_empty   (setup_box_empty),
       .out_clip        (setup_clip),
@@ -309,7 +304,6 @@ module chd_rast (
 
   // primitive constants for the quad stage, queued as its first block issues
   wire prim_push;
-  wire prim_push_ready;
   wire prim_head_valid;
   wire prim_pop;
   wire [3*COEF_W-1:0] prim_a;
@@ -327,11 +321,13 @@ module chd_rast (
   wire [SR_USED_W-1:0] prim_state;
   wire [63:0] prim_blend_const;
   wire prim_late;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(PRIM_DEPTH):0] prim_level;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire prim_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire prim_room = (prim_level != PRIM_DEPTH[$clog2(PRIM_DEPTH):0]);
 
-  chd_fifo #(
+  chd_fifo_ram #(
       .WIDTH(PRIM_W),
       .DEPTH(PRIM_DEPTH)
   ) u_prims (
@@ -425,19 +421,15 @@ module chd_rast (
       .in_a3               (setup_a3),
       .in_b                (setup_b),
       .in_b3               (setup_b3),
-      .in_rise             (setup_rise),
-      .in_fall             (setup_fall),
       .in_d_tile           (setup_d_tile),
       .in_gx               (setup_gx),
       .in_gx3              (setup_gx3),
       .in_gy               (setup_gy),
       .in_gy3              (setup_gy3),
-      .in_zrise            (setup_zrise),
-      .in_zfall            (setup_zfall),
       .in_box              (setup_box),
       .in_box_empty        (setup_box_empty),
       .start_valid         (prim_push),
-      .start_ready         (prim_push_ready),
+      .start_ready         (prim_room),
       .block_ready         (block_ready_q),
       .zs_bound_min        (zs_bound_min),
       .zs_bound_max        (zs_bound_max),
@@ -529,134 +521,64 @@ module chd_rast (
       .idle            (quad_idle)
   );
 
-  // output: tile beats take their fields from the tile queue, quad beats from the open tile
-  wire quad_tile_beat = (quad_kind != TTOK_PRIM);
-  wire out_skid_ready;
+  // output register, tile fields and wb credits
+  wire out_idle;
 
-  // a tile may begin in a set only while wb has room for it there
-  reg [1:0] credits[0:1];
-  wire begin_set = tile_head[12];
-  wire begin_beat = quad_valid & (quad_kind == TTOK_TILE_BEGIN);
-  wire begin_blocked = begin_beat & (credits[begin_set] == 2'd0);
-  wire out_push = quad_valid & ~fe_abort & (~quad_tile_beat | tile_head_valid) & ~begin_blocked &
-      out_skid_ready;
-  wire begin_push = out_push & begin_beat;
-
-  integer set_index;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credits[0] <= 2'd2;
-      credits[1] <= 2'd2;
-    end else if (fe_abort) begin
-      credits[0] <= 2'd2;
-      credits[1] <= 2'd2;
-    end else begin
-      for (set_index = 0; set_index < 2; set_index = set_index + 1) begin
-        case ({
-          begin_push && (begin_set == set_index[0]),
-          wb_tile_credit_valid && (wb_tile_credit_set == set_index[0])
-        })
-          2'b10:   credits[set_index] <= credits[set_index] - 1'b1;
-          2'b01:   credits[set_index] <= credits[set_index] + 1'b1;
-          default: credits[set_index] <= credits[set_index];
-        endcase
-      end
-    end
-  end
-  reg [TILE_W-1:0] open_tile;
-
-  assign quad_ready = out_push;
-  assign tile_pop   = out_push & quad_tile_beat;
-
-  always @(posedge clk) begin
-    if (tile_pop) begin
-      open_tile <= tile_head;
-    end
-  end
-
-  wire [TILE_W-1:0] beat_tile = quad_tile_beat ? tile_head : open_tile;
-  wire [LANES*LANE_OUT_W-1:0] beat_lanes;
-
-  genvar l;
-  generate
-    for (l = 0; l < LANES; l = l + 1) begin : g_lane
-      assign beat_lanes[l*LANE_OUT_W+:LANE_OUT_W] = {
-        quad_lane_valid[l] & ~quad_tile_beat,
-        quad_x[l*QUAD_COORD_W+:QUAD_COORD_W],
-        quad_y[l*QUAD_COORD_W+:QUAD_COORD_W],
-        quad_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W],
-        quad_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W],
-        quad_bary[l*QUAD_BARY_W+:QUAD_BARY_W]
-      };
-    end
-  endgenerate
-
-  wire out_valid;
-  wire [LANES*LANE_OUT_W-1:0] out_lanes;
-
-  chd_skid #(
-      .WIDTH(OUT_W)
-  ) u_out_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(out_push),
-      .in_ready(out_skid_ready),
-      .in_data({
-        quad_kind,
-        beat_tile,
-        tile_head_rt,
-        beat_lanes,
-        quad_prim,
-        quad_state,
-        quad_blend_const,
-        quad_late
-      }),
-      .out_valid(out_valid),
-      .out_ready(rast_ready | fe_abort),
-      .out_data({
-        rast_kind,
-        rast_tile_x,
-        rast_tile_y,
-        rast_set,
-        rast_pass,
-        rast_first,
-        rast_last,
-        rast_buffer,
-        rast_final_tile,
-        rast_rt,
-        out_lanes,
-        rast_prim,
-        rast_state,
-        rast_blend_const,
-        rast_late
-      })
+  chd_rast_out #(
+      .TILE_SIZE      (TILE_SIZE),
+      .PASS_PRIMS     (PASS_PRIMS),
+      .SAMPLES        (SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) u_out (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .flush               (fe_abort),
+      .quad_valid          (quad_valid),
+      .quad_ready          (quad_ready),
+      .quad_kind           (quad_kind),
+      .quad_lane_valid     (quad_lane_valid),
+      .quad_x              (quad_x),
+      .quad_y              (quad_y),
+      .quad_coverage       (quad_coverage),
+      .quad_depth          (quad_depth),
+      .quad_bary           (quad_bary),
+      .quad_prim           (quad_prim),
+      .quad_state          (quad_state),
+      .quad_blend_const    (quad_blend_const),
+      .quad_late           (quad_late),
+      .tile_valid          (tile_head_valid),
+      .tile_pop            (tile_pop),
+      .tile_token          (tile_head),
+      .tile_rt             (tile_head_rt),
+      .wb_tile_credit_valid(wb_tile_credit_valid),
+      .wb_tile_credit_set  (wb_tile_credit_set),
+      .rast_valid          (rast_valid),
+      .rast_ready          (rast_ready),
+      .rast_kind           (rast_kind),
+      .rast_set            (rast_set),
+      .rast_tile_x         (rast_tile_x),
+      .rast_tile_y         (rast_tile_y),
+      .rast_pass           (rast_pass),
+      .rast_first          (rast_first),
+      .rast_last           (rast_last),
+      .rast_buffer         (rast_buffer),
+      .rast_final_tile     (rast_final_tile),
+      .rast_rt             (rast_rt),
+      .rast_quad_valid     (rast_quad_valid),
+      .rast_quad_x         (rast_quad_x),
+      .rast_quad_y         (rast_quad_y),
+      .rast_coverage       (rast_coverage),
+      .rast_depth          (rast_depth),
+      .rast_bary           (rast_bary),
+      .rast_prim           (rast_prim),
+      .rast_state          (rast_state),
+      .rast_blend_const    (rast_blend_const),
+      .rast_late           (rast_late),
+      .rast_progress       (rast_progress),
+      .idle                (out_idle)
   );
 
-  assign rast_valid = out_valid & ~fe_abort;
-
-  generate
-    for (l = 0; l < LANES; l = l + 1) begin : g_out_lane
-      wire [LANE_OUT_W-1:0] lane = out_lanes[l*LANE_OUT_W+:LANE_OUT_W];
-      assign rast_quad_valid[l] = lane[LANE_OUT_W-1];
-      assign rast_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W] = lane[LANE_OUT_W-2-:QUAD_COORD_W];
-      assign rast_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W] =
-          lane[LANE_OUT_W-2-QUAD_COORD_W-:QUAD_COORD_W];
-      assign rast_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W] =
-          lane[QUAD_DEPTHS_W+QUAD_BARY_W+:QUAD_COVERAGE_W];
-      assign rast_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W] = lane[QUAD_BARY_W+:QUAD_DEPTHS_W];
-      assign rast_bary[l*QUAD_BARY_W+:QUAD_BARY_W] = lane[0+:QUAD_BARY_W];
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rast_progress <= 1'b0;
-    end else begin
-      rast_progress <= rast_valid & rast_ready;
-    end
-  end
-
   assign rast_quiet = ~in_valid & ~tile_head_valid & setup_idle & ~prim_head_valid & block_idle &
-      quad_idle & ~out_valid;
+      quad_idle & out_idle;
 
 endmodule

@@ -73,6 +73,24 @@ module chd_rast_bary (
       .out(rarea_s6)
   );
 
+  // Booth digits of the area's significand, made once for all the multipliers
+  localparam DIGITS = 13;
+
+  wire [2*DIGITS:0] rarea_bits = {3'b001, rarea_s6[22:0], 1'b0};
+  wire [3*DIGITS-1:0] digits_s6;
+
+  genvar d;
+  generate
+    for (d = 0; d < DIGITS; d = d + 1) begin : g_digit
+      wire high = rarea_bits[2*d+2];
+      wire middle = rarea_bits[2*d+1];
+      wire low = rarea_bits[2*d];
+      assign digits_s6[3*d]   = middle ^ low;
+      assign digits_s6[3*d+1] = (high & ~middle & ~low) | (~high & middle & low);
+      assign digits_s6[3*d+2] = high;
+    end
+  endgenerate
+
   genvar c;
   generate
     for (c = 0; c < LANES * CENTERS; c = c + 1) begin : g_center
@@ -85,12 +103,13 @@ module chd_rast_bary (
           .y    (center_f_s6[c])
       );
 
-      chd_fp_mul u_mul (
-          .clk(clk),
-          .en (en),
-          .a  (center_f_s6[c]),
-          .b  ({1'b0, rarea_s6[FP32_W-2:0]}),
-          .y  (bary_s9[c])
+      chd_rast_bary_mul u_mul (
+          .clk     (clk),
+          .en      (en),
+          .a       (center_f_s6[c]),
+          .b       ({1'b0, rarea_s6[FP32_W-2:0]}),
+          .b_digits(digits_s6),
+          .y       (bary_s9[c])
       );
     end
   endgenerate

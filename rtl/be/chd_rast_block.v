@@ -15,15 +15,11 @@ module chd_rast_block (
     in_a3,
     in_b,
     in_b3,
-    in_rise,
-    in_fall,
     in_d_tile,
     in_gx,
     in_gx3,
     in_gy,
     in_gy3,
-    in_zrise,
-    in_zfall,
     in_box,
     in_box_empty,
     start_valid,
@@ -91,15 +87,11 @@ module chd_rast_block (
   input wire [3*COEF3_W-1:0] in_a3;
   input wire [3*COEF_W-1:0] in_b;
   input wire [3*COEF3_W-1:0] in_b3;
-  input wire [3*EDGE_ACC_W-1:0] in_rise;
-  input wire [3*EDGE_ACC_W-1:0] in_fall;
   input wire [DEPTH_ACC_W-1:0] in_d_tile;
   input wire [GX_W-1:0] in_gx;
   input wire [GX3_W-1:0] in_gx3;
   input wire [GX_W-1:0] in_gy;
   input wire [GX3_W-1:0] in_gy3;
-  input wire [ZRISE_W-1:0] in_zrise;
-  input wire [ZRISE_W-1:0] in_zfall;
   input wire [BOX_W-1:0] in_box;
   input wire in_box_empty;
 
@@ -239,6 +231,35 @@ module chd_rast_block (
     end
   endfunction
 
+  // how far a plane rises or falls across a block, from its two gradients
+  function [EDGE_ACC_W-1:0] edge_reach;
+    input signed [COEF_W-1:0] a;
+    input signed [COEF_W-1:0] b;
+    input rising;
+    reg signed [EDGE_ACC_W-1:0] a_block;
+    reg signed [EDGE_ACC_W-1:0] b_block;
+    begin
+      a_block = {{(EDGE_ACC_W - COEF_W) {a[COEF_W-1]}}, a} <<< 11;
+      b_block = {{(EDGE_ACC_W - COEF_W) {b[COEF_W-1]}}, b} <<< 11;
+      edge_reach = (((a > 0) == rising) && (a != 0) ? a_block : {EDGE_ACC_W{1'b0}}) +
+          (((b > 0) == rising) && (b != 0) ? b_block : {EDGE_ACC_W{1'b0}});
+    end
+  endfunction
+
+  function [ZRISE_W-1:0] depth_reach;
+    input signed [GX_W-1:0] gx;
+    input signed [GX_W-1:0] gy;
+    input rising;
+    reg signed [ZRISE_W-1:0] x_block;
+    reg signed [ZRISE_W-1:0] y_block;
+    begin
+      x_block = {{(ZRISE_W - GX_W) {gx[GX_W-1]}}, gx} <<< 7;
+      y_block = {{(ZRISE_W - GX_W) {gy[GX_W-1]}}, gy} <<< 7;
+      depth_reach = ((gx[GX_W-1] != rising) ? x_block : {ZRISE_W{1'b0}}) +
+          ((gy[GX_W-1] != rising) ? y_block : {ZRISE_W{1'b0}});
+    end
+  endfunction
+
   // stage 1: origin of the block row and the column step
   reg valid_s1;
   reg [1:0] kind_s1;
@@ -273,11 +294,15 @@ module chd_rast_block (
       func_s1  <= in_hiz_func;
       widen_s1 <= in_widen_enable;
       full_s1  <= in_widen_full;
-      rise_s1  <= in_rise;
-      fall_s1  <= in_fall;
       for (e = 0; e < 3; e = e + 1) begin
         col_s1[e*EDGE_ACC_W+:EDGE_ACC_W] <= edge_step(
             step_bx, in_a[e*COEF_W+:COEF_W], in_a3[e*COEF3_W+:COEF3_W]
+        );
+        rise_s1[e*EDGE_ACC_W+:EDGE_ACC_W] <= edge_reach(
+            in_a[e*COEF_W+:COEF_W], in_b[e*COEF_W+:COEF_W], 1'b1
+        );
+        fall_s1[e*EDGE_ACC_W+:EDGE_ACC_W] <= edge_reach(
+            in_a[e*COEF_W+:COEF_W], in_b[e*COEF_W+:COEF_W], 1'b0
         );
         n_row_s1[e*EDGE_ACC_W+:EDGE_ACC_W] <= in_n_tile[e*EDGE_ACC_W+:EDGE_ACC_W] + edge_step(
             step_by, in_b[e*COEF_W+:COEF_W], in_b3[e*COEF3_W+:COEF3_W]
@@ -285,8 +310,8 @@ module chd_rast_block (
       end
       d_row_s1 <= in_d_tile + depth_step(step_by, in_gy, in_gy3);
       d_col_s1 <= depth_step(step_bx, in_gx, in_gx3);
-      zrise_s1 <= in_zrise;
-      zfall_s1 <= in_zfall;
+      zrise_s1 <= depth_reach(in_gx, in_gy, 1'b1);
+      zfall_s1 <= depth_reach(in_gx, in_gy, 1'b0);
     end
   end
 
@@ -535,7 +560,7 @@ module chd_rast_block (
 
   wire skid_valid;
 
-  chd_skid #(
+  chd_rast_slice #(
       .WIDTH(OUT_W)
   ) u_out_skid (
       .clk(clk),

@@ -228,7 +228,6 @@ module chd_rast_quad (
   endgenerate
 
   // stage 1: the quad row's origin, shared by the lanes, and each lane's column step
-  reg [1:0] kind_s1;
   reg quads_s1;
   reg accept_s1;
   reg [AXIS_W-1:0] bx_s1;
@@ -241,16 +240,11 @@ module chd_rast_quad (
   reg [DEPTH_ACC_W-1:0] gqx_s1[0:LANES-1];
   reg [2*CLIP_W-1:0] clip_s1;
   reg [FP32_W-1:0] rarea_s1;
-  reg [PRIM_ID_W-1:0] id_s1;
-  reg [SR_USED_W-1:0] state_s1;
-  reg [63:0] blend_const_s1;
-  reg late_s1;
 
   integer e;
   integer lane;
   always @(posedge clk) begin
     if (en) begin
-      kind_s1   <= in_kind;
       quads_s1  <= in_quads;
       accept_s1 <= in_accept;
       bx_s1     <= in_block_x;
@@ -270,12 +264,8 @@ module chd_rast_quad (
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         gqx_s1[lane] <= depth_step(lane_col[2*lane+:2], prim_gx, prim_gx3);
       end
-      clip_s1        <= prim_clip;
-      rarea_s1       <= prim_rarea;
-      id_s1          <= prim_id;
-      state_s1       <= prim_state;
-      blend_const_s1 <= prim_blend_const;
-      late_s1        <= prim_late;
+      clip_s1  <= prim_clip;
+      rarea_s1 <= prim_rarea;
     end
   end
 
@@ -309,7 +299,6 @@ module chd_rast_quad (
   );
 
   // stage 2: quad origins
-  reg [1:0] kind_s2;
   reg quads_s2;
   reg accept_s2;
   reg [AXIS_W-1:0] bx_s2;
@@ -320,16 +309,11 @@ module chd_rast_quad (
   reg [DEPTH_ACC_W-1:0] dq_s2[0:LANES-1];
   reg [2*CLIP_W-1:0] clip_s2;
   reg [FP32_W-1:0] rarea_s2;
-  reg [PRIM_ID_W-1:0] id_s2;
-  reg [SR_USED_W-1:0] state_s2;
-  reg [63:0] blend_const_s2;
-  reg late_s2;
 
   integer e_1;
   integer lane_1;
   always @(posedge clk) begin
     if (en) begin
-      kind_s2   <= kind_s1;
       quads_s2  <= quads_s1;
       accept_s2 <= accept_s1;
       bx_s2     <= bx_s1;
@@ -343,12 +327,8 @@ module chd_rast_quad (
         end
         dq_s2[lane_1] <= d_row_s1 + gqx_s1[lane_1];
       end
-      clip_s2        <= clip_s1;
-      rarea_s2       <= rarea_s1;
-      id_s2          <= id_s1;
-      state_s2       <= state_s1;
-      blend_const_s2 <= blend_const_s1;
-      late_s2        <= late_s1;
+      clip_s2  <= clip_s1;
+      rarea_s2 <= rarea_s1;
     end
   end
 
@@ -420,7 +400,6 @@ module chd_rast_quad (
     end
   endgenerate
 
-  reg [1:0] kind_s3;
   reg quads_s3;
   reg accept_s3;
   reg [LANES*3*POINTS-1:0] inside_s3;
@@ -431,28 +410,19 @@ module chd_rast_quad (
   reg [LANES*DEPTH_HIGH_W-1:0] dq_high_s3;
   reg [2*LANES*QUAD_COORD_W-1:0] position_s3;
   reg [FP32_W-1:0] rarea_s3;
-  reg [PRIM_ID_W-1:0] id_s3;
-  reg [SR_USED_W-1:0] state_s3;
-  reg [63:0] blend_const_s3;
-  reg late_s3;
 
   always @(posedge clk) begin
     if (en) begin
-      kind_s3        <= kind_s2;
-      quads_s3       <= quads_s2;
-      accept_s3      <= accept_s2;
-      inside_s3      <= inside_next;
-      pixel_in_s3    <= pixel_in_next;
-      center_s3      <= center_next;
-      ds_low_s3      <= ds_low_next;
-      do_high_s3     <= do_high_next;
-      dq_high_s3     <= dq_high_next;
-      position_s3    <= position_next;
-      rarea_s3       <= rarea_s2;
-      id_s3          <= id_s2;
-      state_s3       <= state_s2;
-      blend_const_s3 <= blend_const_s2;
-      late_s3        <= late_s2;
+      quads_s3    <= quads_s2;
+      accept_s3   <= accept_s2;
+      inside_s3   <= inside_next;
+      pixel_in_s3 <= pixel_in_next;
+      center_s3   <= center_next;
+      ds_low_s3   <= ds_low_next;
+      do_high_s3  <= do_high_next;
+      dq_high_s3  <= dq_high_next;
+      position_s3 <= position_next;
+      rarea_s3    <= rarea_s2;
     end
   end
 
@@ -516,21 +486,11 @@ module chd_rast_quad (
   wire [LANES*LANE_TAIL_W-1:0] lane_tail_s9;
   wire [COMMON_TAIL_W-1:0] common_tail_s9;
   wire [LANES*LANE_TAIL_W-1:0] lane_tail_s4;
-  reg [1:0] kind_s4;
-  reg [PRIM_ID_W-1:0] id_s4;
-  reg [SR_USED_W-1:0] state_s4;
-  reg [63:0] blend_const_s4;
-  reg late_s4;
   reg [2*LANES*QUAD_COORD_W-1:0] position_s4;
 
   always @(posedge clk) begin
     if (en) begin
-      kind_s4        <= kind_s3;
-      id_s4          <= id_s3;
-      state_s4       <= state_s3;
-      blend_const_s4 <= blend_const_s3;
-      late_s4        <= late_s3;
-      position_s4    <= position_s3;
+      position_s4 <= position_s3;
     end
   end
 
@@ -545,14 +505,28 @@ module chd_rast_quad (
   endgenerate
 
   chd_rast_delay_ram #(
-      .WIDTH(LANES * LANE_TAIL_W + COMMON_TAIL_W),
+      .WIDTH(LANES * LANE_TAIL_W),
       .DEPTH(TAIL_STAGES)
   ) u_tail (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (en),
-      .in ({lane_tail_s4, kind_s4, id_s4, state_s4, blend_const_s4, late_s4}),
-      .out({lane_tail_s9, common_tail_s9})
+      .in   (lane_tail_s4),
+      .out  (lane_tail_s9)
+  );
+
+  // the kind and the primitive's own fields skip the stages, in a register
+  // file of 16 entries rather than in nine stages of flip-flops
+  chd_rast_delay_ram #(
+      .WIDTH(COMMON_TAIL_W),
+      .DEPTH(LAST_STAGE),
+      .SLOTS(16)
+  ) u_common (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (en),
+      .in   ({in_kind, prim_id, prim_state, prim_blend_const, prim_late}),
+      .out  (common_tail_s9)
   );
 
   // valid chain

@@ -29,15 +29,11 @@ module chd_rast_setup (
     out_a3,
     out_b,
     out_b3,
-    out_rise,
-    out_fall,
     out_d_tile,
     out_gx,
     out_gx3,
     out_gy,
     out_gy3,
-    out_zrise,
-    out_zfall,
     out_box,
     out_box_empty,
     out_clip,
@@ -62,7 +58,6 @@ module chd_rast_setup (
   localparam GX_W = 41;
   localparam GX3_W = GX_W + 2;
   localparam DEPTH_ACC_W = 54;
-  localparam ZRISE_W = 50;
   localparam CLIP_W = TILE_SHIFT;
   localparam BOX_W = 4 * CLIP_W;
   localparam RT_SIZE_LSB_H = 16;
@@ -103,15 +98,11 @@ module chd_rast_setup (
   output wire [3*COEF3_W-1:0] out_a3;
   output wire [3*COEF_W-1:0] out_b;
   output wire [3*COEF3_W-1:0] out_b3;
-  output wire [3*EDGE_ACC_W-1:0] out_rise;
-  output wire [3*EDGE_ACC_W-1:0] out_fall;
   output wire [DEPTH_ACC_W-1:0] out_d_tile;
   output wire [GX_W-1:0] out_gx;
   output wire [GX3_W-1:0] out_gx3;
   output wire [GX_W-1:0] out_gy;
   output wire [GX3_W-1:0] out_gy3;
-  output wire [ZRISE_W-1:0] out_zrise;
-  output wire [ZRISE_W-1:0] out_zfall;
   output wire [BOX_W-1:0] out_box;
   output wire out_box_empty;
   output wire [2*CLIP_W-1:0] out_clip;
@@ -193,15 +184,11 @@ module chd_rast_setup (
   wire [GX3_W-1:0] gx3_s18;
   wire [GX_W-1:0] gy_s18;
   wire [GX3_W-1:0] gy3_s18;
-  wire [ZRISE_W-1:0] zrise_s18;
-  wire [ZRISE_W-1:0] zfall_s18;
   wire [3*EDGE_ACC_W-1:0] n_tile_s18;
   wire [3*COEF_W-1:0] a_s18;
   wire [3*COEF3_W-1:0] a3_s18;
   wire [3*COEF_W-1:0] b_s18;
   wire [3*COEF3_W-1:0] b3_s18;
-  wire [3*EDGE_ACC_W-1:0] rise_s18;
-  wire [3*EDGE_ACC_W-1:0] fall_s18;
   wire [BOX_W-1:0] box_s18;
   wire box_empty_s18;
   wire [2*CLIP_W-1:0] clip_s18;
@@ -214,6 +201,7 @@ module chd_rast_setup (
       .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
   ) u_depth (
       .clk(clk),
+      .rst_n(rst_n),
       .en(en),
       .in_tile_x(tile_x_s0),
       .in_tile_y(tile_y_s0),
@@ -226,9 +214,7 @@ module chd_rast_setup (
       .out_gx(gx_s18),
       .out_gx3(gx3_s18),
       .out_gy(gy_s18),
-      .out_gy3(gy3_s18),
-      .out_zrise(zrise_s18),
-      .out_zfall(zfall_s18)
+      .out_gy3(gy3_s18)
   );
 
   chd_rast_setup_edge #(
@@ -238,6 +224,7 @@ module chd_rast_setup (
       .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
   ) u_edge (
       .clk(clk),
+      .rst_n(rst_n),
       .en(en),
       .in_record(record_s0),
       .in_tile_x(tile_x_s0),
@@ -249,8 +236,6 @@ module chd_rast_setup (
       .out_a3(a3_s18),
       .out_b(b_s18),
       .out_b3(b3_s18),
-      .out_rise(rise_s18),
-      .out_fall(fall_s18),
       .out_box(box_s18),
       .out_box_empty(box_empty_s18),
       .out_clip(clip_s18)
@@ -307,7 +292,7 @@ module chd_rast_setup (
 
   // output register and spare
   localparam OUT_W = 2 + PRIM_ID_W + 1 + SR_USED_W + 64 + FP32_W + 7 + DEPTH_ACC_W + 2 * GX_W +
-      2 * GX3_W + 2 * ZRISE_W + 9 * EDGE_ACC_W + 6 * COEF_W + 6 * COEF3_W +
+      2 * GX3_W + 3 * EDGE_ACC_W + 6 * COEF_W + 6 * COEF3_W +
       BOX_W + 1 + 2 * CLIP_W;
 
   wire [OUT_W-1:0] bundle_s18 = {
@@ -323,15 +308,11 @@ module chd_rast_setup (
     gx3_s18,
     gy_s18,
     gy3_s18,
-    zrise_s18,
-    zfall_s18,
     n_tile_s18,
     a_s18,
     a3_s18,
     b_s18,
     b3_s18,
-    rise_s18,
-    fall_s18,
     box_s18,
     box_empty_s18,
     clip_s18
@@ -365,15 +346,11 @@ module chd_rast_setup (
     out_gx3,
     out_gy,
     out_gy3,
-    out_zrise,
-    out_zfall,
     out_n_tile,
     out_a,
     out_a3,
     out_b,
     out_b3,
-    out_rise,
-    out_fall,
     out_box,
     out_box_empty,
     out_clip

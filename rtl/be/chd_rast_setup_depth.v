@@ -1,5 +1,6 @@
 module chd_rast_setup_depth (
     clk,
+    rst_n,
     en,
     in_tile_x,
     in_tile_y,
@@ -12,9 +13,7 @@ module chd_rast_setup_depth (
     out_gx,
     out_gx3,
     out_gy,
-    out_gy3,
-    out_zrise,
-    out_zfall
+    out_gy3
 );
 
   parameter TILE_SIZE = 32;
@@ -31,11 +30,11 @@ module chd_rast_setup_depth (
   localparam GX_W = 41;
   localparam GX3_W = GX_W + 2;
   localparam DEPTH_ACC_W = 54;
-  localparam ZRISE_W = 50;
   localparam ZT_W = 48;
   localparam ORIGIN_PAD = MUL_W - TILE_COORD_W - TILE_SHIFT - FIX_FRAC;
 
   input wire clk;
+  input wire rst_n;
   input wire en;
 
   input wire [TILE_COORD_W-1:0] in_tile_x;
@@ -51,8 +50,6 @@ module chd_rast_setup_depth (
   output wire [GX3_W-1:0] out_gx3;
   output wire [GX_W-1:0] out_gy;
   output wire [GX3_W-1:0] out_gy3;
-  output wire [ZRISE_W-1:0] out_zrise;
-  output wire [ZRISE_W-1:0] out_zfall;
 
   wire signed [MUL_W-1:0] tile_px_s0 = $signed(
       {{ORIGIN_PAD{1'b0}}, in_tile_x, {(TILE_SHIFT + FIX_FRAC) {1'b0}}}
@@ -161,12 +158,15 @@ module chd_rast_setup_depth (
   wire [FP32_W-1:0] dzdx_s14;
   wire [FP32_W-1:0] dzdy_s14;
 
-  chd_rast_delay #(
+  // the gradients wait for the plane origin in a register file of 32 entries
+  chd_rast_delay_ram #(
       .WIDTH(2 * FP32_W),
-      .DEPTH(14 - FP_I2F_LATENCY)
+      .DEPTH(14 - FP_I2F_LATENCY),
+      .SLOTS(32)
   ) u_gradient_s14 (
-      .clk(clk),
-      .en (en),
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (en),
       .in ({dzdx_s3, dzdy_s3}),
       .out({dzdx_s14, dzdy_s14})
   );
@@ -217,31 +217,19 @@ module chd_rast_setup_depth (
 
   // stage 17: plane origin with the rounding half and multiples
   localparam signed [DEPTH_ACC_W-1:0] ROUND_HALF = 32768;
-  localparam signed [ZRISE_W-1:0] ZERO_RISE = 0;
 
   reg signed [DEPTH_ACC_W-1:0] d_tile_s17;
   reg signed [GX_W-1:0] gx_s17;
   reg signed [GX_W-1:0] gy_s17;
   reg signed [GX3_W-1:0] gx3_s17;
   reg signed [GX3_W-1:0] gy3_s17;
-  reg signed [ZRISE_W-1:0] zrise_s17;
-  reg signed [ZRISE_W-1:0] zfall_s17;
 
   // sign-extended copies
-  wire signed [ZRISE_W-1:0] gx_rise_wide_s16 = {{(ZRISE_W - GX_W) {gx_s16[GX_W-1]}}, gx_s16};
-  wire signed [ZRISE_W-1:0] gy_rise_wide_s16 = {{(ZRISE_W - GX_W) {gy_s16[GX_W-1]}}, gy_s16};
   wire signed [GX3_W-1:0] gx_wide_s16 = {{(GX3_W - GX_W) {gx_s16[GX_W-1]}}, gx_s16};
   wire signed [GX3_W-1:0] gy_wide_s16 = {{(GX3_W - GX_W) {gy_s16[GX_W-1]}}, gy_s16};
   wire signed [DEPTH_ACC_W-1:0] zt_wide_s16 = {
     {(DEPTH_ACC_W - ZT_W) {zt_fix_s16[ZT_W-1]}}, zt_fix_s16
   };
-
-  wire signed [ZRISE_W-1:0] gx_block_s16 = gx_rise_wide_s16 <<< 7;
-  wire signed [ZRISE_W-1:0] gy_block_s16 = gy_rise_wide_s16 <<< 7;
-  wire signed [ZRISE_W-1:0] gx_rise_s16 = gx_s16[GX_W-1] ? ZERO_RISE : gx_block_s16;
-  wire signed [ZRISE_W-1:0] gy_rise_s16 = gy_s16[GX_W-1] ? ZERO_RISE : gy_block_s16;
-  wire signed [ZRISE_W-1:0] gx_fall_s16 = gx_s16[GX_W-1] ? gx_block_s16 : ZERO_RISE;
-  wire signed [ZRISE_W-1:0] gy_fall_s16 = gy_s16[GX_W-1] ? gy_block_s16 : ZERO_RISE;
 
   always @(posedge clk) begin
     if (en) begin
@@ -250,8 +238,6 @@ module chd_rast_setup_depth (
       gy_s17     <= gy_s16;
       gx3_s17    <= gx_wide_s16 + (gx_wide_s16 <<< 1);
       gy3_s17    <= gy_wide_s16 + (gy_wide_s16 <<< 1);
-      zrise_s17  <= gx_rise_s16 + gy_rise_s16;
-      zfall_s17  <= gx_fall_s16 + gy_fall_s16;
     end
   end
 
@@ -261,8 +247,6 @@ module chd_rast_setup_depth (
   reg [GX_W-1:0] gy_s18;
   reg [GX3_W-1:0] gx3_s18;
   reg [GX3_W-1:0] gy3_s18;
-  reg [ZRISE_W-1:0] zrise_s18;
-  reg [ZRISE_W-1:0] zfall_s18;
 
   always @(posedge clk) begin
     if (en) begin
@@ -271,8 +255,6 @@ module chd_rast_setup_depth (
       gy_s18     <= gy_s17;
       gx3_s18    <= gx3_s17;
       gy3_s18    <= gy3_s17;
-      zrise_s18  <= zrise_s17;
-      zfall_s18  <= zfall_s17;
     end
   end
 
@@ -281,7 +263,5 @@ module chd_rast_setup_depth (
   assign out_gx3 = gx3_s18;
   assign out_gy = gy_s18;
   assign out_gy3 = gy3_s18;
-  assign out_zrise = zrise_s18;
-  assign out_zfall = zfall_s18;
 
 endmodule

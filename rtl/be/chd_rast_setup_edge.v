@@ -1,5 +1,6 @@
 module chd_rast_setup_edge (
     clk,
+    rst_n,
     en,
     in_record,
     in_tile_x,
@@ -11,8 +12,6 @@ module chd_rast_setup_edge (
     out_a3,
     out_b,
     out_b3,
-    out_rise,
-    out_fall,
     out_box,
     out_box_empty,
     out_clip
@@ -42,6 +41,7 @@ module chd_rast_setup_edge (
   localparam EDGE_STAGE = 13;
 
   input wire clk;
+  input wire rst_n;
   input wire en;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -57,15 +57,12 @@ module chd_rast_setup_edge (
   output wire [3*COEF3_W-1:0] out_a3;
   output wire [3*COEF_W-1:0] out_b;
   output wire [3*COEF3_W-1:0] out_b3;
-  output wire [3*EDGE_ACC_W-1:0] out_rise;
-  output wire [3*EDGE_ACC_W-1:0] out_fall;
   output wire [BOX_W-1:0] out_box;
   output wire out_box_empty;
   output wire [2*CLIP_W-1:0] out_clip;
 
-  localparam signed [EDGE_ACC_W-1:0] ZERO_EDGE = 0;
-
-  // only the vertices and the face sign of the record wait for the edges
+  // only the vertices and the face sign of the record wait for the edges, in
+  // a register file rather than in 13 stages of flip-flops
   wire signed [FIX_W-1:0] vx_s13[0:2];
   wire signed [FIX_W-1:0] vy_s13[0:2];
   wire negative_s13;
@@ -74,11 +71,12 @@ module chd_rast_setup_edge (
   wire [10:0] width_m1_s13;
   wire [10:0] height_m1_s13;
 
-  chd_rast_delay #(
+  chd_rast_delay_ram #(
       .WIDTH(6 * FIX_W + 1 + 2 * TILE_COORD_W + 22),
       .DEPTH(EDGE_STAGE)
   ) u_record_s13 (
       .clk(clk),
+      .rst_n(rst_n),
       .en(en),
       .in({
         in_record[REC_X0_LSB+:FIX_W],
@@ -231,15 +229,11 @@ module chd_rast_setup_edge (
 
   wire signed [COEF3_W-1:0] a_wide3_s14[0:2];
   wire signed [COEF3_W-1:0] b_wide3_s14[0:2];
-  wire signed [EDGE_ACC_W-1:0] a_wide_s14[0:2];
-  wire signed [EDGE_ACC_W-1:0] b_wide_s14[0:2];
 
   generate
     for (v = 0; v < 3; v = v + 1) begin : g_coef
       assign a_wide3_s14[v] = {{(COEF3_W - COEF_W) {a_s14[v][COEF_W-1]}}, a_s14[v]};
       assign b_wide3_s14[v] = {{(COEF3_W - COEF_W) {b_s14[v][COEF_W-1]}}, b_s14[v]};
-      assign a_wide_s14[v]  = {{(EDGE_ACC_W - COEF_W) {a_s14[v][COEF_W-1]}}, a_s14[v]};
-      assign b_wide_s14[v]  = {{(EDGE_ACC_W - COEF_W) {b_s14[v][COEF_W-1]}}, b_s14[v]};
     end
   endgenerate
 
@@ -248,10 +242,6 @@ module chd_rast_setup_edge (
   reg signed [COEF_W-1:0] b_s15[0:2];
   reg signed [COEF3_W-1:0] a3_s15[0:2];
   reg signed [COEF3_W-1:0] b3_s15[0:2];
-  reg signed [EDGE_ACC_W-1:0] a_rise_s15[0:2];
-  reg signed [EDGE_ACC_W-1:0] b_rise_s15[0:2];
-  reg signed [EDGE_ACC_W-1:0] a_fall_s15[0:2];
-  reg signed [EDGE_ACC_W-1:0] b_fall_s15[0:2];
   reg signed [PIXEL_W-1:0] clip_x_lo_s15;
   reg signed [PIXEL_W-1:0] clip_x_hi_s15;
   reg signed [PIXEL_W-1:0] clip_y_lo_s15;
@@ -270,10 +260,6 @@ module chd_rast_setup_edge (
         b_s15[e_1] <= b_s14[e_1];
         a3_s15[e_1] <= a_wide3_s14[e_1] + (a_wide3_s14[e_1] <<< 1);
         b3_s15[e_1] <= b_wide3_s14[e_1] + (b_wide3_s14[e_1] <<< 1);
-        a_rise_s15[e_1] <= (a_s14[e_1] > 0) ? (a_wide_s14[e_1] <<< 11) : ZERO_EDGE;
-        b_rise_s15[e_1] <= (b_s14[e_1] > 0) ? (b_wide_s14[e_1] <<< 11) : ZERO_EDGE;
-        a_fall_s15[e_1] <= (a_s14[e_1] < 0) ? (a_wide_s14[e_1] <<< 11) : ZERO_EDGE;
-        b_fall_s15[e_1] <= (b_s14[e_1] < 0) ? (b_wide_s14[e_1] <<< 11) : ZERO_EDGE;
       end
       clip_x_lo_s15 <= (box_x_lo_s14 > tile_left_s14) ? box_x_lo_s14 : tile_left_s14;
       clip_x_hi_s15 <= (box_x_hi_s14 < right_s14) ? box_x_hi_s14 : right_s14;
@@ -292,8 +278,6 @@ module chd_rast_setup_edge (
   reg signed [COEF_W-1:0] b_s16[0:2];
   reg signed [COEF3_W-1:0] a3_s16[0:2];
   reg signed [COEF3_W-1:0] b3_s16[0:2];
-  reg signed [EDGE_ACC_W-1:0] rise_s16[0:2];
-  reg signed [EDGE_ACC_W-1:0] fall_s16[0:2];
   reg [BOX_W-1:0] box_s16;
   reg box_empty_s16;
   reg [2*CLIP_W-1:0] clip_s16;
@@ -317,8 +301,6 @@ module chd_rast_setup_edge (
         b_s16[e_2] <= b_s15[e_2];
         a3_s16[e_2] <= a3_s15[e_2];
         b3_s16[e_2] <= b3_s15[e_2];
-        rise_s16[e_2] <= a_rise_s15[e_2] + b_rise_s15[e_2];
-        fall_s16[e_2] <= a_fall_s15[e_2] + b_fall_s15[e_2];
       end
       box_s16 <= {
         rel_y_hi_s15[CLIP_W-1:0],
@@ -337,8 +319,6 @@ module chd_rast_setup_edge (
   reg [3*COEF_W-1:0] b_s17;
   reg [3*COEF3_W-1:0] a3_s17;
   reg [3*COEF3_W-1:0] b3_s17;
-  reg [3*EDGE_ACC_W-1:0] rise_s17;
-  reg [3*EDGE_ACC_W-1:0] fall_s17;
   reg [BOX_W-1:0] box_s17;
   reg box_empty_s17;
   reg [2*CLIP_W-1:0] clip_s17;
@@ -352,8 +332,6 @@ module chd_rast_setup_edge (
         b_s17[e_3*COEF_W+:COEF_W] <= b_s16[e_3];
         a3_s17[e_3*COEF3_W+:COEF3_W] <= a3_s16[e_3];
         b3_s17[e_3*COEF3_W+:COEF3_W] <= b3_s16[e_3];
-        rise_s17[e_3*EDGE_ACC_W+:EDGE_ACC_W] <= rise_s16[e_3];
-        fall_s17[e_3*EDGE_ACC_W+:EDGE_ACC_W] <= fall_s16[e_3];
       end
       box_s17 <= box_s16;
       box_empty_s17 <= box_empty_s16;
@@ -381,8 +359,6 @@ module chd_rast_setup_edge (
   reg [3*COEF_W-1:0] b_s18;
   reg [3*COEF3_W-1:0] a3_s18;
   reg [3*COEF3_W-1:0] b3_s18;
-  reg [3*EDGE_ACC_W-1:0] rise_s18;
-  reg [3*EDGE_ACC_W-1:0] fall_s18;
   reg [BOX_W-1:0] box_s18;
   reg box_empty_s18;
   reg [2*CLIP_W-1:0] clip_s18;
@@ -398,8 +374,6 @@ module chd_rast_setup_edge (
       b_s18 <= b_s17;
       a3_s18 <= a3_s17;
       b3_s18 <= b3_s17;
-      rise_s18 <= rise_s17;
-      fall_s18 <= fall_s17;
       box_s18 <= box_s17;
       box_empty_s18 <= box_empty_s17;
       clip_s18 <= clip_s17;
@@ -411,8 +385,6 @@ module chd_rast_setup_edge (
   assign out_a3 = a3_s18;
   assign out_b = b_s18;
   assign out_b3 = b3_s18;
-  assign out_rise = rise_s18;
-  assign out_fall = fall_s18;
   assign out_box = box_s18;
   assign out_box_empty = box_empty_s18;
   assign out_clip = clip_s18;
