@@ -388,6 +388,16 @@ enables one clock later and never in the cycle in which it appears. A block
 that the depth test drops still waits for room in that output, which keeps
 the compare against the zs bounds off the enables.
 
+The readies between the stages of rast do not depend on the reset. Every
+valid that meets one comes from a register that is held clear in reset, so a
+transfer cannot complete there, and only the ready at the pfetch port is gated
+by ``rst_n``, as the last gate before the port. The queue of tile tokens, the
+queue of primitive constants and the long delays of setup are held in
+register files, so the flip-flops of the pipelines carry only what their own
+stages use. The edge products of setup and the barycentric products use
+radix-4 Booth multipliers, and the sixteen barycentric products share one
+recoding of the primitive's area reciprocal.
+
 Depth and stencil
 ~~~~~~~~~~~~~~~~~
 

@@ -459,7 +459,9 @@ listed as ``mutant:ID`` in ``dv/known_issues.txt``. Row 27 left the table
 because its mutant does not build, row 8 because the state-word replay of
 chd_cmd_decode that held its line was rewritten and the line is gone, and
 row 22 because the per-point offsets of chd_rast_setup_edge that held its line
-are now formed after rast's primitive queue.
+are now formed after rast's primitive queue. Row 20 follows its fault, the sum
+of the two gradient terms of a block's depth rise, from chd_rast_setup_depth
+to chd_rast_block, where that rise is now formed.
 
 The named test did not reach some rows as drawn. These rows name the test
 that kills them:

@@ -238,7 +238,7 @@ bind chd_be chd_be_rate_monitor #(
     .rast_quad_valid(rast_quad_valid),
     .rast_quad_x(rast_quad_x),
     .rast_quad_y(rast_quad_y),
-    .rast_begin_blocked(u_rast.begin_blocked),
+    .rast_begin_blocked(u_rast.u_out.begin_blocked),
     .rast_block_waiting(u_rast.u_block.valid_s4 & u_rast.u_block.waiting_s4),
     .rast_block_busy(~u_rast.u_block.idle),
     .zs_block_idle(zs_block_idle),
