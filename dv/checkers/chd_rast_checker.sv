@@ -26,7 +26,9 @@ module chd_rast_checker #(
     input logic [                                   23:0] rast_widen_min,
     input logic [                                   23:0] rast_widen_max,
     input logic                                           rast_tile_done_valid,
-    input logic                                           rast_quiet
+    input logic                                           rast_quiet,
+    input logic                                           prim_push_q,
+    input logic                                           prim_push_ready
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -69,6 +71,10 @@ module chd_rast_checker #(
 
   a_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) rast_quiet |-> !rast_valid);
+
+  // the registered push of the primitive queue finds room
+  a_prim_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) prim_push_q |-> prim_push_ready);
 
   // quads only on primitive beats, covered, lane l in quad columns of parity l
   generate

@@ -303,7 +303,7 @@ module chd_rast (
   );
 
   // primitive constants for the quad stage, queued as its first block issues
-  wire prim_push;
+  wire prim_start_valid;
   wire prim_head_valid;
   wire prim_pop;
   wire [3*COEF_W-1:0] prim_a;
@@ -325,18 +325,30 @@ module chd_rast (
   /* verilator lint_off UNUSEDSIGNAL */
   wire prim_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire prim_room = (prim_level != PRIM_DEPTH[$clog2(PRIM_DEPTH):0]);
 
-  chd_fifo_ram #(
-      .WIDTH(PRIM_W),
-      .DEPTH(PRIM_DEPTH)
-  ) u_prims (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(fe_abort),
-      .push_valid(prim_push),
-      .push_ready(prim_push_ready),
-      .push_data({
+  // push from a register one clock after the first block issues, because the block
+  // test settles the issue late in the clock. The push in flight counts against the
+  // room, and the head still appears before the block reaches the quad stage.
+  reg prim_push_q;
+  reg [PRIM_W-1:0] prim_data_q;
+  wire prim_almost_full = (prim_level == PRIM_DEPTH[$clog2(PRIM_DEPTH):0] - 1'b1);
+  wire prim_full = (prim_level == PRIM_DEPTH[$clog2(PRIM_DEPTH):0]);
+  wire prim_room = ~prim_full & ~(prim_push_q & prim_almost_full);
+  wire prim_push = prim_start_valid & prim_room;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prim_push_q <= 1'b0;
+    end else if (fe_abort) begin
+      prim_push_q <= 1'b0;
+    end else begin
+      prim_push_q <= prim_push;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (prim_push) begin
+      prim_data_q <= {
         setup_a,
         setup_a3,
         setup_b,
@@ -352,7 +364,20 @@ module chd_rast (
         setup_state,
         setup_blend_const,
         setup_late
-      }),
+      };
+    end
+  end
+
+  chd_fifo_ram #(
+      .WIDTH(PRIM_W),
+      .DEPTH(PRIM_DEPTH)
+  ) u_prims (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(fe_abort),
+      .push_valid(prim_push_q),
+      .push_ready(prim_push_ready),
+      .push_data(prim_data_q),
       .pop_valid(prim_head_valid),
       .pop_ready(prim_pop),
       .pop_data({
@@ -428,7 +453,7 @@ module chd_rast (
       .in_gy3              (setup_gy3),
       .in_box              (setup_box),
       .in_box_empty        (setup_box_empty),
-      .start_valid         (prim_push),
+      .start_valid         (prim_start_valid),
       .start_ready         (prim_room),
       .block_ready         (block_ready_q),
       .zs_bound_min        (zs_bound_min),
@@ -578,7 +603,7 @@ module chd_rast (
       .idle                (out_idle)
   );
 
-  assign rast_quiet = ~in_valid & ~tile_head_valid & setup_idle & ~prim_head_valid & block_idle &
-      quad_idle & out_idle;
+  assign rast_quiet = ~in_valid & ~tile_head_valid & setup_idle & ~prim_push_q & ~prim_head_valid &
+      block_idle & quad_idle & out_idle;
 
 endmodule
