@@ -326,9 +326,9 @@ module chd_rast (
   wire prim_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // push from a register one clock after the first block issues, because the block
-  // test settles the issue late in the clock. The push in flight counts against the
-  // room, and the head still appears before the block reaches the quad stage.
+  // push one clock after the first block issues, because the block test settles
+  // the issue late in the clock. The data register copies the setup output every
+  // clock, so the late push drives no enable, and the push in flight takes room.
   reg prim_push_q;
   reg [PRIM_W-1:0] prim_data_q;
   wire prim_almost_full = (prim_level == PRIM_DEPTH[$clog2(PRIM_DEPTH):0] - 1'b1);
@@ -347,25 +347,23 @@ module chd_rast (
   end
 
   always @(posedge clk) begin
-    if (prim_push) begin
-      prim_data_q <= {
-        setup_a,
-        setup_a3,
-        setup_b,
-        setup_b3,
-        setup_gx,
-        setup_gx3,
-        setup_gy,
-        setup_gy3,
-        setup_rarea,
-        setup_box,
-        setup_clip,
-        setup_prim,
-        setup_state,
-        setup_blend_const,
-        setup_late
-      };
-    end
+    prim_data_q <= {
+      setup_a,
+      setup_a3,
+      setup_b,
+      setup_b3,
+      setup_gx,
+      setup_gx3,
+      setup_gy,
+      setup_gy3,
+      setup_rarea,
+      setup_box,
+      setup_clip,
+      setup_prim,
+      setup_state,
+      setup_blend_const,
+      setup_late
+    };
   end
 
   chd_fifo_ram #(
