@@ -26,7 +26,7 @@ PARAMS_quads1 := QUADS_PER_CLOCK=1
 
 COMMON_MODULES := $(basename $(notdir $(filter %.v,$(shell cat $(COMMON_LIST) 2>/dev/null))))
 
-.PHONY: all lint elab test test-full test-long model coverage formal mutants synth timing pnr pnr-report gls clean
+.PHONY: all lint elab test test-full test-long model coverage formal mutants synth timing pnr pnr-report gls gls-test clean
 all: lint elab test
 
 # summary of the status files of a check: $(call summary,check,pieces)
@@ -363,6 +363,64 @@ gls:
 	  echo "ok gls $(GLS_TOP): $$(grep 'control outputs known' $(GLS_DIR)/sim.log)"; \
 	else \
 	  tail -25 $(GLS_DIR)/sim.log; echo "FAILED gls $(GLS_TOP), log $(GLS_DIR)/sim.log"; exit 1; \
+	fi
+
+# gls-test: one test of tb_top.cpp on chd_top linked from every unit netlist,
+# built by Verilator without the checkers. Yosys first reads each netlist with
+# the PDK's combinational cell models and the project's flip-flop models and
+# flattens the cells into gates, because Verilator takes no UDP and inlined
+# cells make its C++ several times larger. The PDK's timing blocks, which Yosys cannot
+# parse, are stripped from copies of the models, and defining the guard macros
+# leaves out the UDP tables. Each unit is then verilated on its own as a
+# hierarchical block, which keeps the peak memory to that of the largest. The
+# bench learns the build from CHD_PARAMS, as +tile_size=16 and so on.
+GLS_TEST ?= +test=tile_corner +seed=1
+GLS_TEST_DIR = $(BUILD)/gls$(BUILD_SUFFIX)/test
+GLS_TEST_UNITS = $(call gls_units,chd_top)
+GLS_UDP_GUARDS := dff_ dff_err_ dff_r_ dff_r_err_ dff_s_ dff_s_err_ dff_sr_0 dff_sr_1 dff_sr_err_ \
+	latch_ latch_r_ latch_s_ latch_sr_0 latch_sr_1
+GLS_TEST_SOURCES := dv/tests/tb_top.cpp $(wildcard dv/harness/*.cpp dv/model/*.cpp)
+GLS_TEST_OPT ?= -O1
+
+gls-test:
+	@for netlist in $(foreach unit,$(GLS_TEST_UNITS),$(call synth_netlist,$(unit))); do \
+	  [ -f $$netlist ] || { echo "FAILED gls-test: $$netlist is missing, run make synth"; exit 1; }; \
+	done
+	@rm -rf $(GLS_TEST_DIR)
+	@mkdir -p $(GLS_TEST_DIR)/cells $(GLS_TEST_DIR)/flat
+	@for cells in $(filter-out %SEQ_RVT_TT_220101.v,$(GLS_CELLS)); do \
+	  sed '/^\s*specify\s*$$/,/^\s*endspecify\s*$$/d' $$cells > $(GLS_TEST_DIR)/cells/$$(basename $$cells); \
+	done
+	@for unit in $(GLS_TEST_UNITS); do \
+	  /usr/bin/time -f "$$unit %e %M" -a -o $(GLS_TEST_DIR)/flat/usage.txt \
+	  $(YOSYS) -q -l $(GLS_TEST_DIR)/flat/$$unit.log -p "read_verilog \
+	    $(addprefix -D_udp_def_altos_,$(GLS_UDP_GUARDS)) $(GLS_TEST_DIR)/cells/*.v dv/gls/asap7_flops.v; proc; \
+	    read_verilog $(SYNTH_DIR)/$$unit/results/asap7/$$unit/base/1_2_yosys.v; hierarchy -top $$unit; \
+	    flatten; opt_clean -purge; write_verilog -noattr $(GLS_TEST_DIR)/flat/$$unit.v" > /dev/null 2>&1 \
+	  || { echo "FAILED gls-test: flattening $$unit, log $(GLS_TEST_DIR)/flat/$$unit.log"; exit 1; }; \
+	done
+	@for unit in $(filter-out chd_top,$(GLS_TEST_UNITS)); do \
+	  echo "hier_block -module \"$$unit\""; \
+	done | sed '1i `verilator_config' > $(GLS_TEST_DIR)/blocks.vlt
+	@/usr/bin/time -f '%e %M' -o $(GLS_TEST_DIR)/build_usage.txt \
+	  $(VERILATOR) --cc --exe --build --hierarchical -j $(JOBS) --top-module chd_top \
+	  --Mdir $(GLS_TEST_DIR)/obj -o Vchd_top --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	  -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-I$(CURDIR)/dv/harness -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tests" \
+	  -MAKEFLAGS "OPT_FAST=$(GLS_TEST_OPT) OPT_SLOW=-O0" $(abspath $(GLS_TEST_DIR)/blocks.vlt \
+	  $(foreach unit,$(GLS_TEST_UNITS),$(GLS_TEST_DIR)/flat/$(unit).v) dv/tests/asap7_macro_models.v \
+	  $(GLS_TEST_SOURCES)) > $(GLS_TEST_DIR)/build.log 2>&1 \
+	  || { grep -E '%Error|error:' $(GLS_TEST_DIR)/build.log | head -20; \
+	       echo "FAILED gls-test: build, log $(GLS_TEST_DIR)/build.log"; exit 1; }
+	@echo "built in $$(cat $(GLS_TEST_DIR)/build_usage.txt) (seconds, peak kB)"
+	@set -- $(CHD_PARAMS); while [ $$# -gt 1 ]; do \
+	  echo "+$$(echo $$1 | tr A-Z a-z)=$$2"; shift 2; \
+	done > $(GLS_TEST_DIR)/build_args.txt
+	@cd $(GLS_TEST_DIR) && /usr/bin/time -f '%e %M' -o run_usage.txt \
+	  obj/Vchd_top $$(cat build_args.txt) $(GLS_TEST) +verilator+seed+1 +verilator+rand+reset+2 > run.log 2>&1; \
+	if grep -qx 'TEST PASSED' run.log; then \
+	  echo "ok gls-test $(GLS_TEST): $$(grep -E '^test .*cycles=' run.log), in $$(cat run_usage.txt) (seconds, peak kB)"; \
+	else \
+	  tail -25 run.log; echo "FAILED gls-test $(GLS_TEST), log $(GLS_TEST_DIR)/run.log"; exit 1; \
 	fi
 
 clean:
