@@ -339,9 +339,9 @@ pnr-report:
 IVERILOG ?= iverilog
 VVP ?= vvp
 GLS_TOP ?= chd_top
-# the handshakes and status flags; the per-slot valid bits of walk's token are
-# payload of that token
-GLS_CONTROL ?= ^(?!.*_id_valid$$)(irq|.*(valid|ready)|.*_(quiet|pending|progress|abort|report|free|draining|done))$$
+# the handshakes and status flags; the per-slot valid bits of walk's token and
+# the per-lane valid bits of a quad beat are payload of that token or beat
+GLS_CONTROL ?= ^(?!.*_(id|quad)_valid$$)(irq|.*(valid|ready)|.*_(quiet|pending|progress|abort|report|free|draining|done))$$
 GLS_CELLS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_,AO_RVT_TT_201020.v \
 	INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
 gls_units = $(1) $(foreach unit,$(SYNTH_PARTS_$(1)) $(SYNTH_BOXES_$(1)),$(unit) $(SYNTH_PARTS_$(unit)))
@@ -380,25 +380,32 @@ GLS_TEST_UNITS = $(call gls_units,chd_top)
 GLS_UDP_GUARDS := dff_ dff_err_ dff_r_ dff_r_err_ dff_s_ dff_s_err_ dff_sr_0 dff_sr_1 dff_sr_err_ \
 	latch_ latch_r_ latch_s_ latch_sr_0 latch_sr_1
 GLS_TEST_SOURCES := dv/tests/tb_top.cpp $(wildcard dv/harness/*.cpp dv/model/*.cpp)
-GLS_TEST_OPT ?= -O1
+GLS_TEST_OPT ?= -O0
+GLS_FLAT_DIR = $(BUILD)/gls$(BUILD_SUFFIX)/flat
+GLS_FLAT = $(foreach unit,$(GLS_TEST_UNITS),$(GLS_FLAT_DIR)/$(unit).v)
+GLS_FLAT_CELLS = $(addprefix $(GLS_FLAT_DIR)/cells/,$(notdir $(filter-out %SEQ_RVT_TT_220101.v,$(GLS_CELLS))))
+
+$(GLS_FLAT_DIR)/cells/%.v: $(FLOW_HOME)/platforms/asap7/verilog/stdcell/%.v
+	@mkdir -p $(dir $@)
+	@sed '/^\s*specify\s*$$/,/^\s*endspecify\s*$$/d' $< > $@
+
+define gls_flatten
+$(GLS_FLAT_DIR)/$(1).v: $(call synth_netlist,$(1)) dv/gls/asap7_flops.v | $(GLS_FLAT_CELLS)
+	@/usr/bin/time -f '%e %M' -o $(GLS_FLAT_DIR)/$(1).usage $(YOSYS) -q -l $(GLS_FLAT_DIR)/$(1).log -p "read_verilog \
+	  $(addprefix -D_udp_def_altos_,$(GLS_UDP_GUARDS)) $(GLS_FLAT_CELLS) dv/gls/asap7_flops.v; proc; \
+	  read_verilog $$<; hierarchy -top $(1); flatten; opt_clean -purge; write_verilog -noattr $$@" > /dev/null 2>&1 \
+	  || { rm -f $$@; echo "FAILED gls-test: flattening $(1), log $(GLS_FLAT_DIR)/$(1).log"; exit 1; }
+	@echo "flattened $(1) in $$$$(cat $(GLS_FLAT_DIR)/$(1).usage) (seconds, peak kB)"
+endef
+$(foreach unit,$(GLS_TEST_UNITS),$(eval $(call gls_flatten,$(unit))))
 
 gls-test:
 	@for netlist in $(foreach unit,$(GLS_TEST_UNITS),$(call synth_netlist,$(unit))); do \
 	  [ -f $$netlist ] || { echo "FAILED gls-test: $$netlist is missing, run make synth"; exit 1; }; \
 	done
+	@$(MAKE) --no-print-directory $(GLS_FLAT)
 	@rm -rf $(GLS_TEST_DIR)
-	@mkdir -p $(GLS_TEST_DIR)/cells $(GLS_TEST_DIR)/flat
-	@for cells in $(filter-out %SEQ_RVT_TT_220101.v,$(GLS_CELLS)); do \
-	  sed '/^\s*specify\s*$$/,/^\s*endspecify\s*$$/d' $$cells > $(GLS_TEST_DIR)/cells/$$(basename $$cells); \
-	done
-	@for unit in $(GLS_TEST_UNITS); do \
-	  /usr/bin/time -f "$$unit %e %M" -a -o $(GLS_TEST_DIR)/flat/usage.txt \
-	  $(YOSYS) -q -l $(GLS_TEST_DIR)/flat/$$unit.log -p "read_verilog \
-	    $(addprefix -D_udp_def_altos_,$(GLS_UDP_GUARDS)) $(GLS_TEST_DIR)/cells/*.v dv/gls/asap7_flops.v; proc; \
-	    read_verilog $(SYNTH_DIR)/$$unit/results/asap7/$$unit/base/1_2_yosys.v; hierarchy -top $$unit; \
-	    flatten; opt_clean -purge; write_verilog -noattr $(GLS_TEST_DIR)/flat/$$unit.v" > /dev/null 2>&1 \
-	  || { echo "FAILED gls-test: flattening $$unit, log $(GLS_TEST_DIR)/flat/$$unit.log"; exit 1; }; \
-	done
+	@mkdir -p $(GLS_TEST_DIR)
 	@for unit in $(filter-out chd_top,$(GLS_TEST_UNITS)); do \
 	  echo "hier_block -module \"$$unit\""; \
 	done | sed '1i `verilator_config' > $(GLS_TEST_DIR)/blocks.vlt
@@ -407,7 +414,7 @@ gls-test:
 	  --Mdir $(GLS_TEST_DIR)/obj -o Vchd_top --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-I$(CURDIR)/dv/harness -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tests" \
 	  -MAKEFLAGS "OPT_FAST=$(GLS_TEST_OPT) OPT_SLOW=-O0" $(abspath $(GLS_TEST_DIR)/blocks.vlt \
-	  $(foreach unit,$(GLS_TEST_UNITS),$(GLS_TEST_DIR)/flat/$(unit).v) dv/tests/asap7_macro_models.v \
+	  $(GLS_FLAT) dv/tests/asap7_macro_models.v \
 	  $(GLS_TEST_SOURCES)) > $(GLS_TEST_DIR)/build.log 2>&1 \
 	  || { grep -E '%Error|error:' $(GLS_TEST_DIR)/build.log | head -20; \
 	       echo "FAILED gls-test: build, log $(GLS_TEST_DIR)/build.log"; exit 1; }
