@@ -369,11 +369,13 @@ gls:
 # built by Verilator without the checkers. Yosys first reads each netlist with
 # the PDK's combinational cell models and the project's flip-flop models and
 # flattens the cells into gates, because Verilator takes no UDP and inlined
-# cells make its C++ several times larger. The PDK's timing blocks, which Yosys cannot
-# parse, are stripped from copies of the models, and defining the guard macros
-# leaves out the UDP tables. Each unit is then verilated on its own as a
-# hierarchical block, which keeps the peak memory to that of the largest. The
-# bench learns the build from CHD_PARAMS, as +tile_size=16 and so on.
+# cells make its C++ several times larger. The PDK's timing blocks, which
+# Yosys cannot parse, are stripped from copies of the models, and defining the
+# guard macros leaves out the UDP tables. Each unit (wb with its parts) is
+# then verilated alone into a library, and chd_top is verilated with the
+# libraries' wrappers, because a Verilator run over every unit netlist at once
+# passed 8.6 GB. The bench learns the build from CHD_PARAMS, as +tile_size=16
+# and so on.
 GLS_TEST ?= +test=tile_corner +seed=1
 GLS_TEST_DIR = $(BUILD)/gls$(BUILD_SUFFIX)/test
 GLS_TEST_UNITS = $(call gls_units,chd_top)
@@ -382,8 +384,11 @@ GLS_UDP_GUARDS := dff_ dff_err_ dff_r_ dff_r_err_ dff_s_ dff_s_err_ dff_sr_0 dff
 GLS_TEST_SOURCES := dv/tests/tb_top.cpp $(wildcard dv/harness/*.cpp dv/model/*.cpp)
 GLS_TEST_OPT ?= -O0
 GLS_FLAT_DIR = $(BUILD)/gls$(BUILD_SUFFIX)/flat
-GLS_FLAT = $(foreach unit,$(GLS_TEST_UNITS),$(GLS_FLAT_DIR)/$(unit).v)
 GLS_FLAT_CELLS = $(addprefix $(GLS_FLAT_DIR)/cells/,$(notdir $(filter-out %SEQ_RVT_TT_220101.v,$(GLS_CELLS))))
+GLS_LIB_DIR = $(BUILD)/gls$(BUILD_SUFFIX)/lib
+GLS_LIBS = $(foreach unit,$(filter-out chd_top,$(GLS_TEST_UNITS)),$(GLS_LIB_DIR)/$(unit)/lib$(unit).a)
+GLS_VERILATOR_FLAGS = -j $(JOBS) --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	-Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=$(GLS_TEST_OPT) OPT_SLOW=-O0"
 
 $(GLS_FLAT_DIR)/cells/%.v: $(FLOW_HOME)/platforms/asap7/verilog/stdcell/%.v
 	@mkdir -p $(dir $@)
@@ -399,26 +404,35 @@ $(GLS_FLAT_DIR)/$(1).v: $(call synth_netlist,$(1)) dv/gls/asap7_flops.v | $(GLS_
 endef
 $(foreach unit,$(GLS_TEST_UNITS),$(eval $(call gls_flatten,$(unit))))
 
+define gls_library
+$(GLS_LIB_DIR)/$(1)/lib$(1).a: $(GLS_FLAT_DIR)/$(1).v dv/tests/asap7_macro_models.v \
+	  $(foreach part,$(SYNTH_PARTS_$(1)),$(GLS_LIB_DIR)/$(part)/lib$(part).a)
+	@mkdir -p $(GLS_LIB_DIR)/$(1)
+	@/usr/bin/time -f '%e %M' -o $(GLS_LIB_DIR)/$(1)/usage.txt $(VERILATOR) --cc --build --lib-create $(1) \
+	  --top-module $(1) --Mdir $(GLS_LIB_DIR)/$(1) $(GLS_VERILATOR_FLAGS) $(GLS_FLAT_DIR)/$(1).v \
+	  $(foreach part,$(SYNTH_PARTS_$(1)),$(GLS_LIB_DIR)/$(part)/$(part).sv) dv/tests/asap7_macro_models.v \
+	  > $(GLS_LIB_DIR)/$(1)/build.log 2>&1 \
+	  || { grep -E '%Error|error:' $(GLS_LIB_DIR)/$(1)/build.log | head -20; \
+	       echo "FAILED gls-test: library $(1), log $(GLS_LIB_DIR)/$(1)/build.log"; exit 1; }
+	@echo "verilated $(1) in $$$$(cat $(GLS_LIB_DIR)/$(1)/usage.txt) (seconds, peak kB)"
+endef
+$(foreach unit,$(filter-out chd_top,$(GLS_TEST_UNITS)),$(eval $(call gls_library,$(unit))))
+
 gls-test:
 	@for netlist in $(foreach unit,$(GLS_TEST_UNITS),$(call synth_netlist,$(unit))); do \
 	  [ -f $$netlist ] || { echo "FAILED gls-test: $$netlist is missing, run make synth"; exit 1; }; \
 	done
-	@$(MAKE) --no-print-directory $(GLS_FLAT)
+	@$(MAKE) --no-print-directory $(GLS_FLAT_DIR)/chd_top.v $(GLS_LIBS)
 	@rm -rf $(GLS_TEST_DIR)
 	@mkdir -p $(GLS_TEST_DIR)
-	@for unit in $(filter-out chd_top,$(GLS_TEST_UNITS)); do \
-	  echo "hier_block -module \"$$unit\""; \
-	done | sed '1i `verilator_config' > $(GLS_TEST_DIR)/blocks.vlt
 	@/usr/bin/time -f '%e %M' -o $(GLS_TEST_DIR)/build_usage.txt \
-	  $(VERILATOR) --cc --exe --build --hierarchical -j $(JOBS) --top-module chd_top \
-	  --Mdir $(GLS_TEST_DIR)/obj -o Vchd_top --x-assign unique --x-initial unique --timescale 1ns/1ps \
-	  -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-I$(CURDIR)/dv/harness -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tests" \
-	  -MAKEFLAGS "OPT_FAST=$(GLS_TEST_OPT) OPT_SLOW=-O0" $(abspath $(GLS_TEST_DIR)/blocks.vlt \
-	  $(GLS_FLAT) dv/tests/asap7_macro_models.v \
-	  $(GLS_TEST_SOURCES)) > $(GLS_TEST_DIR)/build.log 2>&1 \
+	  $(VERILATOR) --cc --exe --build --top-module chd_top --Mdir $(GLS_TEST_DIR)/obj -o Vchd_top \
+	  $(GLS_VERILATOR_FLAGS) -CFLAGS "-I$(CURDIR)/dv/harness -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tests" \
+	  $(GLS_FLAT_DIR)/chd_top.v $(foreach unit,$(SYNTH_BOXES_chd_top),$(GLS_LIB_DIR)/$(unit)/$(unit).sv) \
+	  $(abspath $(GLS_TEST_SOURCES) $(GLS_LIBS)) > $(GLS_TEST_DIR)/build.log 2>&1 \
 	  || { grep -E '%Error|error:' $(GLS_TEST_DIR)/build.log | head -20; \
 	       echo "FAILED gls-test: build, log $(GLS_TEST_DIR)/build.log"; exit 1; }
-	@echo "built in $$(cat $(GLS_TEST_DIR)/build_usage.txt) (seconds, peak kB)"
+	@echo "built chd_top in $$(cat $(GLS_TEST_DIR)/build_usage.txt) (seconds, peak kB)"
 	@set -- $(CHD_PARAMS); while [ $$# -gt 1 ]; do \
 	  echo "+$$(echo $$1 | tr A-Z a-z)=$$2"; shift 2; \
 	done > $(GLS_TEST_DIR)/build_args.txt

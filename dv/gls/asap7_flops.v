@@ -17,21 +17,6 @@ module DFFHQx4_ASAP7_75t_R (
 
 endmodule
 
-module DFFHQNx1_ASAP7_75t_R (
-    QN,
-    D,
-    CLK
-);
-  output reg QN;
-  input D;
-  input CLK;
-
-  always @(posedge CLK) begin
-    QN <= ~D;
-  end
-
-endmodule
-
 module DFFASRHQNx1_ASAP7_75t_R (
     QN,
     D,
