@@ -736,10 +736,12 @@ Memories
 Every array is instantiated through the RAM wrappers. On ASAP7 a wrapper maps
 one-port arrays to fakeram7 macros and arrays that need a read and a write in
 one clock to fakeregfile macros, banked by quad position parity so that the
-two quads of a clock never meet in one bank. An array of fewer than 2,048
-bits stays in flip-flops inside its wrapper. wb's staging RAMs are of 4,096
-and 2,048 bits but only four entries deep, so each is a row of
-fakeregfile_32x46 macros of which four of the 32 rows are used.
+two quads of a clock never meet in one bank. A two-port array of fewer than
+2,048 bits stays in flip-flops inside its wrapper, and so does one of up to
+4,096 bits that is less than eight entries deep, because a macro would leave
+most of its rows empty and the read address would fan out to a macro per
+column of the word. wb's staging RAMs, of 4,096 and 2,048 bits in four
+entries, are therefore flip-flops.
 
 Flow control and ordering
 -------------------------

@@ -103,9 +103,13 @@ module chd_ram_1r1w #(
 
   // arrays below 2,048 bits stay in flops. From there on a register file
   // macro with its halo is well under half the area of the flops and read
-  // multiplexer it replaces. An array is tiled, leaving rows or columns unused
-  // where its size is not a multiple of the macro's.
-  localparam USE_MACROS = (WIDTH * DEPTH) >= 2048;
+  // multiplexer it replaces, unless the array of up to 4,096 bits is less
+  // than eight words deep: then most macro rows stay empty and the read
+  // address fans out to a macro per column (a four-word, 1,024-bit buffer
+  // takes 23). An array is tiled, leaving rows or columns unused where its
+  // size is not a multiple of the macro's.
+  localparam BITS = WIDTH * DEPTH;
+  localparam USE_MACROS = (BITS > 4096) || ((BITS >= 2048) && (DEPTH >= 8));
 
 `else
 
