@@ -773,14 +773,23 @@ Faults and abort
      - cmd
    * - stream framing (``TLAST`` off the counted beat)
      - clip
-   * - address outside the bin or render-target window
-     - setup, mask, pfetch, wb
+   * - pass region outside the bin window, checked when the pass starts
+     - setup
+   * - tile outside the render-target window, checked when wb takes the tile
+     - wb
    * - SLVERR or DECERR on a read or write
-     - FE and BE masters
+     - the unit that issued the burst: cmd, setup, mask, pfetch or wb
    * - shader response with a tag that is not outstanding
+     - order
+   * - shader time limit reached during an abort
      - order
    * - no progress in any unit for the watchdog period
      - cmd
+
+The record writes of setup and the fine-segment writes and fills of mask are
+also checked against the bin window, but these checks never fail, as
+described below. pfetch makes no window check, because it reads only the
+pass region that was checked when the pass started.
 
 NaN and infinite vertices, zero-area triangles and primitives that are
 culled or clipped away are counted and are not faults.
