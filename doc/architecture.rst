@@ -709,7 +709,10 @@ Memories
      - 32 × 64 bits, the depth slope numerators during the reciprocal
      - one read, one write
    * - record cache
-     - at least 64 × 256 bits
+     - 2 copies of 64 × 256 bits, one per lookup
+     - one read, one write
+   * - state cache
+     - 2 copies of 16 × 192 bits, one per lookup
      - one read, one write
    * - depth and stencil tile
      - 2 × 32x32 pixels × 4 samples × 32 bits
@@ -732,16 +735,39 @@ Memories
    * - order color
      - 512 shaded quads in two banks
      - one read, one write per bank
+   * - order lists
+     - per bank, a tail table of one entry per position (256 × 8 bits) and
+       next and position tables of one entry per tag (256 × 8 bits each)
+     - one read, one write
 
-Every array is instantiated through the RAM wrappers. On ASAP7 a wrapper maps
-one-port arrays to fakeram7 macros and arrays that need a read and a write in
-one clock to fakeregfile macros, banked by quad position parity so that the
-two quads of a clock never meet in one bank. A two-port array of fewer than
-2,048 bits stays in flip-flops inside its wrapper, and so does one of up to
-4,096 bits that is less than eight entries deep, because a macro would leave
-most of its rows empty and the read address would fan out to a macro per
-column of the word. wb's staging RAMs, of 4,096 and 2,048 bits in four
-entries, are therefore flip-flops.
+Every array is instantiated through the RAM wrappers, ``chd_ram_1p`` for one
+port and ``chd_ram_1r1w`` for a read and a write in one clock. Arrays that
+the two quads of a clock use are split into two banks by quad position
+parity, so the two never meet in one bank. With ``CHD_ASAP7_MACROS`` defined,
+as in synthesis, each wrapper chooses between macros and flip-flops by the
+size of its array:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Macros
+     - Flip-flops
+   * - ``chd_ram_1p``
+     - fakeram7, above 4,096 bits
+     - up to 4,096 bits
+   * - ``chd_ram_1r1w``
+     - fakeregfile, above 4,096 bits, and from 2,048 bits at eight or more
+       entries
+     - below 2,048 bits, and up to 4,096 bits at fewer than eight entries
+
+A one-port array of up to 4,096 bits stays in flip-flops because the flow
+accepts it and a macro would cost more area in its halo than it saves. A
+two-port array of 2,048 to 4,096 bits with fewer than eight entries stays in
+flip-flops because a macro would leave most of its rows empty and the read
+address would fan out to a macro per column of the word. wb's staging RAMs,
+of 4,096 and 2,048 bits in four entries, are therefore flip-flops. Without
+``CHD_ASAP7_MACROS`` both wrappers hold every array in flip-flops.
 
 Flow control and ordering
 -------------------------
