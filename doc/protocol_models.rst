@@ -66,63 +66,139 @@ response has been accepted for an outstanding tag, because the block cannot
 tell such a response from a real one. Order, exactly-once retire, queueing
 and abort completion are still checked in those states.
 
-Forwarding
+RTL tables
 ~~~~~~~~~~
 
-The list update needs the following forwarding paths and no others. The last
-column names the failure that the model shows when a path is removed.
+The model keeps a head and a tail per position and reads every table in
+stage 0. The RTL (``chd_order_list``, one per color bank) holds the same lists
+in other tables, which adds read timing that the model does not have.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 30 25 25
+
+   * - Model
+     - RTL
+   * - busy per position
+     - busy per position, in flip-flops
+   * - tail per position, read in issue stage 0
+     - tail per position in a RAM, read in issue stage 0 and used in stage 1
+   * - head per position
+     - a head flag per tag
+   * - tail compared with the retiring quad
+     - a tail flag per tag
+   * - next and position per tag, read in retire stage 0
+     - next and position per tag in RAMs, read in the clock before retire
+       stage 0 at the tag that the retire slot holds next, and again in every
+       clock the tag waits in the slot
+   * - any ready quad retires
+     - the quad in the retire slot retires, and the slot is loaded by the
+       successor of a retiring quad, by a quad whose response finds it oldest
+       at its position, or by the ready pick
+   * - any free tag is issued
+     - the free pick takes a tag into an allocation slot, and the tag is held
+       from then until it returns to the pool
+
+A RAM returns the old entry when a read meets a write of the same entry, and
+both picks see their flags through a register, one clock late.
+
+Forwarding
+~~~~~~~~~~
+
+The list update of the RTL needs the following forwarding paths. The last
+column says whether the model has the path. For the paths it has, the
+failure is the one the model shows when the path is removed. The paths it
+lacks come from the RAM read timing and the picks of the RTL, and for those
+the failure is the hazard that the path closes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 26 22 12
 
    * - Reader
      - Value
      - Forwarded from
      - Failure without it
-   * - issue, stage 0
-     - tail and busy of its position
-     - issue in stage 1 at the same position
+     - In the model
+   * - issue, stages 0 and 1
+     - busy of its position in stage 0, and its tail, read in stage 0 and
+       used in stage 1
+     - issue in stage 1 at the same position, for the tail the one that was
+       in stage 1 when the tail was read, kept as a flag and its tag
      - second quad not linked
+     - yes, both in stage 0
    * - issue, stage 0
      - busy of its position
      - retire in stage 1 that empties the list
      - quad linked behind a retired quad and lost
+     - yes
    * - retire, stage 0
-     - whether the quad is the tail
+     - tail flag of the quad
      - issue in stage 1 at the same position
      - successor lost
+     - yes
    * - retire, stage 0
      - next pointer of the quad
      - issue in stage 1 linking after it
      - next pointer read before it is written
+     - yes
+   * - retire, stage 0
+     - next pointer of the quad, read a clock earlier
+     - issue in stage 1 linking after it in the clock of the read, kept as a
+       flag and its tag
+     - next pointer read before it is written, because the RAM returned the
+       old entry
+     - no
    * - retire, stage 1
      - new head when the list empties
      - issue in stage 1 linked onto the retiring quad
      - new quad lost (issue and retire in one clock)
+     - yes
    * - retire, stage 1
      - returned flag of the new head
      - response in stage 1
      - lost wake-up, the position hangs
+     - yes
    * - response, stage 0
-     - head of the position
-     - retire in stage 1 at the same position
+     - head flag of the quad
+     - retire in stage 1 whose successor is the quad
      - lost wake-up, the position hangs
+     - yes, as the head of the position
    * - response, stage 0
      - tag outstanding
      - accepted response in stage 1 with the same tag
      - duplicate response accepted
-   * - tag allocation
+     - yes
+   * - free pick
      - tag free
-     - issue in stage 1
+     - its own take of the clock before, by skipping the group of tags it
+       took then
      - tag issued twice
+     - no, the model forwards the issue in stage 1
+   * - ready pick
+     - quad ready
+     - its own take of the clock before, by skipping the group of tags it
+       took then, and the tag in the retire slot, which is masked
+     - quad retired twice
+     - no
    * - time-limit generator
      - quad without a response
      - accepted response in stage 1 with the same tag
      - quad queued twice
+     - yes
 
 The head check of a response needs no forwarding from an issue in stage 1,
-because a response for that tag is not outstanding and is rejected.
+because a response for that tag is not outstanding and is rejected. The
+position read for the retire slot needs no forwarding either, because a quad
+in issue stage 1 has no response and cannot enter the slot
+(``a_slot_not_issuing`` in the order-list checker). The free pick needs
+nothing from issue stage 1, because a tag is held from the clock it is taken
+into the allocation slot.
+
+The paths that the model lacks are checked on the RTL by the ``order`` task of
+``make formal`` (Verification, Formal proofs), which proves the list with its
+three RAMs and both picks at 8 tags and 2 positions, and by the assertions of
+the order-list checker in the tests. They are not in the model, and its
+results below do not cover them.
 
 What the order model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -134,12 +210,17 @@ What the order model leaves out
 * The ready queues are modeled as a set from which any quad may retire, which
   covers every queue order.
 * Quad contents, colors, banks and the late depth path are not modeled.
+* The RTL tables above are not modeled. The model reads
+  every table in stage 0, retires any ready quad and issues any free tag, so
+  it has neither the retire slot, the picks nor the RAM read timing.
 * Reset is not modeled. A tag held after the time limit is released only by
   its response in the model.
 * Tags are modeled at 3, where a list of two quads at one position meets a
   third quad at another. The size of 4 was cut (see Results).
 * The time limit is an event after abort, not a count of 256 cycles.
   Responses can arrive in the clock after issue, which covers every latency.
+  Time-limit responses come for the quads without a response in any order,
+  which covers the single sweep over the tags that the RTL makes.
 
 Pass buffers
 ------------
