@@ -1221,14 +1221,24 @@ every row of the tile on every surface it touches must lie inside
 raises a render-target-window fault. Every write of a pass region must lie
 inside the bin window.
 
-A tile is checked as soon as the back end opens it, which can be up to three
-tiles ahead of the tile being rendered. Its render-target-window fault can
-therefore be logged, and the abort start, while earlier tiles are still
-rendering, loading or storing. No burst of the failing tile is issued. The
-earlier tiles then end under the abort rules: in the last pass of a frame a
-tile whose resolve store has started completes it, and every other tile is
+Tiles are checked ahead of rasterization. The back end checks a tile when it
+takes the tile into one of its four tile slots, once the tile two before it
+in the same tile buffer set has copied every block out of the tile buffer. A
+tile can therefore be checked while up to three tiles before it are still
+loading or rendering, and while older tiles are still storing. Those earlier
+tiles can belong to the previous pass, including the last pass of the
+previous frame. A render-target-window fault can be logged, and the abort
+start, while earlier tiles are still in progress. No load or store
+burst of the failing tile or of a later tile is issued. The tiles are opened
+for rasterization before they are checked, so the fine-word and record reads
+of the failing tile and of up to two tiles after it may already have been
+issued on the back-end master, and they complete under the abort rules. The
+earlier tiles end under the abort rules: in the last pass of a frame a tile
+whose resolve store has started completes it, and every other tile is
 dropped, so a tile between the one storing and the failing one may be left
-unwritten.
+unwritten. When the earlier tiles belong to the last pass of the previous
+frame, ``frame done`` is set for that frame only if its last pass had every
+tile stored and every write response received before the abort began.
 
 Faults and abort
 ----------------
@@ -1355,12 +1365,20 @@ the abort, and the packets behind it raise nothing. A draw ahead of a bad
 packet whose beats never arrive holds the packet's fault back until the
 watchdog expires. Bus errors, render-target window faults, shader faults and
 the watchdog are raised when the block detects them, so their order against
-other faults depends on the timing of the block and of memory. In
-particular, the order between a render-target window fault and a bus error on
-a load or store of a tile opened before the failing one is free, since the
-failing tile is checked while the earlier tiles are still in progress. A
-packet or framing fault that is still held back when such a fault starts the
-abort is not raised.
+other faults depends on the timing of the block and of memory. A packet or
+framing fault that is still held back when such a fault starts the abort is
+not raised.
+
+In particular, the order between a render-target window fault and a fault of
+a tile opened before the failing one is free, because the failing tile is
+checked while the earlier tiles are still in progress. This holds for bus
+errors on the fine-word, record, load and store bursts of those tiles and for
+shader faults of their quads. Each source waits in a queue of its own on the
+way to the log and the queues are served in turn, so a fault raised a few
+clocks before the window fault can still be logged after it, and the first
+of the two to be logged starts the abort. The same holds for a bus error on a
+fine-word or record read of a later tile. Window faults of two tiles are
+logged in the order in which the tiles were opened.
 
 Pass and primitive of a record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1371,9 +1389,12 @@ next pass when none is open. For a packet or framing fault this is the pass
 in which the faulting packet or beat would have been binned, because of the
 order above: after an END_FRAME it is the next pass. A bin-window fault names
 the pass whose region failed the check. A bus error on a setup-record or
-fine-segment burst names the pass that the burst belongs to, and a back-end
-fault the pass being rendered. A pass that is aborted, or fails its
-bin-window check, has used its number.
+fine-segment burst names the pass that the burst belongs to. A back-end bus
+error names the pass of its burst, and a render-target window fault the pass
+of the failing tile, which can be the pass after the one being rendered. A
+shader fault names the pass whose quads were last taken for shading when
+the fault is raised. A pass that is aborted, or fails its bin-window check,
+has used its number.
 
 A bus error names a primitive by the burst that failed:
 
