@@ -492,8 +492,9 @@ tail per position, a next pointer and a position per tag, and head, tail and
 returned flags per tag, updated over two stages with forwarding. The tail,
 next and position tables are RAMs. The tail is read in the first issue stage
 and used in the second. The next pointer and position of a tag are read in
-the clock before it enters the retire slot, and again in every clock that it
-waits there, so they are ready for its retire. A tag is outstanding from the
+the clock in which the tag is loaded into the retire slot, and again in every
+clock that it waits there, so they are ready when it retires. A tag is
+outstanding from the
 clock after its issue until its first response. A response with a tag that is
 not outstanding is a fault and is dropped, and a tag returns to the pool when
 its quad has retired and its response has arrived.
