@@ -214,10 +214,11 @@ input, and the arithmetic is left free for the clipper. A result that assembly
 takes as soon as it leaves the last stage bypasses the queue, so the queues
 add no latency.
 
-The clipper's sequencer and polygon buffer are in ``chd_clip_polygon``. It
-issues work to three pipelines, each in its own module, which read the buffer
-through three copies, each returning an entry a clock after its index. Every
-copy takes the same writes. ``chd_clip_polygon_distance`` holds the band
+The clipper's sequencer is in ``chd_clip_polygon``. It issues work to three
+pipelines, each in its own module, which read the polygon buffer through three
+copies, each returning an entry a clock after its index. The buffer and its
+writes are in ``chd_clip_polygon_buffer``, and every copy takes the same
+writes. ``chd_clip_polygon_distance`` holds the band
 constants, the distance table and the per-plane outside flags,
 ``chd_clip_polygon_edge`` orders the endpoints of each crossing edge and
 interpolates the new vertex in lanes that also form the distances, and

@@ -20,6 +20,7 @@ fe/chd_clip.v
 fe/chd_clip_assemble.v
 fe/chd_clip_expand.v
 fe/chd_clip_polygon.v
+fe/chd_clip_polygon_buffer.v
 fe/chd_clip_polygon_distance.v
 fe/chd_clip_polygon_edge.v
 fe/chd_clip_polygon_fan.v

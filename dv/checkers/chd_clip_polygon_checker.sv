@@ -25,10 +25,7 @@ module chd_clip_polygon_checker #(
     input logic         emit_valid,
     input logic [  3:0] fan_index,
     input logic         distance_issue,
-    input logic         edge_diff_reading,
-    input logic         corner_write,
-    input logic         copy_pending,
-    input logic         edge_write
+    input logic         edge_diff_reading
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -96,13 +93,8 @@ module chd_clip_polygon_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       state == ST_EMIT && out_kind == 2'd0 |-> fan_index >= 1 && fan_index + 2 <= count);
 
-  // the buffer takes one write a clock, and the difference reads of port a
-  // and port b never meet the issue reads that share those ports
-  one_buffer_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {corner_write, copy_pending, edge_write}
-  ));
-
+  // the difference reads of port a and port b never meet the issue reads
+  // that share those ports
   diff_reads_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       edge_diff_reading |-> !edge_issue && !distance_issue && state == ST_EDGE);
@@ -167,8 +159,5 @@ bind chd_clip_polygon chd_clip_polygon_checker #(
     .emit_valid       (emit_valid),
     .fan_index        (fan_index),
     .distance_issue   (distance_issue),
-    .edge_diff_reading(edge_diff_reading),
-    .corner_write     (corner_write),
-    .copy_pending     (copy_pending),
-    .edge_write       (edge_write)
+    .edge_diff_reading(edge_diff_reading)
 );

@@ -11,6 +11,7 @@
 ../../rtl/fe/chd_clip_assemble.v
 ../../rtl/fe/chd_clip_expand.v
 ../../rtl/fe/chd_clip_polygon.v
+../../rtl/fe/chd_clip_polygon_buffer.v
 ../../rtl/fe/chd_clip_polygon_distance.v
 ../../rtl/fe/chd_clip_polygon_edge.v
 ../../rtl/fe/chd_clip_polygon_fan.v

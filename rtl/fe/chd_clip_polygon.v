@@ -48,12 +48,8 @@ module chd_clip_polygon (
   // two banks sized for the largest polygon, a triangle after seven planes
   localparam MAX_VERTICES = 10;
   localparam SLOT_W = 4;
-  localparam ENTRY_INDEX_W = 1 + SLOT_W;
-  localparam ENTRIES = 1 << ENTRY_INDEX_W;
   localparam ENTRY_W = 6 * FP32_W;
   localparam HALF_W = 3 * FP32_W;
-  localparam [FP32_W-1:0] FP_WEIGHT_ONE = 32'h3F800000;
-  localparam SIGN = FP32_W - 1;
 
   // planes in clipping order
   localparam PLANE_W = 3;
@@ -100,13 +96,6 @@ module chd_clip_polygon (
   output reg [FP32_W-1:0] offset_x;
   output reg [FP32_W-1:0] offset_y;
   output wire busy;
-
-  function [FP32_W-1:0] flushed;
-    input [FP32_W-1:0] value;
-    begin
-      flushed = (value[30:23] == 8'd0) ? {value[SIGN], {(FP32_W - 1) {1'b0}}} : value;
-    end
-  endfunction
 
   // control state
   reg [STATE_W-1:0] state;
@@ -194,23 +183,6 @@ module chd_clip_polygon (
   wire [ENTRY_W-1:0] port_a_data;
   wire [ENTRY_W-1:0] port_b_data;
   wire [ENTRY_W-1:0] port_c_data;
-
-  wire [ENTRY_W-1:0] corner_entry[0:2];
-  genvar k;
-
-  generate
-    for (k = 0; k < 3; k = k + 1) begin : gen_corner
-      wire [CORNER_W-1:0] corner = in_clip_vertices[k*CORNER_W+:CORNER_W];
-      assign corner_entry[k] = {
-        (k == 2) ? FP_WEIGHT_ONE : {FP32_W{1'b0}},
-        (k == 1) ? FP_WEIGHT_ONE : {FP32_W{1'b0}},
-        flushed(corner[3*FP32_W+:FP32_W]),
-        flushed(corner[2*FP32_W+:FP32_W]),
-        flushed(corner[FP32_W+:FP32_W]),
-        flushed(corner[0+:FP32_W])
-      };
-    end
-  endgenerate
 
   // edges of the polygon against the current plane; the inside vertex is
   // copied at issue and the intersection lands after it
@@ -404,47 +376,6 @@ module chd_clip_polygon (
 
   assign emit_load = ((state == ST_PROJECT) & issue_done & ~project_busy) | (emit_fire & ~last_fan);
 
-  // buffer writes, one a clock: the corners before the capture, each copy a
-  // clock after its edge issue, then the intersections. An intersection is
-  // written whole with its second half, because a lane mask would fan out to
-  // every bit of the three copies.
-  reg copy_pending;
-  reg copy_pending_second;
-  reg [SLOT_W-1:0] copy_pending_slot;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      copy_pending <= 1'b0;
-    end else begin
-      copy_pending <= ~flush & edge_issue & issue_copy;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (edge_issue) begin
-      copy_pending_second <= copy_second;
-      copy_pending_slot   <= copy_slot;
-    end
-  end
-
-  wire [ENTRY_W-1:0] corner_write_entry = (corner_count == 2'd0) ? corner_entry[0] :
-      (corner_count == 2'd1) ? corner_entry[1] : corner_entry[2];
-  wire [ENTRY_W-1:0] copy_entry = copy_pending_second ? port_b_data : port_a_data;
-  reg [HALF_W-1:0] lower_result;
-
-  always @(posedge clk) begin
-    if (edge_done && !edge_done_upper) begin
-      lower_result <= edge_result;
-    end
-  end
-
-  wire edge_write = edge_done & edge_done_upper;
-  wire write_enable = corner_write | copy_pending | edge_write;
-  wire [ENTRY_INDEX_W-1:0] write_address = corner_write ? {3'd0, corner_count} :
-      copy_pending ? {~source_bank, copy_pending_slot} : {~source_bank, edge_done_slot};
-  wire [ENTRY_W-1:0] write_data = corner_write ? corner_write_entry :
-      copy_pending ? copy_entry : {edge_result, lower_result};
-
   // port a: distance, projection and edge first or diff-near reads; port b:
   // edge second or diff-far reads; port c: sum-near and late reads
   wire [SLOT_W-1:0] port_a_slot = (state == ST_PROJECT) ? project_entry_index :
@@ -452,49 +383,36 @@ module chd_clip_polygon (
   wire [SLOT_W-1:0] port_b_slot = edge_diff_reading ? edge_diff_far_index : issue_next;
   wire [SLOT_W-1:0] port_c_slot = (state == ST_PROJECT) ? project_late_index : edge_sum_near_index;
 
-  chd_ram_1r1w #(
-      .WIDTH     (ENTRY_W),
-      .DEPTH     (ENTRIES),
-      .LANE_WIDTH(ENTRY_W)
-  ) port_a (
-      .clk    (clk),
-      .wr_en  (write_enable),
-      .wr_addr(write_address),
-      .wr_data(write_data),
-      .wr_mask(1'b1),
-      .rd_en  (1'b1),
-      .rd_addr({source_bank, port_a_slot}),
-      .rd_data(port_a_data)
-  );
-
-  chd_ram_1r1w #(
-      .WIDTH     (ENTRY_W),
-      .DEPTH     (ENTRIES),
-      .LANE_WIDTH(ENTRY_W)
-  ) port_b (
-      .clk    (clk),
-      .wr_en  (write_enable),
-      .wr_addr(write_address),
-      .wr_data(write_data),
-      .wr_mask(1'b1),
-      .rd_en  (1'b1),
-      .rd_addr({source_bank, port_b_slot}),
-      .rd_data(port_b_data)
-  );
-
-  chd_ram_1r1w #(
-      .WIDTH     (ENTRY_W),
-      .DEPTH     (ENTRIES),
-      .LANE_WIDTH(ENTRY_W)
-  ) port_c (
-      .clk    (clk),
-      .wr_en  (write_enable),
-      .wr_addr(write_address),
-      .wr_data(write_data),
-      .wr_mask(1'b1),
-      .rd_en  (1'b1),
-      .rd_addr({source_bank, port_c_slot}),
-      .rd_data(port_c_data)
+  // the corners before the capture, each copy a clock after its edge issue,
+  // then the intersections
+  chd_clip_polygon_buffer #(
+      .TILE_SIZE      (TILE_SIZE),
+      .PASS_PRIMS     (PASS_PRIMS),
+      .SAMPLES        (SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK),
+      .SLOT_W         (SLOT_W)
+  ) buffer (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .corner_write   (corner_write),
+      .corner_index   (corner_count),
+      .corner_vertices(in_clip_vertices),
+      .edge_issue     (edge_issue),
+      .issue_copy     (issue_copy),
+      .copy_second    (copy_second),
+      .copy_slot      (copy_slot),
+      .edge_done      (edge_done),
+      .edge_done_upper(edge_done_upper),
+      .edge_done_slot (edge_done_slot),
+      .edge_result    (edge_result),
+      .source_bank    (source_bank),
+      .port_a_slot    (port_a_slot),
+      .port_b_slot    (port_b_slot),
+      .port_c_slot    (port_c_slot),
+      .port_a_data    (port_a_data),
+      .port_b_data    (port_b_data),
+      .port_c_data    (port_c_data)
   );
 
   // decision after the distances of a plane
