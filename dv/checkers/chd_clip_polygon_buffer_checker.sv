@@ -3,8 +3,8 @@ module chd_clip_polygon_buffer_checker #(
 ) (
     input logic              clk,
     input logic              rst_n,
-    input logic              corner_write,
-    input logic [       1:0] corner_index,
+    input logic              corner_pending,
+    input logic [       1:0] corner_pending_index,
     input logic              copy_pending,
     input logic [SLOT_W-1:0] copy_pending_slot,
     input logic              edge_write,
@@ -16,11 +16,11 @@ module chd_clip_polygon_buffer_checker #(
   // one write a clock, inside the ten entries of a bank
   one_buffer_write :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {corner_write, copy_pending, edge_write}
+      {corner_pending, copy_pending, edge_write}
   ));
 
   corner_slots :
-  assert property (@(posedge clk) disable iff (!rst_n) corner_write |-> corner_index <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) corner_pending |-> corner_pending_index <= 2'd2);
 
   copy_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -34,12 +34,12 @@ endmodule
 bind chd_clip_polygon_buffer chd_clip_polygon_buffer_checker #(
     .SLOT_W(SLOT_W)
 ) buffer_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .corner_write     (corner_write),
-    .corner_index     (corner_index),
-    .copy_pending     (copy_pending),
-    .copy_pending_slot(copy_pending_slot),
-    .edge_write       (edge_write),
-    .edge_done_slot   (edge_done_slot)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .corner_pending      (corner_pending),
+    .corner_pending_index(corner_pending_index),
+    .copy_pending        (copy_pending),
+    .copy_pending_slot   (copy_pending_slot),
+    .edge_write          (edge_write),
+    .edge_done_slot      (edge_done_slot)
 );

@@ -88,8 +88,28 @@ module chd_clip_polygon_buffer (
     end
   endgenerate
 
-  wire [ENTRY_W-1:0] corner_write_entry = (corner_index == 2'd0) ? corner_entry[0] :
-      (corner_index == 2'd1) ? corner_entry[1] : corner_entry[2];
+  // A corner is written a clock after it arrives, so the write enable and
+  // address of every macro of the three copies come from registers and not
+  // from the unit inputs. The distances read the corners four clocks later.
+  reg corner_pending;
+  reg [1:0] corner_pending_index;
+  reg [ENTRY_W-1:0] corner_pending_entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corner_pending <= 1'b0;
+    end else begin
+      corner_pending <= corner_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (corner_write) begin
+      corner_pending_index <= corner_index;
+      corner_pending_entry <= (corner_index == 2'd0) ? corner_entry[0] :
+          (corner_index == 2'd1) ? corner_entry[1] : corner_entry[2];
+    end
+  end
 
   // copies of inside vertices, a clock after their edge issue
   reg copy_pending;
@@ -125,10 +145,10 @@ module chd_clip_polygon_buffer (
   wire [ENTRY_W-1:0] copy_entry = copy_pending_second ? port_b_data : port_a_data;
 
   // one write a clock into every copy
-  wire write_enable = corner_write | copy_pending | edge_write;
-  wire [ENTRY_INDEX_W-1:0] write_address = corner_write ? {3'd0, corner_index} :
+  wire write_enable = corner_pending | copy_pending | edge_write;
+  wire [ENTRY_INDEX_W-1:0] write_address = corner_pending ? {3'd0, corner_pending_index} :
       copy_pending ? {~source_bank, copy_pending_slot} : {~source_bank, edge_done_slot};
-  wire [ENTRY_W-1:0] write_data = corner_write ? corner_write_entry :
+  wire [ENTRY_W-1:0] write_data = corner_pending ? corner_pending_entry :
       copy_pending ? copy_entry : {edge_result, lower_result};
 
   chd_ram_1r1w #(
