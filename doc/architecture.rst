@@ -185,8 +185,11 @@ of ten vertices, the largest polygon that seven planes can leave of a
 triangle, and assembly behind it stalls until its fan has left, so
 primitive order is kept without a reorder buffer. The buffer takes one write
 a clock, so the primitive waits at the clipper's input for two clocks while
-its first two corners are written and is taken with the third. The distances
-of the polygon to every plane not yet applied are computed in one sweep, so a
+its first two corners are written and is taken with the third. Each corner
+is written a clock after it is presented, and the write enable and address of
+the buffer's macros are taken from registers rather than from the clipper's
+input. The distances of the polygon to every plane not yet applied are
+computed in one sweep, so a
 plane that cuts nothing costs a single cycle. They use two multiplies and an
 add of the interpolation lanes, which are idle until the distances are
 known. A cutting plane sends its edges with their endpoints in
