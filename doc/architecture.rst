@@ -185,8 +185,11 @@ of ten vertices, the largest polygon that seven planes can leave of a
 triangle, and assembly behind it stalls until its fan has left, so
 primitive order is kept without a reorder buffer. The buffer takes one write
 a clock, so the primitive waits at the clipper's input for two clocks while
-its first two corners are written and is taken with the third. The distances
-of the polygon to every plane not yet applied are computed in one sweep, so a
+its first two corners are written and is taken with the third. Each corner
+is written a clock after it is presented, and the write enable and address of
+the buffer's macros are taken from registers rather than from the clipper's
+input. The distances of the polygon to every plane not yet applied are
+computed in one sweep, so a
 plane that cuts nothing costs a single cycle. They use two multiplies and an
 add of the interpolation lanes, which are idle until the distances are
 known. A cutting plane sends its edges with their endpoints in
@@ -214,10 +217,11 @@ input, and the arithmetic is left free for the clipper. A result that assembly
 takes as soon as it leaves the last stage bypasses the queue, so the queues
 add no latency.
 
-The clipper's sequencer and polygon buffer are in ``chd_clip_polygon``. It
-issues work to three pipelines, each in its own module, which read the buffer
-through three copies, each returning an entry a clock after its index. Every
-copy takes the same writes. ``chd_clip_polygon_distance`` holds the band
+The clipper's sequencer is in ``chd_clip_polygon``. It issues work to three
+pipelines, each in its own module, which read the polygon buffer through three
+copies, each returning an entry a clock after its index. The buffer and its
+writes are in ``chd_clip_polygon_buffer``, and every copy takes the same
+writes. ``chd_clip_polygon_distance`` holds the band
 constants, the distance table and the per-plane outside flags,
 ``chd_clip_polygon_edge`` orders the endpoints of each crossing edge and
 interpolates the new vertex in lanes that also form the distances, and
