@@ -763,16 +763,15 @@ size of its array:
      - fakeram7, above 4,096 bits
      - up to 4,096 bits
    * - ``chd_ram_1r1w``
-     - fakeregfile, above 4,096 bits, and from 2,048 bits at eight or more
-       entries
-     - below 2,048 bits, and up to 4,096 bits at fewer than eight entries
+     - fakeregfile, from 2,048 bits
+     - below 2,048 bits, or where the caller clears ``ALLOW_MACROS``
 
 A one-port array of up to 4,096 bits stays in flip-flops because the flow
-accepts it and a macro would cost more area in its halo than it saves. A
-two-port array of 2,048 to 4,096 bits with fewer than eight entries stays in
-flip-flops because a macro would leave most of its rows empty and the read
-address would fan out to a macro per column of the word. wb's staging RAMs,
-of 4,096 and 2,048 bits in four entries, are therefore flip-flops. Without
+accepts it and a macro would cost more area in its halo than it saves. wb's
+staging RAMs, of 4,096 and 2,048 bits in four entries, are kept in flip-flops
+by their caller, because as macros they would leave 28 of 32 rows empty and
+the staging read address, decided late in the store sequencer's clock, would
+reach 140 macros. Without
 ``CHD_ASAP7_MACROS`` both wrappers hold every array in flip-flops.
 
 Flow control and ordering

@@ -272,6 +272,8 @@ module chd_wb_store_copy (
   // The sequencer reads the buffer it will take next every clock, so a
   // buffer is handed to it one clock after its last quad is written, when
   // the read shows that quad.
+  // the staging RAMs stay in flops: four words deep, as macros they would
+  // leave 28 of 32 rows empty and put the late read address on 140 macros
   generate
     for (g = 0; g < QUAD_ROW_QUADS; g = g + 1) begin : g_staging
       localparam BANK = g % BANKS;
@@ -280,7 +282,8 @@ module chd_wb_store_copy (
       chd_ram_1r1w #(
           .WIDTH(COLOR_QUAD_W),
           .DEPTH(STAGING),
-          .LANE_WIDTH(COLOR_QUAD_W)
+          .LANE_WIDTH(COLOR_QUAD_W),
+          .ALLOW_MACROS(0)
       ) u_color (
           .clk(clk),
           .wr_en(blend_wb_rd_valid[BANK] & (tag_phase[BANK] == PHASE[0])),
@@ -295,7 +298,8 @@ module chd_wb_store_copy (
       chd_ram_1r1w #(
           .WIDTH(DEPTH_QUAD_W),
           .DEPTH(STAGING),
-          .LANE_WIDTH(DEPTH_QUAD_W)
+          .LANE_WIDTH(DEPTH_QUAD_W),
+          .ALLOW_MACROS(0)
       ) u_depth (
           .clk(clk),
           .wr_en(zs_wb_rd_valid[BANK] & (tag_phase[BANKS+BANK] == PHASE[0])),

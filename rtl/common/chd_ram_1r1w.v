@@ -1,7 +1,11 @@
 module chd_ram_1r1w #(
     parameter WIDTH = 64,
     parameter DEPTH = 64,
-    parameter LANE_WIDTH = 8
+    parameter LANE_WIDTH = 8,
+    // read only where the macros are mapped
+    /* verilator lint_off UNUSEDPARAM */
+    parameter ALLOW_MACROS = 1
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  wire                        clk,
     input  wire                        wr_en,
@@ -103,13 +107,10 @@ module chd_ram_1r1w #(
 
   // arrays below 2,048 bits stay in flops. From there on a register file
   // macro with its halo is well under half the area of the flops and read
-  // multiplexer it replaces, unless the array of up to 4,096 bits is less
-  // than eight words deep: then most macro rows stay empty and the read
-  // address fans out to a macro per column (a four-word, 1,024-bit buffer
-  // takes 23). An array is tiled, leaving rows or columns unused where its
-  // size is not a multiple of the macro's.
-  localparam BITS = WIDTH * DEPTH;
-  localparam USE_MACROS = (BITS > 4096) || ((BITS >= 2048) && (DEPTH >= 8));
+  // multiplexer it replaces. An array is tiled, leaving rows or columns unused
+  // where its size is not a multiple of the macro's. A caller clears
+  // ALLOW_MACROS to keep a larger array in flops.
+  localparam USE_MACROS = ALLOW_MACROS && ((WIDTH * DEPTH) >= 2048);
 
 `else
 
