@@ -28,7 +28,14 @@ module chd_rast_checker #(
     input logic                                           rast_tile_done_valid,
     input logic                                           rast_quiet,
     input logic                                           prim_push_q,
-    input logic                                           prim_push_ready
+    input logic                                           prim_push_ready,
+    input logic                                           setup_valid,
+    input logic                                           setup_ready,
+    input logic [                                    1:0] setup_kind,
+    input logic [                 $clog2(PASS_PRIMS)-1:0] setup_prim,
+    input logic                                           prim_head_valid,
+    input logic                                           prim_pop,
+    input logic [                 $clog2(PASS_PRIMS)-1:0] prim_id
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -75,6 +82,31 @@ module chd_rast_checker #(
   // the registered push of the primitive queue finds room
   a_prim_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) prim_push_q |-> prim_push_ready);
+
+  // each primitive that setup hands on is popped from the primitive queue
+  // exactly once and in order. A primitive is recorded when its last block
+  // takes the setup output, which is always before the quad stage pops it.
+  logic [PRIM_ID_W-1:0] setup_prims[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_prims.delete();
+    end else if (fe_abort) begin
+      setup_prims.delete();
+    end else begin
+      if (prim_head_valid && prim_pop) begin
+        a_prim_pop_known : assert (setup_prims.size() != 0);
+        a_prim_pop_id : assert (setup_prims.size() == 0 || prim_id == setup_prims[0]);
+        if (setup_prims.size() != 0) setup_prims.pop_front();
+      end
+      if (setup_valid && setup_ready && setup_kind == TTOK_PRIM) begin
+        setup_prims.push_back(setup_prim);
+      end
+      if (rast_quiet) begin
+        a_quiet_prims : assert (setup_prims.size() == 0);
+      end
+    end
+  end
 
   // quads only on primitive beats, covered, lane l in quad columns of parity l
   generate
