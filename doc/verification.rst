@@ -119,6 +119,10 @@ Test plan
      - ``top_id_reuse``, ``top_p512_id_reuse``, ``be_front_reuse``
    * - depth bounds with quads in flight
      - ``top_hiz_in_flight``, ``be_front_hiz``
+   * - 500 random triangles on a one-tile target at a read latency of 8
+       cycles behind a stalling sink, so that rast's primitive queue fills
+       with a push in flight
+     - ``be_front_prim_queue``
    * - 1920x720 and 1000x600 with the window set to the surface
      - ``top_odd_1920x720``, ``top_odd_1000x600``
    * - targets whose last row of 8x8 blocks is one quad row high and whose
