@@ -15,6 +15,9 @@ smtbmc bitwuzla
 [script]
 read_slang -I . -G TAG_BITS=3 -G POS_BITS=1 chd_ram_1r1w.v chd_order_pick.v chd_order_list.v order_formal.sv --top order_formal
 prep -top order_formal
+# the shadow order matrix gets 72 write ports, which the solver handles
+# far faster as flip-flops than as an array
+memory_map
 
 [files]
 ../../rtl/include/chd_params.vh

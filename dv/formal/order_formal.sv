@@ -129,11 +129,11 @@ module order_formal #(
   end
 
   // the properties
-  always @(posedge clk) begin
+  always @(*) begin
     if (rst_n) assert (retire_wait < RETIRE_BOUND);
   end
 
-  always @(posedge clk) begin
+  always @(*) begin
     if (rst_n) begin
       // a new tag is never one still in a list or one the shader may still answer
       if (issue_valid) assert (!live[alloc_tag] && !dut.pending[alloc_tag]);
@@ -230,8 +230,10 @@ module order_formal #(
     end
   endgenerate
 
-  // inductive invariant: the shadow order, the lists, the tags and the picks agree
-  always @(posedge clk) begin
+  // inductive invariant: the shadow order, the lists, the tags and the picks agree.
+  // Every check here reads the present state rather than the state sampled at the
+  // clock edge, so an induction of length k assumes the invariant in all k states.
+  always @(*) begin
     if (rst_n) begin
       for (int b = 0; b < TAG_COUNT; b = b + 1) begin
         assert (live[b] == listed[b]);
@@ -296,11 +298,26 @@ module order_formal #(
       end
       if (retire_s1_valid) begin
         assert (dut.inlist[retire_s1_tag] && dut.busy[retire_s1_pos]);
+        assert (dut.returned[retire_s1_tag] && !dut.ready[retire_s1_tag]);
+
+        // the successor becomes the head only now, and a last quad leaves its
+        // position empty but for the quad being linked in stage 1
+        if (!retire_s1_last) begin
+          assert (!dut.at_head[retire_s1_next] && !dut.ready[retire_s1_next]);
+          assert (live[retire_s1_next] && position[retire_s1_next] == retire_s1_pos);
+          assert (!in_issue_s1[retire_s1_next]);
+          assert (older[retire_s1_next] == {TAG_COUNT{1'b0}});
+        end else begin
+          for (int a = 0; a < TAG_COUNT; a = a + 1) begin
+            if (live[a] && position[a] == retire_s1_pos) assert (in_issue_s1[a]);
+          end
+        end
         assert (dut.u_where.g_flop.entries[retire_s1_tag] == retire_s1_pos);
         assert (!(issue_s1_valid && issue_s1_tag == retire_s1_tag));
       end
       if (rsp_s1_valid && rsp_s1_accept) begin
-        assert (!in_issue_s1[rsp_s1_tag]);
+        assert (!in_issue_s1[rsp_s1_tag] && dut.pending[rsp_s1_tag]);
+        if (dut.inlist[rsp_s1_tag]) assert (dut.rsp_s1_head == dut.at_head[rsp_s1_tag]);
         if (dut.rsp_s1_head && live[rsp_s1_tag]) begin
           assert (list_busy[position[rsp_s1_tag]] && list_head[position[rsp_s1_tag]] == rsp_s1_tag);
         end
@@ -314,6 +331,16 @@ module order_formal #(
         assert ((dut.next_bypass ? dut.next_bypass_tag : dut.next_data) ==
                 dut.u_next.g_flop.entries[slot_tag]);
       end
+
+      // an empty retire slot leaves every ready quad in the pick's registered groups,
+      // so a clock of waiting always ends with a loaded slot
+      if (!slot_valid) begin
+        assert (!dut.u_ready_pick.last_taken);
+        for (int b = 0; b < TAG_COUNT; b = b + 1) begin
+          if (dut.ready[b]) assert (dut.u_ready_pick.group_any[b/(TAG_COUNT/2)]);
+        end
+      end
+      if (retire_wait != 3'd0) assert (slot_valid);
 
       // the allocation slot holds a tag out of every list, with no response due
       if (dut.slot_valid) begin
@@ -330,7 +357,7 @@ module order_formal #(
     for (g = 0; g < 2; g = g + 1) begin : g_group
       assign ready_first[g] = {g[0], dut.u_ready_pick.group_first[g*(TAG_BITS-1)+:TAG_BITS-1]};
       assign free_first[g]  = {g[0], dut.u_free_pick.group_first[g*(TAG_BITS-1)+:TAG_BITS-1]};
-      always @(posedge clk) begin
+      always @(*) begin
         if (rst_n) begin
           if (dut.u_ready_pick.group_any[g] &&
               !(dut.u_ready_pick.last_taken && dut.u_ready_pick.last_group == g)) begin
