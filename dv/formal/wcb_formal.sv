@@ -184,7 +184,7 @@ module wcb_formal (
     end
   end
 
-  always @(posedge clk) begin
+  always @(*) begin
     if (rst_n) begin
       // the record lands on a live entry of its segment
       if (probe_l2) begin
@@ -207,7 +207,9 @@ module wcb_formal (
     end
   end
 
-  // inductive invariant over the pipeline, the victims and the entries of the segment
+  // inductive invariant over the pipeline, the victims and the entries of the segment.
+  // The checks read the present state rather than the state sampled at the clock
+  // edge, so an induction of length k assumes the invariant in all k states.
   wire l1_probe = dut.l1_block_rec && dut.l1_buffer == probe_buffer && dut.l1_id == probe_id &&
       dut.l1_block == probe_block && dut.l1_tiles[probe_tile];
   wire l2_probe = dut.l2_valid && l2_key == probe_key && dut.l2_bit == probe_id[5:0] &&
@@ -219,12 +221,13 @@ module wcb_formal (
     for (int e = 0; e < ENTRIES; e = e + 1) segment[e] = dut.entry_key[e] == probe_key;
   end
 
-  always @(posedge clk) begin
+  always @(*) begin
     if (rst_n) begin
       assert (probe_l1 == l1_probe);
       assert (probe_l2 == l2_probe);
-      if (probe_l1 || probe_l2 || owner_valid || probe_stored) assert (probe_sent);
-      if (owner_valid || probe_stored) assert (!probe_l1 && !probe_l2);
+      if (probe_l1 || probe_l2 || owner_valid || owner_read || probe_stored) assert (probe_sent);
+      if (owner_valid || owner_read || probe_stored) assert (!probe_l1 && !probe_l2);
+      assert (!(probe_l1 && probe_l2) && !(owner_read && owner_valid));
       if (probe_stored) assert (!owner_valid || segment[owner]);
 
       // at most one open entry of the segment, a record in l1 hits only open entries of
