@@ -8,6 +8,9 @@ prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 20
+# cover traces are replayed from the witness in Yosys, because dumping them
+# from the solver took most of the cover run
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla
