@@ -323,11 +323,17 @@ asserts that the unit agrees with it. Every prove task is a k-induction, so
 it holds for traces of any length. The harness also asserts an invariant
 that ties the unit's own registers to the shadow, read through hierarchical
 references (so the files are read with ``read_slang``), and the invariant
-makes every property inductive within the stated length. A cover task shows
-that the harness reaches the named cases within its depth from reset. The
-times in the table are processor seconds of one ``make formal -j2`` run on
-the shared 8-core machine, where the slowest task took 287 s of wall-clock
-time.
+makes every property inductive within the stated length. The invariant is
+checked on the present state of each clock, not on the state sampled at the
+clock edge, so an induction of length k assumes it in all k states. The
+order and wcb files map their arrays to flip-flops before the proof, and
+their cover traces are replayed from the witness in Yosys. A cover task
+shows that the harness reaches the named cases within its depth from reset.
+
+The times in the table are processor seconds and, in parentheses, wall-clock
+seconds of one ``taskset -c 4,5 make -j2 formal`` run on two cores of the
+shared 8-core machine while other jobs ran on the rest. The whole target
+took 115 s of wall-clock time and 172 processor seconds.
 
 .. list-table::
    :header-rows: 1
@@ -347,7 +353,8 @@ time.
        carries every slot and the next beat follows in the next clock, a
        marker passes as one empty last beat, and an entry never reuses a tag
        in flight
-     - k-induction of length 8, proved (1, 1, 1, 2, 3 and 15 s)
+     - k-induction of length 8, proved (1, 1, 2, 4, 5 and 23 s, the last
+       in 26 s)
    * - ``order`` ``prove``
      - ``chd_order_list``, its three ``chd_ram_1r1w`` tables and
        ``chd_order_pick`` at 8 tags and 2 positions
@@ -357,14 +364,13 @@ time.
        outstanding, an answered oldest quad is always queued, and while
        retire is enabled at most one clock passes without a retire when an
        answered oldest quad waits
-     - k-induction of length 4, proved (225 s, in a run of the two
-       ``order`` tasks alone that took 454 s of wall-clock time)
+     - k-induction of length 4, proved (38 s, in 39 s)
    * - ``order`` ``cover``
      - the same
      - an older quad retires after a younger one at its position was
        answered, and an issue links onto a quad that retires in the same
        clock
-     - cover to depth 20, both reached (9 s, in the same run)
+     - cover to depth 20, both reached (5 s, in 7 s)
    * - ``pass`` ``prove``
      - ``chd_bin`` with its coverage pipeline cut out
      - the buffer states are free, binning, ready and rendering in turn, a
@@ -373,12 +379,12 @@ time.
        buffer is reported once, the free buffer in turn is granted at once,
        and the oldest binned pass is offered within one clock unless a fault
        report is pending
-     - k-induction of length 16, proved (2 s)
+     - k-induction of length 16, proved (3 s, in 4 s)
    * - ``pass`` ``cover``
      - the same
      - a hand-over while the other buffer bins, an abort with one buffer
        rendering and one ready, and a release and a grant in one clock
-     - cover to depth 16, all reached (1 s)
+     - cover to depth 16, all reached (2 s, in 3 s)
    * - ``wcb`` ``prove``
      - ``chd_mask_wcb`` at 512 primitives per pass and 32-pixel tiles, with
        its data array replaced by a model of one bit column
@@ -386,12 +392,12 @@ time.
        written into a live entry of its own segment, that entry keeps it
        until its eviction reads it and the read carries it, and no other
        entry of the segment holds it
-     - k-induction of length 4, proved (108 s)
+     - k-induction of length 4, proved (57 s, in 58 s)
    * - ``wcb`` ``cover``
      - the same
      - the bit is read out by an eviction, also after an abort and with a
        flush waiting
-     - cover to depth 10, both reached (117 s)
+     - cover to depth 10, both reached (20 s, in 22 s)
 
 The environments are the following:
 
