@@ -1912,9 +1912,10 @@ int test_prep_empty_tiles(StoreBench& b) {
 }
 
 // a render-target window that ends 32 bytes short of the surface written
-// last, so the last tile of the frame fails its check while the tile ahead
-// of it renders: in the last pass (where=last, the colour surface placed
-// last) or in the first of two passes (where=earlier, scratch depth last)
+// last, so the last tile of the frame fails its check while an earlier tile
+// renders: in the last pass (where=last, the colour surface placed last) of
+// a two-pass frame, or of a one-pass frame with passes=1, or in the first of
+// two passes (where=earlier, scratch depth last)
 int test_window_ahead(StoreBench& b) {
   const bool last_pass = b.env.args.str("where", "last") == "last";
   const int ts = b.build.tile_size;
@@ -1924,21 +1925,24 @@ int test_window_ahead(StoreBench& b) {
   const int tiles_x = (t.width + ts - 1) / ts, tiles_y = (t.height + ts - 1) / ts;
   if (tiles_x > 4 || tiles_y > 2) b.env.error("test scene: the target must fit in one block of tiles");
   if (last_pass) t.color_base = t.scratch_depth_base + 0x01000000;
+  const int passes = last_pass ? (int)b.env.args.num("passes", 2) : 2;
   Scene s;
-  two_pass_frame(b, s, t, b.build.pass_prims + (int)b.env.args.num("extra", 300), 3);
+  two_pass_frame(b, s, t, (passes == 2 ? b.build.pass_prims : 0) + (int)b.env.args.num("extra", 300), 3);
 
   // the surfaces from the model, then the window around them
   const std::unique_ptr<md::Model> wide = trial_model(b, s, kSurfaceBase, 0xf0000000u);
-  if (wide->frames().empty() || wide->frames()[0].passes.size() != 2) {
-    b.env.error("test scene: the frame does not span two passes");
+  if (wide->frames().empty() || (int)wide->frames()[0].passes.size() != passes) {
+    b.env.error(strf("test scene: the frame does not span %d passes", passes));
     return b.env.finish();
   }
   const md::Frame& wf = wide->frames()[0];
   auto end_of = [](const md::Surface& x) { return x.base + (uint32_t)(x.rows - 1) * x.pitch + x.row_bytes; };
-  const uint32_t lo = std::min({wf.color.base, wf.depth.base, wf.scratch_color.base, wf.scratch_depth.base});
+  uint32_t lo = std::min(wf.color.base, wf.depth.base);
+  for (const md::Surface* x : {&wf.scratch_color, &wf.scratch_depth})
+    if (x->valid) lo = std::min(lo, x->base);
   const uint32_t hi = (last_pass ? end_of(wf.color) : end_of(wf.scratch_depth)) - 32;
   const std::unique_ptr<md::Model> narrow = trial_model(b, s, lo, hi);
-  const int fault_pass = last_pass ? 1 : 0;
+  const int fault_pass = last_pass ? passes - 1 : 0;
   if (narrow->faults().empty() || narrow->faults()[0].code != 6 ||
       narrow->faults()[0].pass != (uint8_t)wide->passes()[(size_t)fault_pass].number) {
     b.env.error(strf("test scene: the model under the short window gives %s, expected a window fault in pass %d",
@@ -1986,6 +1990,21 @@ int test_window_ahead(StoreBench& b) {
                   what.c_str(), (unsigned long long)b.probe->clear_before, (unsigned long long)b.probe->logged_by,
                   begun_at_fault, b.be_axi->outstanding_writes()));
   b.env.figure("stores_begun_at_fault", strf("%zu of %d tiles", begun_at_fault, tiles_x * tiles_y));
+
+  // rast must still be rendering a tile before the failing one
+  const uint32_t fault_number = (uint32_t)wide->passes()[(size_t)fault_pass].number;
+  auto walk_index = [](int tx, int ty) { return (ty % 2) * 4 + tx % 4; };
+  const int failing = walk_index(tiles_x - 1, tiles_y - 1);
+  int rast_tile = -1;
+  for (const ShaderRequest& q : b.shader->log)
+    if (q.pass == fault_number && q.cycle <= fault) rast_tile = std::max(rast_tile, walk_index((int)q.x / ts, (int)q.y / ts));
+  const int quads_pass = b.shader->answerable_count([&](const ShaderRequest& q) { return q.pass == fault_number; });
+  b.env.figure("rast_at_fault", strf("tile %d of the pass (the failing tile is %d), %d of its quads at the shader",
+                                     rast_tile, failing, quads_pass));
+  if (rast_tile < 0 || rast_tile >= failing || (rast_tile == failing - 1 && quads_pass == 0))
+    b.env.error(strf("test scene: rast on tile %d with %d quads at the shader when tile %d failed its check, "
+                     "expected an earlier tile still rendering",
+                     rast_tile, quads_pass, failing));
   if (!b.await_abort(fault, what)) return b.env.finish();
   const StoreBench::Record r = b.read_record();
   if ((r.status & 0xf) != 1 || r.code != 6 || r.addr != want.addr || r.prim != kNoPrim || r.pass != want.pass ||
@@ -2101,6 +2120,19 @@ int test_reset_queue(StoreBench& b) {
   b.monitor->on_load = nullptr;
   b.env.info(strf("reset with %d loads and %d write bursts outstanding, %d quads at the shader", b.monitor->loads_open,
                   b.be_axi->outstanding_writes(), b.shader->outstanding_count()));
+
+  // the loaded tile must be ahead of rast, which is still on earlier tiles
+  const uint32_t last_number = b.model->passes().empty() ? 0 : (uint32_t)b.model->passes().back().number;
+  int rast_tile = -1;
+  for (const ShaderRequest& q : b.shader->log)
+    if (q.pass == last_number) rast_tile = std::max(rast_tile, walk_index({(int)q.x / ts, (int)q.y / ts}));
+  const int quads_earlier = b.shader->answerable_count([&](const ShaderRequest& q) { return q.pass == last_number; });
+  b.env.figure("rast_at_reset", strf("tile %d of the last pass, %d of its quads at the shader, loads of tile %d issued",
+                                     rast_tile, quads_earlier, tile));
+  if (rast_tile < 0 || rast_tile >= tile || quads_earlier == 0)
+    b.env.error(strf("test scene: rast on tile %d of the last pass with %d quads at the shader at the reset, expected "
+                     "an earlier tile than %d still rendering",
+                     rast_tile, quads_earlier, tile));
 
   Scene s2;
   TargetSetup t2 = b.target_for(1, 100, 70, 2);
