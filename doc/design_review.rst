@@ -323,7 +323,10 @@ gives the state of the test or run that covers each finding.
      - ``store_prep_empty_tiles_512``: that frame with a read latency of
        400 cycles and the scratch surfaces filled with random samples
        beforehand, compared with the model. ``store_prep_empty_tiles`` runs
-       the same case on a 256x128 target in every landing.
-     - test passes on a 256x128 target (31 empty tiles in pass 1); the
-       whole 512x512 frame (``store_prep_empty_tiles_512``, ``make
-       test-full``) has not been run on the present design
+       the same case on a 256x128 target in every landing. The wb checker's
+       ``a_copy_prepared`` fails a copy of a block that has not been
+       prepared for its own tile, in these and every other test.
+     - tests pass: ``store_prep_empty_tiles`` (31 empty tiles in pass 1)
+       and ``store_prep_empty_tiles_512`` (``make test-full``, 255 empty
+       tiles, 65,536 loads each checked against the write responses of
+       pass 0)

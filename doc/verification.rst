@@ -197,16 +197,30 @@ Test plan
        three tiles whose scratch surfaces hold other samples beforehand,
        with write responses held back, and a two-pass frame whose last pass
        holds one small triangle among empty tiles, with the read latency
-       raised to 400 cycles
+       raised to 400 cycles. Every surface is compared with the model, and
+       the wb checker's ``a_copy_prepared`` fails a copy of a block that has
+       not been prepared for its own tile
      - ``store_prep_loads_one_tile``, ``store_prep_loads_odd``,
        ``store_prep_empty_tiles``, ``store_prep_empty_tiles_512`` (``make
        test-full``)
-   * - a render-target window fault on the tile after the one rendering,
-       in the last pass and in the first of two passes, a wrong shader tag
-       while loads of later tiles are in flight, and a reset while tiles
-       are queued ahead of rast with an access in the first cycle after it
-     - ``store_window_ahead_last``, ``store_window_ahead_first``,
-       ``store_abort_loads``, ``store_reset_queue``
+   * - a render-target window fault on a tile ahead of rast: in the first
+       of two passes, where rast is on the tile before the failing one, and
+       in the last pass of a two-pass and of a one-pass frame, where the
+       last tile is checked once the tile two before it in its set has
+       completed and rast is still on tile 4 (of tiles 0 to 7 in walk
+       order). Also a
+       wrong shader tag while loads of later tiles are in flight, and a
+       reset once the loads of a tile that rast has not reached have
+       issued, with an access in the first cycle after it. The fault
+       record, the abort within 2,000 cycles, the tiles written and a
+       restart are checked against the model. The window tests fail when
+       rast has reached the failing tile or finished the tiles before it,
+       and the reset test when rast has reached the loaded tile or no quad
+       of the pass is at the shader. The tile queue cannot be seen at the
+       ports
+     - ``store_window_ahead_first``, ``store_window_ahead_last``,
+       ``store_window_ahead_single``, ``store_abort_loads``,
+       ``store_reset_queue``
    * - a fault while wb holds prepared tiles whose loads are in flight, or
        queued behind the release of the pass before, and whose read data the
        memory holds back: a load-read error, a store write error, a wrong
