@@ -208,11 +208,10 @@ Test plan
        in the last pass of a two-pass and of a one-pass frame, where the
        last tile is checked once the tile two before it in its set has
        completed and rast is still on tile 4 (of tiles 0 to 7 in walk
-       order). Also a
-       wrong shader tag while loads of later tiles are in flight, and a
-       reset once the loads of a tile that rast has not reached have
-       issued, with an access in the first cycle after it. The fault
-       record, the abort within 2,000 cycles, the tiles written and a
+       order). Also a wrong shader tag while loads of later tiles are in
+       flight, and a reset once the loads of a tile that rast has not
+       reached have issued, with an access in the first cycle after it. The
+       fault record, the abort within 2,000 cycles, the tiles written and a
        restart are checked against the model. The window tests fail when
        rast has reached the failing tile or finished the tiles before it,
        and the reset test when rast has reached the loaded tile or no quad
