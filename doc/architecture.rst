@@ -936,8 +936,14 @@ the interrupt and goes idle. Software restarts the block by clearing the
 fault and writing the ring pointers, and the first draw after a restart opens
 a new frame. An abort never writes outside a window.
 
-The block is idle within 2,000 cycles of the fault. The longest path is a
-dead shader in the last pass of a frame:
+The block must be idle within 2,000 cycles of the fault. The started tile
+sets the length of the abort, because every other unit only drops its work.
+The longest store is an RGBA16F tile at 4x with depth store: 256 resolve
+beats and 512 depth-sample beats (32x32 pixels of four 4-byte samples), 768
+beats in all. How soon it can go out depends on how the tile's quads retire.
+
+With a dead shader the tile's quads retire after the time limit, with no
+coverage, and the store follows:
 
 .. list-table::
    :header-rows: 1
@@ -948,12 +954,41 @@ dead shader in the last pass of a frame:
      - 256
    * - retire with no coverage, up to 512 quads at two per clock
      - 256
-   * - resolve store of the one started tile with bursts left, 256 RGBA16F
-       beats, behind at most 44 beats of bursts already taken, at 75%
-       write acceptance
-     - 400
+   * - store of the started tile, 768 beats behind at most 44 beats of
+       bursts already taken, at 75% write acceptance
+     - 1,083
    * - total, before pipeline and memory latency
-     - 912
+     - 1,595
+
+With a live shader the quads retire with coverage, at the rate at which
+blend takes them. blend takes eight blended samples per clock, so a covered
+4x quad of a blended draw needs two clocks at best. order retires quads as
+they become ready, not in block order, so the last block of block row 0 can
+be the last block of the tile to retire. With depth store an RGBA16F block
+row holds 16 of the 32 chunks and two more stay in reserve, so only one
+block row is open at a time, and no block of rows 1 to 3 is copied before
+the last block of row 0. Those rows are then stored after the retire:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - retire with coverage, 512 blended 4x quads at two clocks each
+     - 1,024
+   * - store after the last retire at 75% write acceptance: the color of
+       row 0 (64 beats), the depth rows of its last block (32 beats) and
+       rows 1 to 3 (3 × (64 + 128) beats), 672 beats
+     - 896
+   * - total, before pipeline and memory latency
+     - 1,920
+
+The second path leaves 80 cycles for the pipeline and the latency of the
+last write response, so the 2,000-cycle bound holds only for a memory that
+answers a write within about 80 cycles at 75% write acceptance. The
+specification names no slowest memory. ``store_prep_random_4`` of ``make
+test-full`` takes that path at 70% write acceptance and a write latency of
+143 cycles, and its abort ends 2,131 cycles after the fault.
 
 The interrupt is a level output of the enabled status bits: frame done,
 fault and ring empty.
