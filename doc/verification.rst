@@ -139,9 +139,10 @@ Test plan
      - ``top_fault_fine_read``, ``top_fault_fine_read_last``
    * - every fault code, lost records, restart after the clear
      - ``fault_fe_*``, ``fault_top_*``
-   * - two write-back fault sources within a few clocks (scratch loads and
-       stores answered SLVERR together, or a render-target window fault
-       among write-response errors), every fault held or counted lost
+   * - two write-back fault sources close together (scratch loads and
+       stores answered SLVERR within 1 to 80 cycles of each other, or a
+       render-target window fault among write-response errors), every fault
+       held or counted lost
      - ``fault_top_wb_pair_*``
    * - a record-write error at the bin-window fault of the next pass's start,
        and a ring-read error at an illegal opcode's decode fault, each swept
