@@ -582,9 +582,9 @@ differ (``prep_sb``, ``prep_slot``, ``prep_is_load`` and ``prep_info``) are
 left out of the matched nets, together with ``prep_go``, ``prep_fire`` and
 ``prepared_now``. Every partition that reads them therefore derives them from
 ``prep_want`` in both designs and is proved as a whole, while every register
-and output keeps its match. All 1,110 partitions of the default build are
-proved, each by an induction of length 1, so the result is a full proof and
-not a bounded one. The run takes about four minutes on two cores. The same
+and output keeps its match. All 939 partitions of the default build are
+proved (``make mutants`` in ``.ci/run``, 160 processor seconds), each by an
+induction of length 1, so the result is a full proof and not a bounded one. The same
 configuration with TILE_SIZE=16, PASS_PRIMS=512, SAMPLES=1 or
 QUADS_PER_CLOCK=1 set on chd_wb_tiles proved every partition of the
 chd_wb_tiles that came before the store buffer, and has not been run on the
