@@ -175,7 +175,7 @@ steps. The viewport transform produces signed fixed point with 8 fraction
 bits. A primitive that holds a NaN or infinite value after clipping or
 after the divide is dropped, so the fixed-point conversion never receives
 one. Points become squares of the point size and lines become parallelograms
-one pixel wide across their minor axis, each as two triangles that setup
+of the line width across their minor axis, each as two triangles that setup
 never face-culls. Every FP32 operation rounds to nearest even and flushes
 denormals to zero, so the reference model can match it bit for bit.
 

@@ -4,7 +4,7 @@ Design review
 The plan was reviewed against the requirements before design work began,
 and each finding below was shown with a concrete failing case. The
 architecture was changed as the Fix column states. A second review of the
-changed architecture found the cases R2-1 to R2-6, and a review of the store
+changed architecture found the cases R2-1 to R2-6. A review of the store
 buffer, which releases tile-buffer blocks on copy, found R3-1 to R3-5, and a
 review of preparing tiles ahead of rast found R4-1 and R4-2. The last column
 gives the state of the test or run that covers each finding.
@@ -58,8 +58,7 @@ gives the state of the test or run that covers each finding.
      - Tile buffer sets are released block by block after each 8x8 block
        is stored.
      - ``top_rate_rgba8`` and ``top_rate_rgba16f``, two opaque layers.
-     - superseded by R3-1: run 6.91 (RGBA8) and 5.61 (RGBA16F) pixels per
-       clock against 7, target missed and listed
+     - superseded by R3-1, whose result gives the present rates
    * - DR-05
      - A render target that is not a multiple of the tile size (1920x720,
        width 1000) either fails the window check on every frame or writes
@@ -79,10 +78,11 @@ gives the state of the test or run that covers each finding.
        finished tiles complete, loads keep few bursts outstanding. Which
        tiles complete is refined by R2-6.
      - ``wb_abort`` and ``wb_bus_error`` (abort during stores in the wb bench).
-       The exact case in ``fault_top_store_abort_shader``, ``_read`` and
-       ``_own``: a shader tag fault, a pfetch read error or an error on the
-       store's own first burst at the first scratch store of a two-pass
-       RGBA16F frame at 4x, 75% write acceptance, the render-target window
+       The exact case runs in ``fault_top_store_abort_shader``,
+       ``fault_top_store_abort_read`` and ``fault_top_store_abort_own``, with
+       a shader tag fault, a pfetch read error or an error on the store's own
+       first burst at the first scratch store of a two-pass RGBA16F frame at
+       4x, 75% write acceptance, the render-target window
        set exactly around the surfaces. ``fault_top_resolve_abort`` does the
        same at the first resolve store of the last pass, and
        ``fault_top_t16_p512_store_abort`` and ``fault_top_s1_q1_store_abort``
@@ -105,10 +105,11 @@ gives the state of the test or run that covers each finding.
      - high
      - Separate context and color arrays, each banked by tag parity, a
        response queue per bank, and rast pairs even and odd quad columns.
-     - Back-end rate tests, and the order and zs checkers' assertions that no
-       bank takes two accesses of one kind in one clock, in every
-       top-level test.
-     - assertions hold; rate target missed (DR-04)
+     - The back-end rate tests (``top_rate_rgba8``, ``top_rate_rgb565``,
+       ``top_rate_rgba16f_layers4``), and the order and zs checkers'
+       assertions that no bank takes two accesses of one kind in one clock,
+       in every top-level test.
+     - assertions hold, rate target met (R3-1)
    * - DR-09
      - After an abort in mid-draw, the next draw takes the rest of the
        aborted draw's vertices, and the restarted pass loads half-written
@@ -138,9 +139,9 @@ gives the state of the test or run that covers each finding.
      - Half-open guard band with 21-bit coordinates, a 24-bit depth and two
        FP32 gradients, and the face flag in the sign of the reciprocal
        area, 254 bits in all.
-     - Record packing in ``model_fe`` and every front-end test,
-       ``fe_guard_edges`` and ``clip_edges`` with vertices at -4096 and
-       just below 4096.
+     - Every record written in the tests of the ``fe`` benches compared
+       with the reference model's packing, and ``fe_guard_edges`` and
+       ``clip_edges`` with vertices at -4096 and just below 4096.
      - tests pass
    * - R2-1
      - A shaded quad never returns (its response is lost or carries another
@@ -162,9 +163,10 @@ gives the state of the test or run that covers each finding.
        and, per corner, its clip w and barycentric weights in the source
        primitive. The shader reads it by pass and primitive ID, which every
        quad carries.
-     - Source records of every unclipped triangle compared with the model in
-       the front-end tests. Clipped primitives wait for the clipper.
-     - unclipped cases pass, clipped case not built
+     - Source records compared with the model in the front-end tests,
+       clipped primitives included (``fe_geom_mix_*``), and those of every
+       fan triangle in the clip bench (``clip_planes_1``, ``clip_random_*``).
+     - tests pass
    * - R2-3
      - After an abort, vertices still queued for discarded draws are taken
        by the next frame.
@@ -184,8 +186,9 @@ gives the state of the test or run that covers each finding.
        w >= W_MIN (2^-20) that keeps the divide finite. The clipper
        interpolates with the same distances.
      - Softfloat vectors at each plane and at W_MIN (``model_fp``,
-       ``clip_special``). The reversed-depth scene needs the clipper.
-     - vectors pass, scene not built
+       ``clip_special``), and the reversed-depth floor with a corner at
+       w = -1 (``geom_floor``).
+     - tests pass
    * - R2-5
      - The hierarchical depth reject skips blocks that must still update
        stencil, or that may pass by the depth the shader writes.
@@ -193,9 +196,10 @@ gives the state of the test or run that covers each finding.
      - The reject is disabled for every draw tested late (shader discard or
        shader depth), and when stencil is enabled with a stencil-fail or
        depth-fail operation other than KEEP and a nonzero write mask.
-     - Top-level tests with a depth-fail INCR draw behind an occluder and with
-       a shader-depth draw.
-     - not yet run
+     - ``top_stencil_behind`` (stencil-fail and depth-fail INCR_SAT draws
+       behind an occluder) and ``top_shader_depth`` (a shader-depth draw
+       behind an occluder, with and without discard).
+     - tests pass
    * - R2-6
      - Finishing tiles that are still loading when an abort arrives takes
        the block past 2,000 cycles.
@@ -203,8 +207,9 @@ gives the state of the test or run that covers each finding.
      - In a pass that loads, a tile's resolve store starts only after the
        whole tile is loaded. On abort only tiles whose store has started
        are completed, and the others are dropped unwritten.
-     - ``fault_top_empty_load_abort`` and ``_early``: DECERR on the scratch
-       color load of the second of two tiles without primitives in the last
+     - ``fault_top_empty_load_abort`` and
+       ``fault_top_empty_load_abort_early``, with DECERR on the scratch color
+       load of the second of two tiles without primitives in the last
        pass of an RGBA16F frame at 4x, late and early in the tile's load, 75%
        write acceptance. The failing tile must stay unwritten, and no tile
        may be half-written. Also ``fault_top_t16_p512_empty_load_abort`` and
@@ -258,8 +263,8 @@ gives the state of the test or run that covers each finding.
        1000x600 targets whose pitch and bases put rows across 4 KB, under a
        burst monitor that checks every split (``store_monitor_4k`` checks
        the monitor).
-     - tests pass; ``wb_rgba16f`` splits 166 rows, ``store_boundary_rgba8``
-       15,050 and ``store_boundary_rgba16f`` 20,646
+     - tests pass. ``wb_rgba16f`` splits 166 rows, ``store_boundary_rgba8``
+       15,050 and ``store_boundary_rgba16f`` 20,646.
    * - R3-4
      - A shaded quad whose response never comes holds the started tile's
        block, and the abort never ends.

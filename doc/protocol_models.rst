@@ -10,7 +10,7 @@ smallest sizes at which requests collide. A message that a state does not
 expect stops the run with an error.
 
 ``make model`` translates each model with ``rumur``, compiles the verifier
-with ``cc -O2 -mcx16 -pthread`` and runs it in ``build/protocol/``. A model
+with ``cc -O2 -mcx16 -pthread`` and runs it in ``build/model/``. A model
 passes when the verifier reports no error. The target is not part of CI.
 
 Order list

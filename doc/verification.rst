@@ -258,7 +258,7 @@ Test plan
        ``fault_top_wb_pair_*``
    * - 2,000 fuzzed command and vertex streams, with the random geometry
        scenes' share of clipped primitives, points and lines
-     - ``fault_fe_fuzz_1`` to ``_10``, ``fault_top_fuzz_*``,
+     - ``fault_fe_fuzz_1`` to ``fault_fe_fuzz_10``, ``fault_top_fuzz_*``,
        ``fault_fe_geometry_share``, ``fault_top_geometry_share``
    * - triangles through the near plane, the far plane, behind the eye, at w
        close to zero and past the guard band, in lists, strips and fans with
@@ -325,10 +325,11 @@ of ``dv/tests/tests_long.txt`` (``top_all_tiles``). A test that leaves the
 landing list moves to one of these lists and is never dropped.
 
 Unit benches cover the units that are hardest to reach from the ports:
-the FP32 and FP16 blocks (``fp``, ``hp``, exhaustive over FP16 inputs),
-``clip``, the front end without cmd (``fe_core``), walk, pfetch and rast
-together (``be_front``), ``order``, ``blend`` and ``wb``, and the common
-modules. Each runs at more than one build where the parameters change it.
+the FP32 and FP16 blocks (``fp``, and ``hp``, which takes every FP16 pattern
+as one operand), ``clip``, the front end without cmd (``fe_core``), walk,
+pfetch and rast together (``be_front``), ``order``, ``blend`` and ``wb``, and
+the common modules. Each runs at more than one build where the parameters
+change it.
 
 Formal proofs
 -------------
@@ -463,11 +464,13 @@ Coverage and mutants
 --------------------
 
 Coverage is counted in the test runs themselves. The tests of the default
-chd_top and chd_fe builds that run in seconds carry ``+coverage`` in
-``dv/tests/tests.txt``, and they run on a second model of their build made
-with ``--coverage-line`` and ``--coverage-user``. The long tests (the rates,
-the fuzz streams, the large targets) run on the model without counters,
-because the counters about double the build and slow a run about twofold. ``make coverage`` merges the files of the last ``make test``, and
+chd_top and chd_fe builds that run in seconds, with ``wb_done_both`` and
+``common_fault_arb_all_sources``, carry ``+coverage`` in
+``dv/tests/tests.txt`` (109 tests), and they run on a second model of their
+build made with ``--coverage-line`` and ``--coverage-user``. The long tests
+(the rates, the fuzz streams, the large targets) run on the model without
+counters, because the counters about double the build and slow a run about
+twofold. ``make coverage`` merges the files of the last ``make test``, and
 fails below 90% lines or branches of ``rtl/``, on a cover point never hit
 that ``dv/known_issues.txt`` does not list as ``cover:NAME``, or when the test
 run wrote no coverage file. A listed cover point that is not hit is reported
@@ -476,8 +479,9 @@ as ``KNOWN``. Exclusions are listed in
 
 ``dv/mutants/mutants.tsv`` holds the one-line RTL faults drawn as 30 with
 ``shuf`` across the units (``scripts/mutants.py draw``), half of them in
-control logic. Each row names the unit test that must catch it, from
-``dv/tests/tests.txt`` or ``dv/tests/tests_full.txt``. Later draws
+control logic. Each row names the test that must catch it, from
+``dv/tests/tests.txt`` or ``dv/tests/tests_full.txt``, an eqy configuration,
+or ``waived``. Later draws
 only add rows, in place of rows that left the table. They take lines not yet
 in the table, are numbered after the highest row, and choose control or data
 lines so that the table stays half control logic. Rows 31 to 33 were drawn so
@@ -614,13 +618,17 @@ exceeds 410 MB.
 What is not run
 ---------------
 
-``make test-full`` and ``make test-long`` are not part of ``.ci/run``. ``make pnr``
-has laid out chd_fe_faults alone, and ``make gls`` has checked the reset from X
-on six unit netlists but not on chd_top, whose netlist has not run a test
-(Chinde-TBR, Layout and Netlist simulation). A synthesis of the whole design was stopped by the
-machine's memory limit after 1 hour 37 minutes (16.6 GB), so the units were
-synthesized one by one and timed before placement (``make synth`` with
-``CHD_TOP``, then ``make timing``). The README gives their slack, and the
-units that miss the 575 MHz clock and those not yet timed are listed.
-``dv/known_issues.txt`` lists every failing test, missed target and known
-weakness.
+``make test-full`` and ``make test-long`` are not part of ``.ci/run``, and
+the lists they add were last run whole at 8927934. ``make pnr`` has laid out
+chd_fe_faults, chd_wb_check and chd_cmd alone, and no layout of chd_top or of
+a reduced build has been run. ``make gls`` has checked the reset from X on
+chd_top linked from the unit netlists of the default build and on every unit
+netlist of a reduced build, and ``make gls-test`` has run one test
+(tile_corner) on the linked chd_top of both builds (Chinde-TBR, Layout and
+Netlist simulation). A synthesis of the whole design was stopped by the
+machine's memory limit after 1 hour 37 minutes (16.6 GB), so the units are
+synthesized one by one (``make synth``, or ``make synth-<unit>`` for one
+unit) and linked and timed before placement (``make timing``). Chinde-TBR,
+Synthesis and timing gives their slack and the paths that miss the 575 MHz
+clock. ``dv/known_issues.txt`` lists every failing test, missed target and
+known weakness.
