@@ -228,10 +228,10 @@ gives the state of the test or run that covers each finding.
      - ``top_rate_rgba8``, ``top_rate_rgb565``, ``top_rate_rgba16f`` and
        ``top_rate_rgba16f_layers4``, with the per-block retire, copy,
        release and ready times printed by the rate monitor.
-     - run: 7.10 (RGBA8) and 7.03 (RGB565) pixels per clock against 7,
-       once tiles are prepared ahead of rast and their loads start at the
-       window check; 5.60 on two RGBA16F layers, at its write bound of 5.6;
-       7.14 on four RGBA16F layers
+     - tests pass with 7.10 (RGBA8) and 7.03 (RGB565) pixels per clock
+       against 7, once tiles are prepared ahead of rast and their loads start
+       at the window check. Two RGBA16F layers reach 5.60, at their write
+       bound of 5.6, and four reach 7.14.
    * - R3-2
      - A one-tile target with 3,000 triangles: the scratch loads of pass 1
        issue while pass 0's last blocks sit in the store buffer with their
