@@ -331,6 +331,58 @@ pfetch and rast together (``be_front``), ``order``, ``blend`` and ``wb``, and
 the common modules. Each runs at more than one build where the parameters
 change it.
 
+Test runner
+-----------
+
+A bench is one Verilator model with its C++ testbench, one line of
+``dv/tests/benches.txt``::
+
+    <bench> <top module> <PARAM=VALUE,...|-> <testbench .cpp> [file list]
+
+The file list defaults to ``rtl/chd_top.f`` and is read with ``-F``. The
+benches of one top module, parameter set and file list share one model,
+verilated with ``--assert`` and all of ``dv/checkers/*.sv`` and compiled once
+with ``dv/harness/*.cpp`` and ``dv/model/*.cpp``, and each bench compiles
+only its testbench and links it against that model. Each line of
+``dv/tests/tests.txt`` is one test, ``<test> <bench> <arguments...>``. A test
+marked ``+coverage`` runs on a second model of its build, made with line,
+branch and cover-point coverage, and writes the coverage file that ``make
+coverage`` reads.
+
+The runner (``scripts/run_tests.py``) adds ``+verilator+seed+N`` and
+``+verilator+rand+reset+2``, so every run starts from random register
+contents. A test passes when the binary exits with 0 and prints ``TEST
+PASSED``. Each test has 600 seconds, or the seconds of a ``+timeout=S``
+argument, and a time-out is a failure. A failing test named in
+``dv/known_issues.txt`` is reported as ``KNOWN`` and counts as neither passed
+nor failed. The runner prints the wall-clock and processor seconds of each
+model build, link and test, and writes them to ``results.tsv`` in the build
+folder. Builds and tests take cores longest path first, by a test's
+``+weight=S`` (expected run seconds) or its time in the last run in that
+build folder. The Verilated models answer assertion-control queries from a
+table (``dv/harness/assert_ctl.h``), because assertion control is set only on
+the command line. A build whose design or testbench can change it at run time
+keeps the library call.
+
+A clean ``.ci/run`` of d9c77d9 on eight cores shared with a layout and two
+syntheses took 3,037 s (51 minutes): the test stage 2,562 s, with lint
+(160 s), elab (457 s) and formal (152 s) beside it, then coverage and the
+mutants (459 s). Its 98 model builds and links took 3,358 processor seconds
+and its 362 tests 9,918, 16,458 in all. That run failed ``make coverage``
+alone, because wb_done_both at its former seed no longer reached c_done_both
+once loads started at the window check. At seed 6 the test reaches it three
+times, and ``make coverage`` on the run's coverage files, with that test's
+file made again at seed 6, passed with 55 of 56 cover points (the missed one
+is listed). The 56 tests that carry a ``+weight`` (their run seconds on a
+quieter machine) took 1.45 times those seconds in processor time here, and
+scaling the run's processor time by that factor estimates a two-core run of
+this tree at about 100 minutes, against CI's 120-minute limit. The last
+measured two-core run, of an earlier tree with 342 tests, took 98 minutes
+(``taskset -c 6,7 env JOBS=2 bash .ci/run``). The lists that ``make
+test-full`` adds to ``make test`` (``dv/tests/tests_full.txt`` and
+``dv/tests/tests_long.txt``) passed at 8927934 on two cores, 35 of 35, and
+have not been run whole since.
+
 Formal proofs
 -------------
 
@@ -624,11 +676,11 @@ chd_fe_faults, chd_wb_check and chd_cmd alone, and no layout of chd_top or of
 a reduced build has been run. ``make gls`` has checked the reset from X on
 chd_top linked from the unit netlists of the default build and on every unit
 netlist of a reduced build, and ``make gls-test`` has run one test
-(tile_corner) on the linked chd_top of both builds (Chinde-TBR, Layout and
-Netlist simulation). A synthesis of the whole design was stopped by the
+(tile_corner) on the linked chd_top of both builds (Synthesis, timing, layout
+and netlist simulation, sections Layout and Netlist simulation). A synthesis of the whole design was stopped by the
 machine's memory limit after 1 hour 37 minutes (16.6 GB), so the units are
 synthesized one by one (``make synth``, or ``make synth-<unit>`` for one
-unit) and linked and timed before placement (``make timing``). Chinde-TBR,
-Synthesis and timing gives their slack and the paths that miss the 575 MHz
-clock. ``dv/known_issues.txt`` lists every failing test, missed target and
+unit) and linked and timed before placement (``make timing``). Synthesis,
+timing, layout and netlist simulation, section Synthesis and timing, gives
+their slack and the paths that miss the 575 MHz clock. ``dv/known_issues.txt`` lists every failing test, missed target and
 known weakness.

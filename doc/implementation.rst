@@ -1,0 +1,614 @@
+Synthesis, timing, layout and netlist simulation
+================================================
+
+Chinde-TBR is implemented with the stock OpenROAD flow on ASAP7, at one clock
+of 575 MHz, from one config (``syn/config.mk``) and one SDC
+(``syn/constraint.sdc``) for every unit.
+
+Synthesis and timing
+--------------------
+
+The default build is synthesized unit by unit (``make synth``), because a flat
+synthesis ran out of memory (16.6 GB after 1 hour 37 minutes, in technology
+mapping). Each unit is synthesized alone at full size in its own flow folder,
+under a virtual memory limit of 11 GB, and chd_top is synthesized with the
+units as black boxes, so its row holds the logic of chd_top, chd_fe and chd_be
+outside the units (the AXI arbiters, the fault queues and the joins). chd_wb
+is split the same way into its parts. ``make timing`` reads every netlist into
+OpenROAD, links them into one chd_top and times it at the slow corner under
+``syn/constraint.sdc``, data pins only, since the reset is not buffered before
+placement. A unit input is therefore timed from the register that drives it in
+the neighbouring unit. A unit without a netlist is linked as an empty module of
+its ports, and the target then fails.
+
+Every netlist below was made from the RTL at 2440660, which is the RTL of the
+landing commit, by ``make synth-<unit>``, two units at a time with two cores
+each, on a machine running a layout and the test runs beside them, so the
+times are long. The slack column is the worst setup slack of the endpoints
+inside the unit, from any startpoint (``rst_n`` and other units included), in
+the ``make timing`` that linked them. The report groups
+the endpoints of chd_wb's parts with chd_wb, so its figure stands for all of
+them. The before column gives the cell count of the unit's netlist in the
+previous full ``make synth``, of 8927934.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Before (RTL, cells)
+     - Cells
+     - Area (um2)
+     - Flip-flops
+     - Macros
+     - Largest flip-flop arrays (bits)
+     - Worst slack (ps)
+     - Synthesis (min, peak GB)
+   * - chd_cmd
+     - 8927934, 20,844
+     - 20,844
+     - 2,930
+     - 3,712
+     - none
+     - fetch.beats.entries 1,040, regs.fault_log 768, fetch.beats.pop_data 260
+     - +277.9
+     - 1.1, 0.19
+   * - chd_clip
+     - 8927934, 215,415
+     - 115,311
+     - 18,886
+     - 14,737
+     - 2 fakeregfile_128x64, 18 fakeregfile_32x46, 5 fakeregfile_64x64
+     - polygon.fan.corners 1,400, expand.out_data 455, output_skid.out_data 455
+     - +215.0
+     - 16.2, 0.50
+   * - chd_setup
+     - 8927934, 116,129
+     - 111,496
+     - 16,726
+     - 12,065
+     - 21 fakeregfile_32x46, 1 fakeregfile_64x64
+     - u_writer.head_beat 768, u_writer.u_responses.entries 704, carry_s2 593
+     - +73.9
+     - 11.2, 0.53
+   * - chd_bin
+     - 8927934, 24,942
+     - 24,942
+     - 3,460
+     - 4,000
+     - none
+     - desc 748, u_input.out_data 674, u_input.skid_data 674
+     - +481.9
+     - 1.9, 0.20
+   * - chd_mask
+     - 8927934, 59,624
+     - 59,624
+     - 20,890
+     - 9,687
+     - 4 fakeram7_256x256, 8 fakeregfile_64x64
+     - u_evict.u_w.entries 2,080, u_coarse.row_valid 1,024, u_wcb.entry_key 960
+     - +442.0
+     - 5.7, 0.28
+   * - chd_fe_faults
+     - 8927934, 21,772
+     - 21,772
+     - 2,978
+     - 3,907
+     - none
+     - u_fault_arb.g_source[1].u_queue.entries 1,024, u_fault_arb.g_source[2].u_queue.entries 1,024, u_fault_arb.g_source[3].u_queue.entries 1,024
+     - +739.7
+     - 0.9, 0.17
+   * - chd_walk
+     - 8927934, 29,981
+     - 29,981
+     - 4,286
+     - 6,088
+     - none
+     - u_coarse_rsp.entries 1,024, u_wb_tiles.entries 690, table_rt 640
+     - +369.6
+     - 1.3, 0.20
+   * - chd_pfetch
+     - 8927934, 127,621
+     - 53,030
+     - 12,455
+     - 10,366
+     - 38 fakeregfile_32x46, 8 fakeregfile_64x64
+     - u_read.u_source.entries 1,632, u_states.u_fill.u_ram.g_flop.entries 1,536, u_out_skid.out_data 806
+     - +214.4
+     - 7.3, 0.24
+   * - chd_rast
+     - 8927934, 294,440
+     - 236,568
+     - 36,708
+     - 27,768
+     - 54 fakeregfile_32x46, 1 fakeregfile_64x64
+     - u_out.u_slice.out_data 1,824, u_out.u_slice.skid_data 1,824, u_quad.u_offsets.out_so 1,245
+     - -42.0
+     - 29.6, 1.20
+   * - chd_zs
+     - 8927934, 193,087
+     - 178,112
+     - 36,408
+     - 23,721
+     - 32 fakeregfile_128x64, 45 fakeregfile_32x46
+     - u_positions.late_count 2,048, u_blend_out.g_blend[0].u_payload_queue.entries 1,600, u_blend_out.g_blend[1].u_payload_queue.entries 1,600
+     - +70.5
+     - 21.9, 1.26
+   * - chd_order
+     - 8927934, 210,983
+     - 106,784
+     - 34,266
+     - 17,988
+     - 72 fakeregfile_128x64
+     - g_response_queue[0].g_lane[0].u_response_queue.entries 1,456, g_response_queue[0].g_lane[1].u_response_queue.entries 1,456, g_response_queue[1].g_lane[0].u_response_queue.entries 1,456
+     - +301.7
+     - 8.4, 0.55
+   * - chd_blend
+     - 8927934, 266,258
+     - 231,349
+     - 49,279
+     - 32,664
+     - 64 fakeregfile_128x64
+     - g_bank[0].u_bank.dst_quad_r1 1,024, g_bank[0].u_bank.rd_data 1,024, g_bank[1].u_bank.dst_quad_r1 1,024
+     - +96.7
+     - 16.9, 1.54
+   * - chd_wb, own logic
+     - 8927934, 37,762
+     - 43,479
+     - 7,064
+     - 8,080
+     - 4 fakeregfile_128x64
+     - u_drain.u_b_queue.entries 2,368, u_drain.u_burst_queue.entries 1,888, u_drain.u_w_queue.entries 1156; black boxes chd_wb_beat, chd_wb_check, chd_wb_load, chd_wb_store, chd_wb_tiles
+     - -470.2 (all of wb)
+     - 1.6, 0.22
+   * - chd_wb_tiles
+     - 8927934, 21,586
+     - 18,070
+     - 2,353
+     - 2,344
+     - none
+     - tile 896, tile_addr 512, u_blocks.store_job 128
+     - in chd_wb
+     - 1.8, 0.18
+   * - chd_wb_check
+     - 8927934, 6,785
+     - 6,785
+     - 1,086
+     - 1,459
+     - none
+     - result_end 136, check_done_addr 128, result_start 128
+     - in chd_wb
+     - 0.8, 0.17
+   * - chd_wb_load
+     - 8927934, 32,139
+     - 32,139
+     - 4,295
+     - 5,345
+     - none
+     - row 2,048, w_row 2,048, u_bursts.entries 480
+     - in chd_wb
+     - 1.1, 0.20
+   * - chd_wb_store
+     - 8927934, 142,048
+     - 142,546
+     - 21,635
+     - 33,322
+     - none
+     - u_copy.g_staging[0].u_color.g_flop.entries 4,096, u_copy.g_staging[1].u_color.g_flop.entries 4,096, u_copy.g_staging[2].u_color.g_flop.entries 4,096
+     - in chd_wb
+     - 5.1, 0.46
+   * - chd_wb_beat
+     - 8927934, 107,762
+     - 103,687
+     - 13,390
+     - 10,361
+     - 6 fakeregfile_32x46
+     - ram_wr_data 256, g_half.g_lane[0].u_resolve.u_pair01.y 32, g_half.g_lane[0].u_resolve.u_pair23.y 32
+     - in chd_wb
+     - 33.3, 0.72
+   * - chd_top, own logic
+     - 8927934, 37,563
+     - 37,563
+     - 5,582
+     - 8,298
+     - none
+     - u_be.u_write_arb.g_requester[0].u_w_skid.out_data 289, u_be.u_write_arb.g_requester[0].u_w_skid.skid_data 289, u_be.u_write_arb.u_w_out.out_data 289
+     - +664.1
+     - 1.7, 0.23
+   * - total
+     - 8927934, 1,966,741
+     - 1,574,082
+     - 294,684
+     - 235,912
+     -
+     -
+     -
+     - 167.8 min
+
+The linked chd_top has 269,328 endpoints, of which 1,337 fail by up to
+-470.2 ps (``make timing``, 320 s and 8.0 GB). 1,324 lie inside chd_wb and
+start at one register, the store sequencer's buffer pointer
+(u_store/u_seq.free_buffer). wb's staging RAMs are read at the pointer's next
+value, and synthesis folded the wrappers' read registers into the pointer, so
+the netlist holds no staging read register: the pointer drives a four-way
+multiplexer of 6,144 bits through a chain of 13 buffers, and its data runs on
+through chd_wb_beat's resolve into the side queue's RAM and the resolve
+registers (about 40 cells). Registering the staging data once more in
+chd_wb_beat, or keeping the read register on the data side, would remove
+them. The other 13 start at cmd's abort register and end in chd_wb_store's
+chunk credit (-92.6 ps) and in chd_rast's quad stage (-42.0 ps), behind the
+buffer chains that synthesis puts on the abort's fanout, and registering the
+abort inside each unit would remove them. No path from ``rst_n`` fails, and
+chd_rast's earlier failure from its block stage to the level of its primitive
+queue is gone, now that the queue is pushed from a register. Every other unit
+meets the clock, the closest being chd_zs (+70.5 ps, from ``rst_n``) and
+chd_setup (+73.9 ps, in u_dzy). Both failures are listed in
+``dv/known_issues.txt`` (target:clock).
+
+The area budget of the default build is 1.2 million cells outside the macros,
+with no unit above 250,000. The total above, 1,574,082, misses it, and no unit
+is over 250,000 (``dv/known_issues.txt``, target:area). chd_wb_store holds its
+eight staging RAMs of four words (24,576 bits) in flip-flops by the wrapper's ``ALLOW_MACROS`` parameter, because as
+fakeregfile macros they would use four of 32 rows and put the late read
+address on 140 macros. As macros they made chd_wb_store 15,282 cells.
+
+Layout
+------
+
+Each unit is laid out alone by the stock OpenROAD flow on ASAP7, from its
+netlist of ``make synth`` and with the same ``syn/config.mk`` and
+``syn/constraint.sdc`` (``make pnr CHD_TOP=<unit>``). A layout passes when
+every signal net is routed, the detailed router reports no DRC violation, and
+setup, hold, recovery and removal slack are not negative at the slow (WC) and
+fast (BC) corners, on the extracted parasitics of the final database.
+``scripts/layout_report.py`` reads these figures from the flow's reports and
+fails on a missing report or an unparsed line, and ``make pnr-report`` prints
+them for every unit in ``build/pnr``. With ``CHD_PARAMS`` naming a reduced
+build (for example ``CHD_PARAMS="TILE_SIZE 16"``), ``make synth-<unit>`` and
+``make pnr`` use folders of their own.
+
+The constraints of chd_top's ports are applied to the ports of each unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+     - Reason
+   * - clock
+     - 1,739 ps (575 MHz), 20 ps uncertainty
+     -
+   * - input delay, late
+     - 522 ps (30% of the period)
+     - the neighbour's clock-to-output, logic and wire
+   * - input delay, early
+     - 87 ps (5% of the period)
+     - a neighbour flip-flop with only a wire after it
+   * - output delay, late
+     - 522 ps
+     - the neighbour's logic and setup time
+   * - output delay, early
+     - 0 ps
+     - a neighbour flip-flop right at the port
+   * - drive and load
+     - ``BUFx2_ASAP7_75t_R`` on every input but rst_n, 2 fF on every output
+     -
+   * - rst_n
+     - the input delays above, a 20 ps transition
+     - released synchronously to clk outside the block
+
+Before global placement rst_n is one unbuffered net to every flip-flop, so it
+is given a 20 ps edge instead of a driving cell, and recovery and removal are
+not checked (``syn/pre_place.tcl``), to avoid a 13 ns reset path that the flow
+would try to repair. Global placement buffers the port and the resizer builds
+the reset tree from it for the capacitance and slew limits. From then on the
+tree is timed as built, and recovery and removal are checked at every
+flip-flop against the input delays of rst_n.
+
+A unit laid out alone has its port delays measured from a clock edge at the
+port, while its flip-flops see the unit's own clock tree. Hold at the inputs
+is therefore repaired with buffers that a tree shared with the neighbour would
+not need, and setup at the inputs is optimistic by the same insertion delay.
+
+A layout may take about 18 GB of the project's 24 GB machines, which at the
+memory measured so far is about 60,000 cells: the layouts of chd_fe_faults
+(21,772 cells in synthesis, 2,061 hold buffers added) and chd_cmd (20,844
+cells, 2,892 hold buffers) peaked at 7.3 and 7.5 GB, and that of
+chd_wb_check (6,785 cells) at 3.8 GB. Every layout so far is
+of a unit at full size, alone. No reduced build and no layout of chd_top has
+been run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - chd_fe_faults
+     - chd_wb_check
+     - chd_cmd
+   * - netlist of (RTL unchanged since)
+     - 8927934
+     - 64abf27
+     - 64abf27
+   * - area (um2), utilization
+     - 3,203.9, 43.1%
+     - 1,186.8, 44.0%
+     - 3,311.6, 45.4%
+   * - worst setup slack WC, BC (ps)
+     - +185.3, +444.8
+     - +220.6, +851.5
+     - +143.3, +457.6
+   * - worst hold slack WC, BC (ps)
+     - +48.9, +31.4
+     - +18.5, +4.0
+     - +46.6, +15.8
+   * - worst recovery slack WC, BC (ps)
+     - +1,078.5, +1,156.9
+     - +1,066.1, +1,146.7
+     - +588.2, +920.1
+   * - worst removal slack WC, BC (ps)
+     - +48.9, +37.2
+     - +46.0, +49.4
+     - +59.9, +45.4
+   * - total negative setup and hold slack
+     - 0
+     - 0
+     - 0
+   * - router DRC violations, routed signal nets
+     - 0, 22,811 of 22,811
+     - 0, 7,541 of 7,541
+     - 0, 24,690 of 24,690
+   * - detailed routing passes (violations)
+     - 4,623, 412, 235, 1, 0
+     - 1,401, 106, 93, 4, 4, 0
+     - 5,049, 469, 167, 4, 0
+   * - hold buffers after clock tree synthesis
+     - 2,061
+     - 386
+     - 2,892
+   * - run time, peak memory
+     - 2 h 29 min, 7.3 GB
+     - 43 min, 3.8 GB
+     - 2 h 20 min, 7.5 GB
+
+All three were made with ``make pnr CHD_TOP=<unit>``, and the figures are those
+printed by ``scripts/layout_report.py``, on machines running other jobs.
+Clock tree synthesis of chd_fe_faults found 3,832 endpoints with hold
+violations of up to -140.6 ps, the worst at the fault queue entries written
+from the inputs (see above).
+
+The units and parts below fit one layout but have not been laid out, for
+want of machine time (cell counts from the table of Synthesis and timing):
+chd_bin (24,942), chd_walk (29,981), chd_mask (59,624), chd_pfetch
+(53,030), chd_wb's own logic (43,479), chd_wb_tiles (18,070), chd_wb_load
+(32,139) and chd_top's own logic (37,563). The others are too large for
+these machines at full size:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+   * - chd_rast
+     - 236,568
+   * - chd_blend
+     - 231,349
+   * - chd_zs
+     - 178,112
+   * - chd_wb_store
+     - 142,546
+   * - chd_clip
+     - 115,311
+   * - chd_setup
+     - 111,496
+   * - chd_order
+     - 106,784
+   * - chd_wb_beat
+     - 103,687
+
+Netlist simulation
+------------------
+
+``make gls`` compiles a synthesized netlist in Icarus with the PDK's Verilog
+cell models and the project's models of the fakeram and fakeregfile macros
+(``dv/tests/asap7_macro_models.v``), because the platform's own fakeram model
+ORs data into the array on a write. The simulation has zero delay, since
+Icarus does not take the cells' timing checks. The testbench
+(``dv/gls/chd_gls_reset_tb.v``) starts with every flip-flop, rst_n and every
+input unknown, holds the inputs idle and rst_n low for 16 clocks, releases it
+on a falling edge, and fails if a control output is unknown in the last reset
+cycle or in any of the 64 cycles after it. The control outputs are the
+handshake valids and readies, the interrupt and the status flags, selected by
+name (``GLS_CONTROL``). ``scripts/gls_ports.py`` writes the testbench's port
+bindings for the netlist's top module into the build folder. By default the
+netlist is chd_top linked with every unit netlist, and ``GLS_TOP=<unit>``
+takes one unit with its parts.
+
+``make gls-test`` runs one test of the top-level testbench
+(``dv/tests/tb_top.cpp`` with the harness and the reference model, as in
+``make test``) on chd_top linked from every unit netlist. The test is chosen
+with ``GLS_TEST``, and the bench is told the build as ``+tile_size=16`` and so
+on, from ``CHD_PARAMS``. The checkers are left out, because they bind to RTL
+modules that a netlist does not have. Verilator takes no UDP, so the
+flip-flops are simulated with the project's own models of the two cells that
+synthesis uses (``dv/gls/asap7_flops.v``), DFFHQx4 and DFFASRHQNx1, and the
+PDK's combinational cell models are read with their UDP tables left out by
+their guard macros. Yosys first reads each unit netlist with these models and
+flattens the cells into gates, since Verilator cannot parse the models' timing
+blocks and the inlined cells make its C++ several times larger. Each unit
+(chd_wb with its parts) is then verilated alone into a library
+(``--lib-create``), and chd_top's own netlist is verilated with the
+libraries' wrappers, so each Verilator run holds one unit. Like
+``make pnr``, the target runs outside CI.
+
+The Verilator builds were sized on the reduced build below. With the PDK's
+cells inlined, chd_mask verilated in 115 s and 1.45 GB into 190 MB of C++.
+Flattened by Yosys, it took 136 s and 1.05 GB for 25 MB of C++, and chd_clip,
+the largest unit, 457 s and 2.75 GB for 77 MB. A single Verilator run over
+the flattened unit netlists (``--hierarchical``, all but chd_blend, chd_zs and
+chd_setup, which were not yet made) had reached 8.6 GB in its first process
+when it was stopped, which is why the units are built as libraries.
+
+The reduced build ``CHD_PARAMS="TILE_SIZE 16 PASS_PRIMS 512 SAMPLES 1
+QUADS_PER_CLOCK 1"`` was synthesized for these checks from the RTL at
+64abf27, unit by unit with ``make synth-<unit>``, on a machine running other
+syntheses. Every unit has chd_top's four parameters and chd_fe and chd_be pass
+them down unchanged, so a unit netlist made with ``CHD_PARAMS`` has the values
+chd_top gives it (chd_fe_faults has no parameters). Some units are hardly
+smaller than in the default build: chd_clip has the same 215,415 cells, and
+chd_cmd and chd_bin are under 2% smaller. The reset check passed on every
+unit netlist of that build, as the table shows (``make gls GLS_TOP=<unit>
+CHD_PARAMS=...``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Flip-flops
+     - Synthesis (min, peak GB)
+     - Control outputs
+     - Reset check (s, peak GB)
+   * - chd_cmd
+     - 20,508
+     - 3,712
+     - 1.7, 0.19
+     - 10
+     - 12, 0.25
+   * - chd_clip
+     - 215,415
+     - 24,275
+     - 18.8, 0.75
+     - 7
+     - 111, 2.16
+   * - chd_setup
+     - 116,076
+     - 13,408
+     - 6.1, 0.53
+     - 10
+     - 31, 1.23
+   * - chd_bin
+     - 24,602
+     - 4,026
+     - 2.6, 0.22
+     - 8
+     - 13, 0.27
+   * - chd_mask
+     - 78,515
+     - 14,103
+     - 8.7, 0.54
+     - 13
+     - 53, 0.96
+   * - chd_fe_faults
+     - 21,772
+     - 3,907
+     - 0.6, 0.17
+     - 5
+     - 11, 0.23
+   * - chd_walk
+     - 22,907
+     - 4,674
+     - 1.4, 0.18
+     - 8
+     - 13, 0.25
+   * - chd_pfetch
+     - 68,267
+     - 13,267
+     - 3.5, 0.27
+     - 9
+     - 34, 0.69
+   * - chd_rast
+     - 196,504
+     - 29,318
+     - 17.4, 0.79
+     - 6
+     - 76, 2.00
+   * - chd_zs
+     - 58,963
+     - 11,055
+     - 3.1, 0.27
+     - 11
+     - 22, 0.66
+   * - chd_order
+     - 129,666
+     - 19,769
+     - 10.3, 0.47
+     - 8
+     - 86, 1.37
+   * - chd_blend
+     - 220,377
+     - 31,059
+     - 26.5, 1.72
+     - 7
+     - 92, 2.40
+   * - chd_wb, with its parts
+     - 37,762
+     - 7,029
+     - 2.0, 0.20
+     - 19
+     - 67, 1.26
+   * - chd_wb_tiles
+     - 14,311
+     - 2,509
+     - 1.2, 0.17
+     - 12
+     - 6, 0.17
+   * - chd_wb_check
+     - 7,139
+     - 1,438
+     - 0.7, 0.17
+     - 4
+     - 3, 0.10
+   * - chd_wb_store
+     - 45,587
+     - 10,099
+     - 1.6, 0.23
+     - 9
+     - 23, 0.46
+   * - chd_wb_beat
+     - 7,811
+     - 3,885
+     - 0.3, 0.17
+     - 3
+     - 4, 0.11
+   * - chd_wb_load
+     - 13,025
+     - 2,235
+     - 0.6, 0.17
+     - 9
+     - 6, 0.15
+   * - chd_top, units as black boxes
+     - 37,563
+     - 8,298
+     - 2.1, 0.22
+     - not run
+     - not run
+
+Every control output was known in reset and for the 64 cycles after it on
+each unit netlist. The per-lane valid bits of rast's quad beat
+(rast_quad_valid) are payload of that beat, qualified by rast_valid, and are
+not checked. They are unknown in reset, because the skid buffer's data is not
+reset.
+
+``make gls-test CHD_PARAMS="TILE_SIZE 16 PASS_PRIMS 512 SAMPLES 1
+QUADS_PER_CLOCK 1" JOBS=2`` passed on the linked chd_top of this build: the
+test tile_corner (seed 1) ran 6,706 clocks with no error, the same count as
+the RTL of the same build, in 42 s and 0.09 GB. The largest libraries,
+chd_blend's and chd_clip's, took 174 s and 2.93 GB and 170 s and 2.75 GB, and
+chd_top's own build 28 s.
+
+The 19 netlists of this build hold 1,336,770 cells. At the 2.16 GB that
+chd_clip's 215,415 cells took in Icarus, the linked chd_top would need about
+13 GB there, more than the shared machine had free, so the reset check from X
+has not run on it.
+
+``make gls-test JOBS=4`` of the default build, on the unit netlists of
+2440660 in the table of Synthesis and timing, passed: tile_corner (seed 1)
+ran 5,201 clocks with no error, the same count as the RTL in ``make test``
+(top_tile_corner), in 83 s and 0.11 GB. Flattening and verilating the units
+took up to 14 minutes and 3.9 GB each (chd_setup's flattening 777 s, chd_rast's
+library 502 s and 3.3 GB) on a machine running other jobs. No other test has
+run on a netlist.
+
+``make gls`` of the default build passed on the same linked chd_top: all 19
+control outputs of chd_top were known in the last reset cycle and in the 64
+cycles after it. Compiling and running the 1,574,082 cells in Icarus took
+532 s and 16.6 GB, run alone on the machine.
