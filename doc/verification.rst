@@ -158,6 +158,14 @@ Test plan
        its response channel; every fault held or counted lost, each record its
        source's oldest
      - ``fault_fe_held_reports``
+   * - fill reads answered with errors, their data held behind mask's limit
+       of outstanding fills and released against a back-end report every
+       clock, with setup's record writes, mask's evictions or nothing else
+       failing and held as well; every fault held or counted lost, each
+       record its source's oldest, and the fills outstanding and the clocks
+       of fill data waiting on ``rready`` printed
+     - ``fault_fe_mask_read_held``, ``fault_fe_mask_read_held_evict``,
+       ``fault_fe_mask_read_held_alone``
    * - a pass whose last record write fails after its fine segments are
        answered, binned while the report is on its way and never handed over
      - ``fault_fe_record_handover``

@@ -72,6 +72,7 @@ class FaultBackEnd : public Component {
     uint32_t code, pass, prim, addr;
   };
   void report_fault(const Report& r) { reports_.push_back(r); }
+  size_t reports_pending() const { return reports_.size(); }
 
   bool idle() const { return held_.empty() && outstanding_.empty() && !req_present_; }
   void clear_counts() {

@@ -4369,6 +4369,216 @@ int test_empty_fill(FaultBench& b) {
   return b.env.finish();
 }
 
+#if !CHD_FAULT_TOP
+// the fill reads of one requester at their address handshake, and the clocks
+// in which its read data waits on rready
+class ReadWatch : public Component {
+ public:
+  ReadWatch(Env& env, Dut* top, int requester) : Component(env, "read watch"), top_(top), requester_(requester) {}
+
+  std::vector<uint32_t> addrs;
+  uint64_t waits = 0;
+  uint64_t longest = 0;
+  int outstanding = 0;
+  int most = 0;
+
+  void clear() {
+    addrs.clear();
+    waits = longest = run_ = 0;
+    most = outstanding;
+  }
+
+  void sample() override {
+    if (top_->m_fe_arvalid && top_->m_fe_arready && (((uint32_t)top_->m_fe_arid >> 2) & 3u) == (uint32_t)requester_) {
+      addrs.push_back((uint32_t)top_->m_fe_araddr);
+      most = std::max(most, ++outstanding);
+    }
+    if (top_->m_fe_rvalid && top_->m_fe_rready && top_->m_fe_rlast &&
+        (((uint32_t)top_->m_fe_rid >> 2) & 3u) == (uint32_t)requester_)
+      --outstanding;
+    if (top_->m_fe_rvalid && !top_->m_fe_rready && (((uint32_t)top_->m_fe_rid >> 2) & 3u) == (uint32_t)requester_) {
+      ++waits;
+      longest = std::max(longest, ++run_);
+    } else {
+      run_ = 0;
+    }
+  }
+
+ private:
+  Dut* top_;
+  int requester_;
+  uint64_t run_ = 0;
+};
+
+// fill errors against the other front-end sources: a pass is left open with
+// half of its group-0 blocks spilled, and one triangle for each of +fills
+// spilled blocks misses, so mask issues fills up to its limit and holds the
+// records behind them. Every fill read past the first +skip and every write
+// of +third (mask, setup or none) fails with its response held, and the holds
+// are released as the back end starts +reports reports, one a clock. Every
+// fault is logged or counted lost and each record is its source's oldest.
+// mask's read report queue holds rready low only with seven reports in it, and
+// the fills outstanding at the abort bound the reports it can get, so the
+// fills outstanding, the fill errors and the clocks in which fill data waited
+// on rready are printed.
+int test_mask_read_held(FaultBench& b) {
+  const int rounds = (int)b.env.args.num("rounds", 2);
+  const int fills = std::min((int)b.env.args.num("fills", 48), 62);
+  const std::string third = b.env.args.str("third", "setup");
+  const int third_requester = third == "setup" ? 1 : third == "mask" ? 2 : -1;
+  WriteWatch* spills = new WriteWatch(b.env, b.top, 2);
+  ReadWatch* reads = new ReadWatch(b.env, b.top, 2);
+  for (int round = 0; round < rounds && !b.env.stopped(); ++round) {
+    const std::string against = third_requester < 0 ? std::string() : third + " writes and ";
+    const std::string what = strf("fill errors held against %sback-end reports, round %d", against.c_str(), round);
+    TargetSetup t = target_for(b, round);
+    t.width = 2048;
+    t.height = 2048;
+
+    // 128 blocks of group 0, of which those past the buffer's 64 entries are spilled
+    Scene first;
+    first.set_state(0, t.words());
+    first.draw(kTriList, {pixel_vertex(0.5, 0.5, 0.5, t), pixel_vertex(2047, 0.5, 0.5, t), pixel_vertex(0.5, 511, 0.5, t)});
+    first.draw(kTriList, {pixel_vertex(2047, 0.5, 0.5, t), pixel_vertex(2047, 511, 0.5, t), pixel_vertex(0.5, 511, 0.5, t)});
+    spills->addrs.clear();
+    if (!open_pass(b, round, first, what)) break;
+    const md::Pass& p = b.model->passes().back();
+    std::vector<int> spilled;
+    for (uint32_t a : spills->addrs) {
+      const int block = (int)(((a & ~63u) - p.fine_address(b.build, 0, 0)) / 64u);
+      if (block >= 0 && block < b.build.blocks() && std::find(spilled.begin(), spilled.end(), block) == spilled.end())
+        spilled.push_back(block);
+    }
+    if ((int)spilled.size() < fills) {
+      b.env.error(strf("%s: %zu blocks spilled, %d fills asked for", what.c_str(), spilled.size(), fills));
+      break;
+    }
+    for (size_t i = spilled.size(); i > 1; --i)
+      std::swap(spilled[i - 1], spilled[(size_t)b.env.rng.range(0, (int64_t)i - 1)]);
+
+    // every fill read and every write of the third source fails, held
+    AxiErrorRule fill_rule;
+    fill_rule.requester = 2;
+    fill_rule.writes = false;
+    fill_rule.skip = (int)b.env.args.num("skip", 0);
+    fill_rule.count = -1;
+    b.fe_axi->error_rules.push_back(fill_rule);
+    if (third_requester >= 0) {
+      AxiErrorRule write_rule;
+      write_rule.requester = third_requester;
+      write_rule.reads = false;
+      write_rule.count = -1;
+      b.fe_axi->error_rules.push_back(write_rule);
+    }
+    b.fe_axi->randomize(1.0, 1.0);
+    b.fe_axi->hold_r_requester = 2;
+    b.fe_axi->hold_b_requester = third_requester;
+    b.fe_axi->error_events.clear();
+    reads->clear();
+
+    // one miss on each chosen spilled block, each spilling a resident one;
+    // with setup as the third source a state record ahead of every record
+    // makes each record a burst of its own
+    Scene second;
+    for (int i = 0; i < fills; ++i) {
+      if (third_requester == 1) second.set_word(1, 1u | (1u << 3) | (1u << 4));
+      second.draw(kTriList, block_triangle(b, t, spilled[(size_t)i]));
+    }
+    b.probe->arm();
+    b.submit_segment(second);
+
+    // the stream stops behind the waiting fills, so the wait ends once neither
+    // the stream nor the master has moved for 300 clocks
+    const uint64_t start = b.env.cycle;
+    uint64_t beats = b.stream->accepted(), moved = start;
+    while (!b.env.stopped() && (b.env.cycle - moved < 300 || b.env.cycle - b.fe_axi->last_activity < 300)) {
+      b.env.ticks(50);
+      if (b.stream->accepted() != beats) {
+        beats = b.stream->accepted();
+        moved = b.env.cycle;
+      }
+      if (b.env.cycle - start > 50000) {
+        b.env.error(what + ": the front-end master did not settle");
+        break;
+      }
+    }
+    if (b.probe->irq_rise) b.env.error(what + ": a fault before the held responses were released");
+    const size_t issued = reads->addrs.size();
+    b.env.info(strf("%s: %zu fill reads issued with their data held, %d outstanding at most, %zu stream beats waiting",
+                    what.c_str(), issued, reads->most, b.stream->pending()));
+    b.fe_axi->cfg.read_latency = 2;
+    b.fe_axi->cfg.write_latency = 2;
+
+    const int reports = (int)b.env.args.num("reports", 3 * fills + 16);
+    std::vector<FaultBackEnd::Report> sent;
+    for (int i = 0; i < reports; ++i) {
+      sent.push_back({8, (uint32_t)p.number, kNoPrim, 0x40000000u + 32u * (uint32_t)i});
+      b.backend->report_fault(sent.back());
+    }
+    b.fe_axi->hold_r_requester = -1;
+    b.fe_axi->hold_b_requester = -1;
+    if (!b.env.run_until([&] { return b.probe->irq_rise != 0; }, 20000, what + ": the fault interrupt")) break;
+    Record r;
+    b.await_fault({}, 20000, &r);
+    if (b.env.stopped()) break;
+    if (!b.env.run_until([&] { return b.backend->reports_pending() == 0; }, 20000, what + ": the back-end reports"))
+      break;
+    r = b.read_record();
+
+    // each record is the oldest unlogged fault of one source
+    const std::vector<AxiErrorEvent> events = b.fe_axi->error_events;
+    std::vector<AxiErrorEvent> fill_errors, write_errors;
+    for (const AxiErrorEvent& ev : events) (ev.write ? write_errors : fill_errors).push_back(ev);
+    const int total = (int)events.size() + reports;
+    size_t next_fill = 0, next_write = 0, next_report = 0;
+    int fill_records = 0;
+    auto oldest = [&](const std::vector<AxiErrorEvent>& list, size_t& next, const Record& x) {
+      if (next >= list.size()) return false;
+      for (const Expect& e : b.region_expects((uint32_t)list[next].addr))
+        if (e.passes[0] == p.number && b.matches(x, e)) {
+          ++next;
+          return true;
+        }
+      return false;
+    };
+    for (int i = 0; i < r.held() && i < 8 && !b.env.stopped(); ++i) {
+      const Record x = b.read_record();
+      bool ok = oldest(fill_errors, next_fill, x);
+      if (ok) ++fill_records;
+      if (!ok) ok = oldest(write_errors, next_write, x);
+      if (!ok && next_report < sent.size() && x.code == 8 && x.addr == sent[next_report].addr && x.pass == p.number &&
+          x.prim == kNoPrim) {
+        ok = true;
+        ++next_report;
+      }
+      if (!ok) b.env.error(strf("%s: record %d %s is not the oldest unlogged fault of any source", what.c_str(), i,
+                                x.text().c_str()));
+      b.wr(reg::kFaultPop, 0);
+    }
+    b.env.info(strf("%s: %zu fill errors, %zu write errors and %d back-end reports, %d held (%d of fills), %d "
+                    "lost; fill data waited on rready %llu clocks, %llu in a row at most",
+                    what.c_str(), fill_errors.size(), write_errors.size(), reports, r.held(),
+                    fill_records, r.lost(), (unsigned long long)reads->waits, (unsigned long long)reads->longest));
+    b.env.figure(strf("round%d_fills_outstanding_most", round), strf("%d", reads->most));
+    b.env.figure(strf("round%d_fill_errors", round), strf("%zu", fill_errors.size()));
+    b.env.figure(strf("round%d_rready_low_clocks", round), strf("%llu", (unsigned long long)reads->waits));
+    if (r.held() + r.lost() != total)
+      b.env.error(strf("%s: %d faults raised, FAULT_STATUS holds %d and counts %d lost", what.c_str(), total, r.held(),
+                       r.lost()));
+    const size_t answered = std::min(reads->addrs.size(), (size_t)fill_rule.skip);
+    if (fill_errors.size() != reads->addrs.size() - answered)
+      b.env.error(strf("%s: %zu fill errors taken of %zu fills issued, %zu of them answered without one", what.c_str(),
+                       fill_errors.size(), reads->addrs.size(), answered));
+    if (third_requester != 2 && issued == 0) b.env.error(what + ": no fill issued with the fill data held");
+    end_round(b);
+    b.fe_axi->hold_r_requester = -1;
+  }
+  TargetSetup t = target_for(b, 93);
+  if (!b.env.stopped()) b.restart(clean_frame(b, t, 2), "held fill reports");
+  return b.env.finish();
+}
+#endif
+
 int main(int argc, char** argv) {
   FaultBench bench(argc, argv);
   Env& env = bench.env;
@@ -4410,6 +4620,7 @@ int main(int argc, char** argv) {
 #if !CHD_FAULT_TOP
   if (env.test == "be_report") return test_be_report(bench);
   if (env.test == "held_reports") return test_held_reports(bench);
+  if (env.test == "mask_read_held") return test_mask_read_held(bench);
 #endif
   env.error("unknown test '" + env.test + "'");
   return env.finish();
