@@ -30,14 +30,12 @@ module chd_fe_faults_checker #(
   a_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) faults_quiet |-> !fault_valid && push == 0);
 
-  // setup and the two mask sources held on their response channels while their
-  // queues are nearly full
+  // setup and mask writes held on their response channels while their queues are
+  // nearly full
   c_setup_held :
   cover property (@(posedge clk) disable iff (!rst_n) !source_ready[1]);
   c_mask_write_held :
   cover property (@(posedge clk) disable iff (!rst_n) !source_ready[2]);
-  c_mask_read_held :
-  cover property (@(posedge clk) disable iff (!rst_n) !source_ready[3]);
 
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !fault_valid && !framing_pending);
