@@ -279,6 +279,12 @@ Test plan
        two-layer RGBA16F rate printed beside its write bound
      - ``fe_binner_rate``, ``top_rate_rgba8``, ``top_rate_rgb565``,
        ``top_rate_rgba16f``, ``top_rate_rgba16f_layers4``, ``top_q1_rate``
+   * - the back-end rate over the second pass of a two-pass frame, which
+       loads every tile, in RGBA8 and RGBA16F, each failing below the
+       single-pass target. The layers put the memory's read bound at 11.2
+       pixels per clock, and a front triangle in every tile of the first pass
+       carries loaded samples into the image
+     - ``top_load_rate_rgba8``, ``top_load_rate_rgba16f``
 
 The fuzzed streams mix valid and broken packets, state words in and out of
 range, bus errors and register accesses. Their draws are made by the

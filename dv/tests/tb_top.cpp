@@ -817,6 +817,162 @@ int test_rate(TopBench& b) {
   return b.env.finish();
 }
 
+// read bursts outstanding on a master and read beats refused, summed over the
+// cycles it is armed
+struct ReadTally {
+  uint64_t cycles = 0, outstanding = 0, idle = 0, refused = 0;
+  int peak = 0;
+};
+
+class ReadProbe : public Component {
+ public:
+  ReadProbe(Env& env, const AxiSlave& slave, Sig rvalid, Sig rready)
+      : Component(env, "read probe"), slave_(slave), rvalid_(rvalid), rready_(rready) {}
+  void sample() override {
+    if (!armed) return;
+    const int n = slave_.outstanding_reads();
+    ++tally.cycles;
+    tally.outstanding += (uint64_t)n;
+    tally.peak = std::max(tally.peak, n);
+    if (n == 0) ++tally.idle;
+    if (rvalid_.get() && !rready_.get()) ++tally.refused;
+  }
+  bool armed = false;
+  ReadTally tally;
+
+ private:
+  const AxiSlave& slave_;
+  Sig rvalid_, rready_;
+};
+
+// back-end rate of the second pass of a frame that spills. The first pass
+// holds PASS_PRIMS small triangles, behind the layers but for one in front in
+// every tile, so the second pass loads every tile and the front triangles
+// show whether the loads came back. The rate is taken over the second pass's
+// shader requests.
+int test_load_rate(TopBench& b) {
+  Rng& rng = b.env.scene_rng;
+  const int width = (int)b.env.args.num("width", 128);
+  const int height = (int)b.env.args.num("height", 128);
+  const int format = (int)b.env.args.num("format", 0);
+  const int layers = (int)b.env.args.num("layers", 16);
+  const int tile = b.build.tile_size;
+  Scene s;
+  TargetSetup t = b.target_for(0, width, height, format);
+  t.depth_store = true;
+  begin_frame(s, t);
+  s.set_word(1, 1u | 8u | 16u);
+  auto v = [&](double x, double y, double z) { return pixel_vertex(x, y, z, t); };
+
+  // first pass
+  std::vector<md::Beat> list;
+  int made = 0;
+  for (int ty = 0; ty * tile < height; ++ty) {
+    for (int tx = 0; tx * tile < width; ++tx) {
+      const double cx = tx * tile + rng.uniform(0.3, 0.7) * std::min(tile, width - tx * tile);
+      const double cy = ty * tile + rng.uniform(0.3, 0.7) * std::min(tile, height - ty * tile);
+      list.push_back(v(cx - 2, cy - 2, 0.05));
+      list.push_back(v(cx + 2, cy - 1, 0.05));
+      list.push_back(v(cx, cy + 2, 0.05));
+      ++made;
+    }
+  }
+  for (; made < b.build.pass_prims; ++made) {
+    const double cx = rng.uniform(0, width), cy = rng.uniform(0, height), r = rng.uniform(1, 6);
+    list.push_back(v(cx - r, cy - r, rng.uniform(0.75, 0.95)));
+    list.push_back(v(cx + r, cy - 0.5 * r, rng.uniform(0.75, 0.95)));
+    list.push_back(v(cx - 0.5 * r, cy + r, rng.uniform(0.75, 0.95)));
+  }
+  s.draw(kTriList, list);
+
+  // second pass, nearer layers in turn
+  for (int layer = 0; layer < layers; ++layer) {
+    const double z = layers > 1 ? 0.7 - 0.4 * layer / (layers - 1) : 0.5;
+    s.draw(kTriList, {v(0, 0, z), v(width, 0, z), v(0, height, z), v(width, 0, z), v(width, height, z),
+                      v(0, height, z)});
+  }
+  s.end_frame();
+
+  // requests of the second pass, and the back-end bus beats over their span
+  bool seen_first = false;
+  uint32_t first_pass = 0;
+  uint64_t first = 0, last = 0, pixels = 0, last_of_first_pass = 0;
+  uint64_t reads_at_first = 0, reads_at_last = 0, writes_at_first = 0, writes_at_last = 0;
+  uint64_t bursts_at_first = 0, bursts_at_last = 0;
+  ReadProbe probe(b.env, *b.be_axi, Sig(b.top->m_be_rvalid), Sig(b.top->m_be_rready));
+  ReadTally reads;
+  b.shader->on_request = [&](const ShaderRequest& q) {
+    if (!seen_first) {
+      seen_first = true;
+      first_pass = q.pass;
+    }
+    if (q.pass == first_pass) {
+      last_of_first_pass = q.cycle;
+      return;
+    }
+    if (first == 0) {
+      first = q.cycle;
+      reads_at_first = b.be_axi->read_beats;
+      writes_at_first = b.be_axi->write_beats;
+      bursts_at_first = b.be_axi->read_bursts;
+      probe.armed = true;
+    }
+    last = q.cycle;
+    reads_at_last = b.be_axi->read_beats;
+    writes_at_last = b.be_axi->write_beats;
+    bursts_at_last = b.be_axi->read_bursts;
+    reads = probe.tally;
+    for (int p = 0; p < 4; ++p) pixels += ((q.coverage >> (4 * p)) & 15u) ? 1 : 0;
+  };
+  b.stream->p_valid = 1.0;
+  b.shader->p_req_ready = 1.0;
+  b.shader->p_rsp_valid = 1.0;
+  run(b, s, 20000000);
+  if (b.dry || b.env.stopped()) return b.env.finish();
+  const std::vector<int>& passes = b.model->frames()[0].passes;
+  if (passes.size() != 2) {
+    b.env.error(strf("test scene spans %zu passes, not two", passes.size()));
+    return b.env.finish();
+  }
+  if (first_pass != (uint32_t)b.model->passes()[passes[0]].number || first == 0) {
+    b.env.error("no shader request of the second pass, or the first request not of the first pass");
+    return b.env.finish();
+  }
+
+  // bounds of the memory model: the sample loads on the read channel, and the
+  // resolved pixels and the depth store on the write channel
+  const double span = last > first ? (double)(last - first) : 1.0;
+  const double rate = (double)pixels / span;
+  const double peak = 4.0 * b.build.quads_per_clock;
+  const double target = peak * 7.0 / 8.0;
+  const double bytes = format == 2 ? 8.0 : format == 1 ? 2.0 : 4.0;
+  const double samples = b.build.samples;
+  const double read_bound = 32.0 / (samples * (bytes + 4.0)) * layers * b.be_axi->cfg.p_rvalid;
+  const double write_bound = 32.0 / (bytes + samples * 4.0) * layers * b.be_axi->cfg.p_wready;
+  b.env.figure("load_pass_pixels", strf("%llu", (unsigned long long)pixels));
+  b.env.figure("load_pass_cycles", strf("%.0f (first to last shader request of the second pass)", span));
+  b.env.figure("load_pass_gap", strf("%llu cycles from the last shader request of the first pass to the first of "
+                                     "the second",
+                                     (unsigned long long)(first - last_of_first_pass)));
+  b.env.figure("load_pass_rate",
+               strf("%.2f pixels per clock, format %d, %dx%d, %d layers over loaded tiles (target %.1f of %.0f, the "
+                    "single-pass figure, read bound %.1f, write bound %.1f)",
+                    rate, format, width, height, layers, target, peak, read_bound, write_bound));
+  const uint64_t bursts = bursts_at_last - bursts_at_first;
+  const double cycles = reads.cycles ? (double)reads.cycles : 1.0;
+  b.env.figure("load_pass_bus",
+               strf("%.2f read and %.2f write beats per clock over the span, read bursts of %.1f beats with %.1f "
+                    "outstanding on average and %d at most at read latency %d, none outstanding in %.0f%% of the "
+                    "cycles, read data refused in %.0f%%",
+                    (double)(reads_at_last - reads_at_first) / span, (double)(writes_at_last - writes_at_first) / span,
+                    bursts ? (double)(reads_at_last - reads_at_first) / (double)bursts : 0.0,
+                    (double)reads.outstanding / cycles, reads.peak, b.be_axi->cfg.read_latency,
+                    100.0 * (double)reads.idle / cycles, 100.0 * (double)reads.refused / cycles));
+  if (rate < target)
+    b.env.error(strf("back-end rate %.2f pixels per clock in a loading pass, below the target of %.1f", rate, target));
+  return b.env.finish();
+}
+
 // waits for the abort to finish after a fault at cycle start, checks the
 // fault record, then restarts with a small frame, which starts from the reset
 // state in pass 0 and is compared with the model
@@ -1376,6 +1532,7 @@ int main(int argc, char** argv) {
   if (env.test == "odd_target") return test_odd_target(bench);
   if (env.test == "reset_mid") return test_reset_mid(bench);
   if (env.test == "rate") return test_rate(bench);
+  if (env.test == "load_rate") return test_load_rate(bench);
   if (env.test == "fault_fine_read") return test_fault_fine_read(bench);
   if (env.test == "fault_shader_tag") return test_fault_shader_tag(bench);
   if (env.test == "fault_lost_response") return test_fault_lost_response(bench);
