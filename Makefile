@@ -279,15 +279,19 @@ $(eval $(call synth_unit,chd_top,$(SYNTH_UNITS)))
 # timing: the unit netlists linked into one chd_top and timed at the slow
 # corner, data pins only. A unit without a netlist is linked as an empty module
 # of its ports, so the rest can be timed. Such a unit, and a netlist older than
-# its RTL, is named in the report and fails the target.
-TIMING_DIR := $(BUILD)/timing
-TIMING_MISSING = $(foreach unit,$(SYNTH_UNITS) $(SYNTH_PARTS) chd_top,$(if $(wildcard $(call synth_netlist,$(unit))),,$(unit)))
+# its RTL, is named in the report and fails the target. With CHD_TOP one unit
+# and its parts are timed alone under the port constraints, as make pnr lays
+# them out.
+TIMING_TOP = $(or $(CHD_TOP),chd_top)
+TIMING_UNITS = $(if $(CHD_TOP),$(CHD_TOP) $(SYNTH_PARTS_$(CHD_TOP)),$(SYNTH_UNITS) $(SYNTH_PARTS) chd_top)
+TIMING_DIR := $(BUILD)/timing$(if $(CHD_TOP),-$(CHD_TOP))
+TIMING_MISSING = $(foreach unit,$(TIMING_UNITS),$(if $(wildcard $(call synth_netlist,$(unit))),,$(unit)))
 TIMING_STUBS = $(foreach unit,$(TIMING_MISSING),$(TIMING_DIR)/stubs/$(unit).v)
 
 timing:
 	@mkdir -p $(TIMING_DIR)/stubs
 	@rm -f $(TIMING_DIR)/timing_endpoints.txt $(TIMING_DIR)/timing_paths.txt $(TIMING_DIR)/stubs/*.v
-	@for unit in $(filter-out $(TIMING_MISSING),$(SYNTH_UNITS) $(SYNTH_PARTS) chd_top); do \
+	@for unit in $(filter-out $(TIMING_MISSING),$(TIMING_UNITS)); do \
 	  $(MAKE) --no-print-directory -q synth-$$unit > /dev/null 2>&1 || echo $$unit; \
 	done > $(TIMING_DIR)/stale.txt
 	@for unit in $(TIMING_MISSING); do \
@@ -298,9 +302,9 @@ timing:
 	  || { echo "FAILED timing: no port list of $$unit, log $(TIMING_DIR)/stubs/$$unit.log"; exit 1; }; \
 	done
 	@( ulimit -v $(SYNTH_MEMORY_KB); /usr/bin/time -f '%e %M' -o $(TIMING_DIR)/usage.txt \
-	  env CHD_NETLISTS="$(abspath $(wildcard $(SYNTH_NETLISTS)))" CHD_STUBS="$(abspath $(TIMING_STUBS))" \
-	  CHD_REPORTS=$(abspath $(TIMING_DIR)) \
-	  $(call synth_flow,chd_top,$(TIMING_DIR)) run \
+	  env CHD_NETLISTS="$(abspath $(wildcard $(foreach unit,$(TIMING_UNITS),$(call synth_netlist,$(unit)))))" \
+	  CHD_STUBS="$(abspath $(TIMING_STUBS))" CHD_REPORTS=$(abspath $(TIMING_DIR)) \
+	  $(call synth_flow,$(TIMING_TOP),$(TIMING_DIR)) run \
 	  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing ) > $(TIMING_DIR)/timing.log 2>&1 || \
 	  { grep -E 'Error|ERROR|Signal' $(TIMING_DIR)/timing.log | head -20; \
 	    echo "FAILED timing: openroad, log $(TIMING_DIR)/timing.log"; exit 1; }
