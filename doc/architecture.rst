@@ -530,10 +530,24 @@ bank has four sample units. An opaque quad gives every unit one pixel. A
 blended quad gives every unit one pixel when there is one sample per pixel,
 and otherwise takes one clock per pixel with every unit on one of its samples.
 The bank makes the one-minus of the blend constant, and in the second case of
-the source color, once for its four units. A load write from wb goes into the
-tile RAM in the clock it is accepted. The ready of the load port is a register
-that is low in every clock in which a blend result is written, so an accepted
-load write always finds the write port free.
+the source color, once for its four units.
+
+A blended quad reads its tile RAM word in the clock of its first slice, and
+that read waits until no slice of the same word is left in the bank's
+pipeline, which is 15 clocks from issue to write. order retires the next quad
+at a position soon after the one before it, often one or two quads later in
+the same lane, so each bank takes its quads into a window of four entries. The
+window offers the bank the oldest quad whose word will be out of the pipeline
+in the next clock, or the oldest quad when none is. A quad never passes an
+older quad of its own position, so blends still commit per sample in API
+order, and the blocks of the quads in the window read busy to wb.
+``blend_rate`` measures the rate on two blended RGBA16F 4x layers over one
+tile.
+
+A load write from wb goes into the tile RAM in the clock it is accepted. The
+ready of the load port is a register that is low in every clock in which a
+blend result is written, so an accepted load write always finds the write
+port free.
 
 Tile buffer sets are released block by block, on copy. Once rast has passed
 the end token of a tile and every quad of an 8x8 block has retired, wb copies
@@ -1027,8 +1041,8 @@ The second path leaves 80 cycles for the pipeline and the latency of the
 last write response, so the 2,000-cycle bound holds only for a memory that
 answers a write within about 80 cycles at 75% write acceptance. The
 specification names no slowest memory. ``store_prep_random_4`` of ``make
-test-full`` takes that path at 70% write acceptance and a write latency of
-143 cycles, and its abort ends 2,131 cycles after the fault.
+test-full`` runs at 70% write acceptance and a write latency of 143 cycles,
+and its abort ends 1,646 cycles after the fault.
 
 The interrupt is a level output of the enabled status bits: frame done,
 fault and ring empty.

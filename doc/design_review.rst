@@ -308,8 +308,8 @@ gives the state of the test or run that covers each finding.
        the model.
      - tests pass, the first load of pass 1 issued 10 and 11 cycles after
        the last write response of pass 0. ``store_prep_random_4`` (``make
-       test-full``) fails its 2,000-cycle abort bound, see
-       ``dv/known_issues.txt``
+       test-full``) ends its abort 1,646 cycles after the fault, inside the
+       2,000-cycle bound
    * - R4-2
      - A 512x512 RGBA8 frame at 4x with 2,049 triangles, so pass 1 holds
        one small triangle and 255 empty tiles. rast passes an empty tile in

@@ -23,6 +23,7 @@ fp/chd_hp_to_unorm.v
 be/chd_be.v
 be/chd_blend.v
 be/chd_blend_bank.v
+be/chd_blend_window.v
 be/chd_blend_sample.v
 be/chd_order.v
 be/chd_order_bank.v

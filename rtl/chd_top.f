@@ -53,6 +53,7 @@ fe/chd_fe.v
 be/chd_be.v
 be/chd_blend.v
 be/chd_blend_bank.v
+be/chd_blend_window.v
 be/chd_blend_sample.v
 be/chd_order.v
 be/chd_order_bank.v

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <deque>
 #include <string>
@@ -140,6 +141,9 @@ int main(int argc, char** argv) {
   const int trace_y = std::stoi(bench.plusarg("trace_y", "-1"));
   const bool hot = test == "hazard";
   const bool opaque = test == "opaque";
+  // two blended layers over one tile, the second quad of a position a few
+  // quads behind the first in its lane, as order retires them
+  const bool rate = test == "rate";
 
   const int qpa = tile / 2;          // quads per axis
   const int blocks_axis = tile / 8;  // pixel blocks per axis
@@ -295,6 +299,7 @@ int main(int argc, char** argv) {
     int slot_bit = round & 1;
     for (int set = 0; set < 2; ++set) {
       int format = int(bench.below(3));
+      if (rate) format = 2;
       uint16_t clear_half[4];
       for (int c = 0; c < 4; ++c) clear_half[c] = pick_half(bench);
       uint64_t packed = 0;
@@ -398,6 +403,7 @@ int main(int argc, char** argv) {
     for (int d = 0; d < 6; ++d) {
       Draw draw;
       draw.enable = !opaque && bench.chance(75);
+      if (rate) draw.enable = true;
       draw.color_eq = int(bench.below(5));
       draw.alpha_eq = int(bench.below(5));
       draw.src_color = int(bench.below(15));
@@ -412,7 +418,22 @@ int main(int argc, char** argv) {
       draws.push_back(draw);
     }
     std::deque<Quad> pending[2];
-    for (int n = 0; n < quads_per_round; ++n) {
+    // colors, the draw (drawn here when none is given) and the state record
+    auto fill_quad = [&](Quad& q, int draw) {
+      for (int i = 0; i < 16; ++i) q.color[i] = pick_half(bench);
+      q.draw = draws[draw >= 0 ? size_t(draw) : bench.below(uint32_t(draws.size()))];
+      const Draw& d = q.draw;
+      uint64_t blend_bits = uint64_t(d.enable) | (uint64_t(d.color_eq) << 1) | (uint64_t(d.alpha_eq) << 4) |
+                            (uint64_t(d.src_color) << 7) | (uint64_t(d.dst_color) << 11) |
+                            (uint64_t(d.src_alpha) << 15) | (uint64_t(d.dst_alpha) << 19) |
+                            (uint64_t(d.write_mask) << 23);
+      // state record: blend at [70:44], the rest random
+      uint64_t low = (uint64_t(bench.next()) << 32 | bench.next()) & ((uint64_t(1) << 44) - 1);
+      low |= (blend_bits & ((uint64_t(1) << 20) - 1)) << 44;
+      q.state_low = low;
+      q.state_high = blend_bits >> 20;
+    };
+    for (int n = 0; n < quads_per_round && !rate; ++n) {
       Quad q;
       q.set = int(bench.below(2));
       if (hot) {
@@ -425,21 +446,41 @@ int main(int argc, char** argv) {
       q.coverage = bench.chance(5) ? 0 : int(bench.next() & 0xFFFF);
       if (samples == 1) q.coverage &= 0x1111;
       if (bench.chance(30)) q.coverage = samples == 1 ? 0x1111 : 0xFFFF;
-      for (int i = 0; i < 16; ++i) q.color[i] = pick_half(bench);
-      q.draw = draws[bench.below(uint32_t(draws.size()))];
-      const Draw& d = q.draw;
-      uint64_t blend_bits = uint64_t(d.enable) | (uint64_t(d.color_eq) << 1) | (uint64_t(d.alpha_eq) << 4) |
-                            (uint64_t(d.src_color) << 7) | (uint64_t(d.dst_color) << 11) |
-                            (uint64_t(d.src_alpha) << 15) | (uint64_t(d.dst_alpha) << 19) |
-                            (uint64_t(d.write_mask) << 23);
-      // state record: blend at [70:44], the rest random
-      uint64_t low = (uint64_t(bench.next()) << 32 | bench.next()) & ((uint64_t(1) << 44) - 1);
-      low |= (blend_bits & ((uint64_t(1) << 20) - 1)) << 44;
-      q.state_low = low;
-      q.state_high = blend_bits >> 20;
+      fill_quad(q, -1);
       int lane = lanes == 2 ? (q.qx & 1) : 0;
       pending[lane].push_back(q);
     }
+    for (int lane = 0; lane < lanes && rate; ++lane) {
+      std::vector<int> cells;
+      for (int qy = 0; qy < qpa; ++qy)
+        for (int qx = 0; qx < qpa; ++qx)
+          if (lanes == 1 || (qx & 1) == lane) cells.push_back(qy * qpa + qx);
+      for (size_t i = cells.size(); i > 1; --i) std::swap(cells[i - 1], cells[bench.below(uint32_t(i))]);
+      std::vector<std::pair<size_t, int>> second;  // due position in the lane, cell
+      size_t next_cell = 0;
+      while (next_cell < cells.size() || !second.empty()) {
+        std::sort(second.begin(), second.end());
+        Quad q;
+        q.set = 0;
+        q.coverage = samples == 1 ? 0x1111 : 0xFFFF;
+        int cell;
+        int draw;
+        if (!second.empty() && (second.front().first <= pending[lane].size() || next_cell == cells.size())) {
+          cell = second.front().second;
+          second.erase(second.begin());
+          draw = 1;
+        } else {
+          cell = cells[next_cell++];
+          second.push_back({pending[lane].size() + 1 + bench.below(4), cell});
+          draw = 0;
+        }
+        q.qx = cell % qpa;
+        q.qy = cell / qpa;
+        fill_quad(q, draw);
+        pending[lane].push_back(q);
+      }
+    }
+    const size_t quads_offered = pending[0].size() + pending[1].size();
 
     auto apply = [&](const Quad& q) {
       Word& w = word(q.set, q.qx, q.qy);
@@ -483,6 +524,7 @@ int main(int argc, char** argv) {
 
     long guard = 0;
     bool offered[2] = {false, false};
+    const long first_cycle = cycle;
     while ((!pending[0].empty() || !pending[1].empty()) && guard++ < 2000000) {
       in_valid.set(0);
       for (int l = 0; l < lanes; ++l) {
@@ -520,6 +562,15 @@ int main(int argc, char** argv) {
     in_valid.set(0);
     bench.check(pending[0].empty() && pending[1].empty(), "quads were not all taken");
     wait_idle();
+    if (rate) {
+      // two clocks per blended 4x quad, with room for the pipeline to drain
+      // and for the last second-layer quads, which have nothing to pass them
+      const long taken = cycle - first_cycle;
+      const long limit = 2 * long(quads_offered) * samples / 4 + 64;
+      std::printf("FIGURE blend_rate %ld cycles for %zu blended quads, %.2f per quad, limit %ld\n", taken,
+                  quads_offered, double(taken) / double(quads_offered), limit);
+      bench.check(taken <= limit, "blended two-layer quads taken slower than two clocks each");
+    }
     check_all(("round " + std::to_string(round)).c_str());
   }
   std::printf("%ld samples checked over %ld cycles\n", samples_checked, cycle);

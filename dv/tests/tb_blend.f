@@ -8,4 +8,5 @@
 ../../rtl/fp/chd_hp_to_unorm.v
 ../../rtl/be/chd_blend_sample.v
 ../../rtl/be/chd_blend_bank.v
+../../rtl/be/chd_blend_window.v
 ../../rtl/be/chd_blend.v

@@ -14,6 +14,7 @@
 ../../rtl/fp/chd_hp_from_fp32.v
 ../../rtl/be/chd_blend_sample.v
 ../../rtl/be/chd_blend_bank.v
+../../rtl/be/chd_blend_window.v
 ../../rtl/be/chd_blend.v
 ../../rtl/be/chd_wb_resolve.v
 ../../rtl/be/chd_wb_intake.v

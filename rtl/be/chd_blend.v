@@ -59,6 +59,8 @@ module chd_blend (
   localparam STATE_W = SR_USED_W - SR_BLEND_EN;
   localparam QUAD_W = 1 + 2 * QUAD_COORD_W + QUAD_COVERAGE_W + QUAD_COLOR_W + STATE_W + CONSTANT_W;
   localparam RD_W = 1 + 2 * QUAD_COORD_W;
+  localparam WINDOW = 4;
+  localparam WORD_W = 2 * QUAD_COORD_W;
 
   input wire clk;
   input wire rst_n;
@@ -310,8 +312,11 @@ module chd_blend (
     end
   endgenerate
 
-  // banks
+  // banks, each behind a window that lets a quad pass an older one of
+  // another position while that one waits for its word
   wire [BANKS*SET_BLOCKS-1:0] bank_busy;
+  wire [BANKS*SET_BLOCKS-1:0] window_busy;
+  wire [BANKS-1:0] window_empty;
   wire [BANKS-1:0] bank_quiet;
   wire [BANKS-1:0] bank_progress;
   wire [BANKS-1:0] rd_in_valid;
@@ -320,8 +325,46 @@ module chd_blend (
 
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_bank
-      wire [QUAD_W-1:0] quad = bank_data[g*QUAD_W+:QUAD_W];
-      wire [  RD_W-1:0] rd = rd_in_data[g*RD_W+:RD_W];
+      wire [QUAD_W-1:0] push_quad = bank_data[g*QUAD_W+:QUAD_W];
+      wire push_set = push_quad[QUAD_W-1];
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [QUAD_COORD_W-1:0] push_x = push_quad[QUAD_W-2-:QUAD_COORD_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [QUAD_COORD_W-1:0] push_y = push_quad[QUAD_W-2-QUAD_COORD_W-:QUAD_COORD_W];
+      wire [QUAD_COVERAGE_W-1:0] push_coverage =
+          push_quad[QUAD_COLOR_W+STATE_W+CONSTANT_W+:QUAD_COVERAGE_W];
+      wire push_blend = push_quad[CONSTANT_W];
+      wire [QUAD_W-1:0] quad;
+      wire [RD_W-1:0] rd = rd_in_data[g*RD_W+:RD_W];
+      wire head_valid;
+      wire head_ready;
+      wire head_hold;
+      wire [(WINDOW+1)*WORD_W-1:0] query_word;
+      wire [WINDOW:0] query_busy;
+
+      chd_blend_window #(
+          .ENTRIES(WINDOW),
+          .WIDTH  (QUAD_W),
+          .WORD_W (WORD_W),
+          .BLOCK_W(SET_BLOCK_W)
+      ) u_window (
+          .clk(clk),
+          .rst_n(rst_n),
+          .push_valid(bank_valid[g]),
+          .push_ready(bank_ready[g]),
+          .push_word({push_set, push_y, push_x[QUAD_COORD_W-1:1]}),
+          .push_block({push_set, push_y[QUAD_COORD_W-1:2], push_x[QUAD_COORD_W-1:2]}),
+          .push_read(push_blend & (push_coverage != 0)),
+          .push_data(push_quad),
+          .head_valid(head_valid),
+          .head_ready(head_ready),
+          .head_hold(head_hold),
+          .head_data(quad),
+          .query_word(query_word),
+          .query_busy(query_busy),
+          .busy_blocks(window_busy[g*SET_BLOCKS+:SET_BLOCKS]),
+          .empty(window_empty[g])
+      );
 
       chd_skid #(
           .WIDTH(RD_W)
@@ -344,12 +387,13 @@ module chd_blend (
           .TILE_SIZE(TILE_SIZE),
           .PASS_PRIMS(PASS_PRIMS),
           .SAMPLES(SAMPLES),
-          .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+          .QUADS_PER_CLOCK(QUADS_PER_CLOCK),
+          .QUERIES(WINDOW + 1)
       ) u_bank (
           .clk(clk),
           .rst_n(rst_n),
-          .in_valid(bank_valid[g]),
-          .in_ready(bank_ready[g]),
+          .in_valid(head_valid),
+          .in_ready(head_ready),
           .in_set(quad[QUAD_W-1]),
           .in_quad_x(quad[QUAD_W-2-:QUAD_COORD_W]),
           .in_quad_y(quad[QUAD_W-2-QUAD_COORD_W-:QUAD_COORD_W]),
@@ -357,6 +401,9 @@ module chd_blend (
           .in_color(quad[STATE_W+CONSTANT_W+:QUAD_COLOR_W]),
           .in_state(quad[CONSTANT_W+:STATE_W]),
           .in_constant(quad[CONSTANT_W-1:0]),
+          .head_hold(head_hold),
+          .query_word(query_word),
+          .query_busy(query_busy),
           .ctx_format(ctx_format),
           .ctx_clear(ctx_clear),
           .block_slot(block_slot),
@@ -386,8 +433,10 @@ module chd_blend (
   endgenerate
 
   assign blend_block_idle = ~(bank_busy[SET_BLOCKS-1:0] | bank_busy[2*SET_BLOCKS-1:SET_BLOCKS] |
+                              window_busy[SET_BLOCKS-1:0] | window_busy[2*SET_BLOCKS-1:SET_BLOCKS] |
                               skid_busy);
-  assign blend_quiet = &bank_quiet & ~|lane_valid & ~|rd_in_valid & ~|ctx_pipe_valid;
+  assign blend_quiet = &bank_quiet & &window_empty & ~|lane_valid & ~|rd_in_valid &
+      ~|ctx_pipe_valid;
 
   // load writes in the ram, one pulse each in the clock after
   always @(posedge clk or negedge rst_n) begin

@@ -10,6 +10,9 @@ module chd_blend_bank (
     in_color,
     in_state,
     in_constant,
+    head_hold,
+    query_word,
+    query_busy,
     ctx_format,
     ctx_clear,
     block_slot,
@@ -40,6 +43,7 @@ module chd_blend_bank (
   parameter PASS_PRIMS = 2048;
   parameter SAMPLES = 4;
   parameter QUADS_PER_CLOCK = 2;
+  parameter QUERIES = 1;
 
   /* verilator lint_off UNUSEDPARAM */
   `include "chd_params.vh"
@@ -81,6 +85,11 @@ module chd_blend_bank (
   input wire [QUAD_COLOR_W-1:0] in_color;
   input wire [STATE_W-1:0] in_state;
   input wire [CONSTANT_W-1:0] in_constant;
+
+  // reorder window
+  output wire head_hold;
+  input wire [QUERIES*ADDR_W-1:0] query_word;
+  output reg [QUERIES-1:0] query_busy;
 
   // tile contexts and the context slot of every block
   input wire [4*2-1:0] ctx_format;
@@ -231,6 +240,20 @@ module chd_blend_bank (
 
   assign in_ready = (in_valid & in_empty) | (issue & slice_last);
   assign wb_rd_ready = wb_read_grant;
+  assign head_hold = ~in_ready & (issue | (slice != 0));
+
+  always @(*) begin : query_search
+    integer i;
+    integer q;
+    for (q = 0; q < QUERIES; q = q + 1) begin
+      query_busy[q] = issue && in_word == query_word[q*ADDR_W+:ADDR_W];
+      for (i = 0; i < STAGES - 1; i = i + 1) begin
+        if (stage_valid[i] && stage_word[i] == query_word[q*ADDR_W+:ADDR_W]) begin
+          query_busy[q] = 1'b1;
+        end
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
