@@ -6,8 +6,10 @@ and each finding below was shown with a concrete failing case. The
 architecture was changed as the Fix column states. A second review of the
 changed architecture found the cases R2-1 to R2-6. A review of the store
 buffer, which releases tile-buffer blocks on copy, found R3-1 to R3-5, and a
-review of preparing tiles ahead of rast found R4-1 and R4-2. The last column
-gives the state of the test or run that covers each finding.
+review of preparing tiles ahead of rast found R4-1 and R4-2. A review of
+blend's reorder window found no failing case, and R5-1 records the case it
+worked. The last column gives the state of the test or run that covers each
+finding.
 
 .. list-table::
    :header-rows: 1
@@ -336,3 +338,21 @@ gives the state of the test or run that covers each finding.
        and ``store_prep_empty_tiles_512`` (``make test-full``, 255 empty
        tiles, 65,536 loads each checked against the write responses of
        pass 0)
+   * - R5-1
+     - Reviewed case, no failure. Blended 4x quads A and B at one word of
+       one bank, B pushed while A's four slices are in the pipeline and two
+       quads of other words behind B. The other words go first. B reads
+       busy until A's last slice reaches the write stage and is offered in
+       the next clock, so its read follows A's write. A store read of B's
+       block finds it busy from the lane skid to B's write.
+     - none
+     - No change. A quad is eligible only when no older entry holds its
+       word, and the bank's hazard check still covers all 15 stages.
+     - ``blend_hazard``, ``blend_rate`` and ``blend_s1_hazard`` with the
+       window checker's ``a_position_order``, which fails at cycle 216 of
+       ``blend_hazard`` when eligibility is removed on a copy of the tree.
+       ``wb_frames_1`` with the blend checker's ``a_read_idle``, which
+       fails when the window entries other than the head are left out of
+       the busy flags.
+     - both planted faults caught on copies of the tree. ``blend_hazard``
+       and ``blend_random_1`` alone miss the second one

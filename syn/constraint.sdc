@@ -11,18 +11,23 @@ set input_max [expr {0.30 * $clk_period}]
 set output_max [expr {0.30 * $clk_period}]
 
 # The early input delay, 5% of the period, stands for a neighbour flip-flop
-# with only a wire after it, so hold at the inputs is checked against the
-# block's own clock tree. The early output delay of zero asks an output to
+# with only a wire after it. The early output delay of zero asks an output to
 # hold past the edge for a neighbour flip-flop right at the port.
 set input_min [expr {0.05 * $clk_period}]
 set output_min 0
 
+# The neighbour's flip-flops hang on the same balanced clock tree, so the port
+# delays are taken from the clock at one of the block's own flip-flops. Before
+# clock tree synthesis that is the ideal edge; after it every port is timed
+# with the tree's insertion delay on both sides, instead of hold at the inputs
+# and setup at the outputs losing that delay.
+set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
-set_input_delay -max $input_max -clock clk $inputs
-set_input_delay -min $input_min -clock clk $inputs
-set_output_delay -max $output_max -clock clk $outputs
-set_output_delay -min $output_min -clock clk $outputs
+set_input_delay -max $input_max -clock clk -reference_pin $reference $inputs
+set_input_delay -min $input_min -clock clk -reference_pin $reference $inputs
+set_output_delay -max $output_max -clock clk -reference_pin $reference $outputs
+set_output_delay -min $output_min -clock clk -reference_pin $reference $outputs
 
 # port drive and load
 set data_inputs {}
