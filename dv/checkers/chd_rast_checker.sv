@@ -7,6 +7,7 @@ module chd_rast_checker #(
     input logic                                           clk,
     input logic                                           rst_n,
     input logic                                           fe_abort,
+    input logic                                           abort_q,
     input logic                                           pfetch_tok_valid,
     input logic                                           pfetch_tok_ready,
     input logic                                           rast_valid,
@@ -79,6 +80,18 @@ module chd_rast_checker #(
   a_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) rast_quiet |-> !rast_valid);
 
+  // nothing leaves for zs while the abort runs, nor for zs and wb from its
+  // second clock on, while the registered flush clears the stages
+  a_abort_no_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_abort || abort_q |-> !rast_valid);
+  a_abort_no_widen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(fe_abort) |-> !rast_widen_valid && !rast_tile_done_valid);
+
+  // the flush outlasts the abort by a clock, so rast must be empty when the abort ends
+  a_abort_end_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(fe_abort) |-> rast_quiet);
+
   // the registered push of the primitive queue finds room
   a_prim_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) prim_push_q |-> prim_push_ready);
@@ -91,7 +104,7 @@ module chd_rast_checker #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       setup_prims.delete();
-    end else if (fe_abort) begin
+    end else if (fe_abort || abort_q) begin
       setup_prims.delete();
     end else begin
       if (prim_head_valid && prim_pop) begin
@@ -144,7 +157,7 @@ module chd_rast_checker #(
     if (!rst_n) begin
       in_tile   <= 1'b0;
       have_prim <= 1'b0;
-    end else if (fe_abort) begin
+    end else if (fe_abort || abort_q) begin
       in_tile   <= 1'b0;
       have_prim <= 1'b0;
     end else if (rast_valid && rast_ready) begin

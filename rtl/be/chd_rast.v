@@ -146,6 +146,21 @@ module chd_rast (
   output wire rast_quiet;
   output wire rast_progress;
 
+  // abort register
+  // The stages and queues flush from the abort's second clock on, so fe_abort
+  // itself drives only this register and the gates that hold the outputs to zs
+  // and wb low in its first clock. Whatever moves inside rast in that clock is
+  // flushed with the rest.
+  reg abort_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= fe_abort;
+    end
+  end
+
   // token input
   wire in_valid;
   wire [1:0] in_kind;
@@ -180,7 +195,7 @@ module chd_rast (
         pfetch_tok_rt
       }),
       .out_valid(in_valid),
-      .out_ready(in_take | fe_abort),
+      .out_ready(in_take | abort_q),
       .out_data({in_kind, in_prim, in_record, in_state, in_tile, in_rt})
   );
 
@@ -205,7 +220,7 @@ module chd_rast (
   wire tile_room = (tile_level != TILE_DEPTH[$clog2(TILE_DEPTH):0]);
 
   wire setup_in_ready;
-  wire setup_in_valid = in_valid & ~fe_abort & (in_prim_token | tile_room);
+  wire setup_in_valid = in_valid & ~abort_q & (in_prim_token | tile_room);
 
   assign in_take = setup_in_valid & setup_in_ready;
 
@@ -215,7 +230,7 @@ module chd_rast (
   ) u_tiles (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (fe_abort),
+      .flush     (abort_q),
       .push_valid(in_take & ~in_prim_token),
       .push_ready(tile_push_ready),
       .push_data ({in_tile, in_rt}),
@@ -262,7 +277,7 @@ module chd_rast (
   ) u_setup (
       .clk             (clk),
       .rst_n           (rst_n),
-      .flush           (fe_abort),
+      .flush           (abort_q),
       .in_valid        (setup_in_valid),
       .in_ready        (setup_in_ready),
       .in_kind         (in_kind),
@@ -339,7 +354,7 @@ module chd_rast (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prim_push_q <= 1'b0;
-    end else if (fe_abort) begin
+    end else if (abort_q) begin
       prim_push_q <= 1'b0;
     end else begin
       prim_push_q <= prim_push;
@@ -372,7 +387,7 @@ module chd_rast (
   ) u_prims (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(fe_abort),
+      .flush(abort_q),
       .push_valid(prim_push_q),
       .push_ready(prim_push_ready),
       .push_data(prim_data_q),
@@ -430,7 +445,8 @@ module chd_rast (
   ) u_block (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .flush               (fe_abort),
+      .flush               (abort_q),
+      .abort               (fe_abort),
       .in_valid            (setup_valid),
       .in_ready            (setup_ready),
       .in_kind             (setup_kind),
@@ -500,7 +516,7 @@ module chd_rast (
   ) u_quad (
       .clk             (clk),
       .rst_n           (rst_n),
-      .flush           (fe_abort),
+      .flush           (abort_q),
       .in_valid        (block_valid),
       .in_ready        (block_ready),
       .in_kind         (block_kind),
@@ -555,7 +571,8 @@ module chd_rast (
   ) u_out (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .flush               (fe_abort),
+      .flush               (abort_q),
+      .abort               (fe_abort),
       .quad_valid          (quad_valid),
       .quad_ready          (quad_ready),
       .quad_kind           (quad_kind),

@@ -2,6 +2,7 @@ module chd_rast_block (
     clk,
     rst_n,
     flush,
+    abort,
     in_valid,
     in_ready,
     in_kind,
@@ -72,6 +73,7 @@ module chd_rast_block (
   input wire clk;
   input wire rst_n;
   input wire flush;
+  input wire abort;
 
   // primitive or tile token from setup, held until its last block has issued
   input wire in_valid;
@@ -540,8 +542,8 @@ module chd_rast_block (
       rast_widen_valid     <= 1'b0;
       rast_tile_done_valid <= 1'b0;
     end else begin
-      rast_widen_valid     <= done_s4 & visit_s4 & widen_s4;
-      rast_tile_done_valid <= done_s4 & (kind_s4 == TTOK_TILE_END);
+      rast_widen_valid     <= done_s4 & visit_s4 & widen_s4 & ~abort;
+      rast_tile_done_valid <= done_s4 & (kind_s4 == TTOK_TILE_END) & ~abort;
     end
   end
 

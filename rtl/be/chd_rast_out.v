@@ -2,6 +2,7 @@ module chd_rast_out (
     clk,
     rst_n,
     flush,
+    abort,
     quad_valid,
     quad_ready,
     quad_kind,
@@ -65,6 +66,7 @@ module chd_rast_out (
   input wire clk;
   input wire rst_n;
   input wire flush;
+  input wire abort;
 
   // beats of the quad stage
   input wire quad_valid;
@@ -125,8 +127,9 @@ module chd_rast_out (
   wire begin_set = tile_token[12];
   wire begin_beat = quad_valid & (quad_kind == TTOK_TILE_BEGIN);
   wire begin_blocked = begin_beat & (credits[begin_set] == 2'd0);
-  wire out_push = quad_valid & ~flush & (~quad_tile_beat | tile_valid) & ~begin_blocked &
-      slice_ready;
+  // The flush stays off the push, which sets the quad stage's enable. A beat
+  // pushed in the flush's first clock is drained with the rest and never sent.
+  wire out_push = quad_valid & (~quad_tile_beat | tile_valid) & ~begin_blocked & slice_ready;
   wire begin_push = out_push & begin_beat;
 
   integer set_index;
@@ -221,7 +224,7 @@ module chd_rast_out (
       })
   );
 
-  assign rast_valid = out_valid & ~flush;
+  assign rast_valid = out_valid & ~flush & ~abort;
   assign idle = ~out_valid;
 
   generate
