@@ -409,6 +409,19 @@ stages use. The edge products of setup and the barycentric products use
 radix-4 Booth multipliers, and the sixteen barycentric products share one
 recoding of the primitive's area reciprocal.
 
+rast takes the abort through a register before it fans out. The stages, the
+queues, the tile credits and the input register are flushed from the second
+clock of the abort, and the push into the output register does not see the
+flush, which keeps the abort off the quad stage's enable. The abort itself
+holds the beats to zs low from its first clock, and the widening and
+tile-done pulses from its second. Tokens taken from pfetch, queue pops and
+blocks or quads that move in the first clock are flushed with the rest in the
+second, and a beat that reaches the output register then is drained and never
+sent. rast can report quiet from the fourth clock of the abort at the
+earliest. The flush also lasts one clock past the end of the abort. It finds
+rast empty, because the back end leaves its abort only after three quiet
+cycles, and no pass reaches it before the fault is cleared.
+
 Depth and stencil
 ~~~~~~~~~~~~~~~~~
 
