@@ -585,6 +585,14 @@ in the RAM. wb counts the writes taken and the pulses returned on each of the
 four ports, and a block is loaded when every port has returned as many pulses
 as it had taken writes up to the block's last write.
 
+A load job reads its block a pair of pixel rows at a time, both color rows
+and then both depth/stencil rows, with up to 16 bursts outstanding. Each
+quad is written once, with both of its pixel rows, so a 32x32 tile takes 128
+load writes on each color bank. blend accepts a load write only in a clock in
+which it writes no result, so these writes fill the gaps of the rendering of
+the other set. A row whose writes wait holds the last beat of the next row's
+burst with ``rready`` low.
+
 Two rules keep preparation ahead of rast from overtaking memory or the copy:
 
 * the loads of a pass start only once the previous pass of the frame has
@@ -957,8 +965,8 @@ cycle the back end's abort ends, which also clears the tile slots, so no
 block is prepared, loaded or copied in that cycle. Because tiles are copied
 and drained in order, at most one started tile still has bursts to issue.
 A store to a scratch multisample surface stops at a burst boundary, because
-the aborted frame is abandoned. Loads keep few enough bursts outstanding to
-drain quickly. Every load read that has been issued has all of its data
+the aborted frame is abandoned. Loads keep at most 16 bursts (128 beats)
+outstanding, which drain in about 300 cycles at a read latency of 100. Every load read that has been issued has all of its data
 taken before wb reports quiet, abort or not, because the bus cannot cancel a
 read and a beat left on the shared read channel would hold pfetch's data
 behind it. During the abort the data is taken and dropped.

@@ -74,6 +74,9 @@ module chd_wb_load (
   localparam PORTS = 2 * BANKS;
   localparam COUNT_W = 6;
   localparam PENDING = 4;
+  // enough bursts to cover a read latency of about 100 clocks at the load
+  // rate of a pass of many layers, and few enough to drain within an abort
+  localparam BURSTS = 16;
   localparam HALF_COLOR_W = 4 * SAMPLES * 64;
   localparam HALF_WORD_W = 4 * SAMPLES * 32;
   localparam HALF_SHORT_W = 4 * SAMPLES * 16;
@@ -102,7 +105,8 @@ module chd_wb_load (
   localparam D_NX = D_HALF + 1;
   localparam D_FORMAT = D_NX + 4;
   localparam D_ROW_END = D_FORMAT + 2;
-  localparam D_JOB_END = D_ROW_END + 1;
+  localparam D_PAIR_END = D_ROW_END + 1;
+  localparam D_JOB_END = D_PAIR_END + 1;
   localparam D_PASS = D_JOB_END + 1;
   localparam D_ADDR = D_PASS + 8;
   localparam DESC_W = D_ADDR + 32;
@@ -254,7 +258,8 @@ module chd_wb_load (
     end
   end
 
-  // read bursts: each row of the block, colour then depth, split at 4 KB
+  // read bursts: each pair of rows of the block, both colour rows then both
+  // depth rows, split at 4 KB
   reg cur_valid;
   reg [JOB_W-1:0] cur_job;
   reg [31:0] color_run;
@@ -279,6 +284,7 @@ module chd_wb_load (
   wire [31:0] burst_addr = gen_second ? {row_addr[31:12] + 20'd1, 12'd0} : {row_addr[31:5], 5'd0};
   wire row_end = gen_second | ~split;
   wire last_row = ({1'b0, gen_row} + 4'd1 == cur_job[J_NY+:4]);
+  wire pair_end = gen_row[0] | last_row;
   wire job_end = row_end & gen_depth & last_row;
   wire ar_fire = wb_arvalid & wb_arready;
   wire [DESC_W-1:0] desc_in;
@@ -305,6 +311,7 @@ module chd_wb_load (
   assign desc_in[D_NX+:4] = cur_job[J_NX+:4];
   assign desc_in[D_FORMAT+:2] = cur_job[J_FORMAT+:2];
   assign desc_in[D_ROW_END] = row_end;
+  assign desc_in[D_PAIR_END] = pair_end;
   assign desc_in[D_JOB_END] = job_end;
   assign desc_in[D_PASS+:8] = cur_job[J_PASS+:8];
   assign desc_in[D_ADDR+:32] = burst_addr;
@@ -337,9 +344,14 @@ module chd_wb_load (
           gen_second <= 1'b1;
         end else begin
           gen_second <= 1'b0;
-          gen_depth  <= ~gen_depth;
-          if (gen_depth) begin
-            gen_row <= job_end ? 3'd0 : gen_row + 3'd1;
+          if (!pair_end) begin
+            gen_row <= gen_row + 3'd1;
+          end else if (!gen_depth) begin
+            gen_depth <= 1'b1;
+            gen_row   <= {gen_row[2:1], 1'b0};
+          end else begin
+            gen_depth <= 1'b0;
+            gen_row   <= job_end ? 3'd0 : gen_row + 3'd1;
           end
         end
       end
@@ -351,9 +363,13 @@ module chd_wb_load (
       cur_job   <= s2_job;
       color_run <= s2_color_a0;
       depth_run <= s2_depth_a0;
-    end else if (ar_fire && row_end && gen_depth) begin
-      color_run <= color_run + {15'd0, cur_job[J_COLOR_PITCH+:17]};
-      depth_run <= depth_run + {15'd0, cur_job[J_DEPTH_PITCH+:17]};
+    end else if (ar_fire && row_end) begin
+      if (gen_depth == pair_end) begin
+        color_run <= color_run + {15'd0, cur_job[J_COLOR_PITCH+:17]};
+      end
+      if (gen_depth) begin
+        depth_run <= depth_run + {15'd0, cur_job[J_DEPTH_PITCH+:17]};
+      end
     end
   end
 
@@ -367,7 +383,7 @@ module chd_wb_load (
   /* verilator lint_off PINCONNECTEMPTY */
   chd_fifo #(
       .WIDTH(DESC_W),
-      .DEPTH(8)
+      .DEPTH(BURSTS)
   ) u_bursts (
       .clk(clk),
       .rst_n(rst_n),
@@ -383,10 +399,13 @@ module chd_wb_load (
 
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // read data into the row, then the row to the writer
+  // read data into the row, then the row to the writer: the first row of a
+  // pair waits there while the second arrives, and the second starts it
   reg [ROW_W-1:0] row;
   reg writer_busy;
   wire row_handover = r_burst_end & desc[D_ROW_END] & ~fe_abort;
+  wire pair_start = row_handover & desc[D_PAIR_END];
+  wire pair_second = desc[D_ROW];
   wire [2:0] r_beat_in_row = desc[D_FIRST_BEAT+:3] + r_beat[2:0];
   reg [ROW_W-1:0] row_next;
   reg [ROW_BEATS-1:0] beat_select;
@@ -451,11 +470,13 @@ module chd_wb_load (
     end
   end
 
-  // writer: the row's quads, two a cycle, one per bank
-  reg [ROW_W-1:0] w_row;
+  // writer: the quads of a row pair, two a cycle, one per bank
+  reg [ROW_W-1:0] w_top;
+  reg [ROW_W-1:0] w_bottom;
+  reg w_two;
   reg w_set;
   reg [PIXEL_BLOCK_W-1:0] w_block;
-  reg [2:0] w_y;
+  reg [1:0] w_y;
   reg w_depth;
   reg [3:0] w_nx;
   reg [1:0] w_format;
@@ -482,19 +503,22 @@ module chd_wb_load (
       assign wb_zs_wr_set[g] = w_set;
       assign wb_blend_wr_quad_x[g*QUAD_COORD_W+:QUAD_COORD_W] = {w_bx, w_pair, g[0]};
       assign wb_zs_wr_quad_x[g*QUAD_COORD_W+:QUAD_COORD_W] = {w_bx, w_pair, g[0]};
-      assign wb_blend_wr_quad_y[g*QUAD_COORD_W+:QUAD_COORD_W] = {w_by, w_y[2:1]};
-      assign wb_zs_wr_quad_y[g*QUAD_COORD_W+:QUAD_COORD_W] = {w_by, w_y[2:1]};
+      assign wb_blend_wr_quad_y[g*QUAD_COORD_W+:QUAD_COORD_W] = {w_by, w_y};
+      assign wb_zs_wr_quad_y[g*QUAD_COORD_W+:QUAD_COORD_W] = {w_by, w_y};
     end
   endgenerate
 
-  // the half of the row that the pair of quad columns covers, per element
+  // the half of each row that the pair of quad columns covers, per element
   // size; the quads then take their samples from fixed places in it
-  wire [HALF_COLOR_W-1:0] half_color = w_pair ? w_row[HALF_COLOR_W+:HALF_COLOR_W] :
-      w_row[0+:HALF_COLOR_W];
-  wire [HALF_WORD_W-1:0] half_word = w_pair ? w_row[HALF_WORD_W+:HALF_WORD_W] :
-      w_row[0+:HALF_WORD_W];
-  wire [HALF_SHORT_W-1:0] half_short = w_pair ? w_row[HALF_SHORT_W+:HALF_SHORT_W] :
-      w_row[0+:HALF_SHORT_W];
+  wire [2*HALF_COLOR_W-1:0] half_color = w_pair ?
+      {w_bottom[HALF_COLOR_W+:HALF_COLOR_W], w_top[HALF_COLOR_W+:HALF_COLOR_W]} :
+      {w_bottom[0+:HALF_COLOR_W], w_top[0+:HALF_COLOR_W]};
+  wire [2*HALF_WORD_W-1:0] half_word = w_pair ?
+      {w_bottom[HALF_WORD_W+:HALF_WORD_W], w_top[HALF_WORD_W+:HALF_WORD_W]} :
+      {w_bottom[0+:HALF_WORD_W], w_top[0+:HALF_WORD_W]};
+  wire [2*HALF_SHORT_W-1:0] half_short = w_pair ?
+      {w_bottom[HALF_SHORT_W+:HALF_SHORT_W], w_top[HALF_SHORT_W+:HALF_SHORT_W]} :
+      {w_bottom[0+:HALF_SHORT_W], w_top[0+:HALF_SHORT_W]};
 
   // columns of the half inside the block's extent
   wire [3:0] w_column_in;
@@ -506,8 +530,8 @@ module chd_wb_load (
     end
   endgenerate
 
-  // quad data: both pixel rows of a quad carry this row, and the mask keeps
-  // only the row being written
+  // quad data: the top pixels from the first row, the bottom ones from the
+  // second, which a block of odd height lacks in its last pair
   always @(*) begin : quad_data
     integer i;
     integer s;
@@ -518,11 +542,11 @@ module chd_wb_load (
       for (pixel = 0; pixel < 4; pixel = pixel + 1) begin
         column = 2 * i + pixel % 2;
         for (s = 0; s < SAMPLES; s = s + 1) begin
-          element = column * SAMPLES + s;
+          element = (pixel / 2) * 4 * SAMPLES + column * SAMPLES + s;
           wb_blend_wr_mask[i*QUAD_SAMPLES+pixel*SAMPLES+s] = w_column_in[column] &
-              (w_y[0] == (pixel >= 2));
+              (w_two | (pixel < 2));
           wb_zs_wr_mask[i*QUAD_SAMPLES+pixel*SAMPLES+s] = w_column_in[column] &
-              (w_y[0] == (pixel >= 2));
+              (w_two | (pixel < 2));
           wb_zs_wr_data[i*DEPTH_QUAD_W+(pixel*SAMPLES+s)*32+:32] = half_word[32*element+:32];
           if (w_format == FMT_RGBA8) begin
             wb_blend_wr_data[i*COLOR_QUAD_W+(pixel*SAMPLES+s)*64+:64] = {
@@ -546,7 +570,7 @@ module chd_wb_load (
       w_pair <= 1'b0;
       w_sent <= {BANKS{1'b0}};
     end else begin
-      if (row_handover) begin
+      if (pair_start) begin
         writer_busy <= 1'b1;
         w_pair <= 1'b0;
         w_sent <= {BANKS{1'b0}};
@@ -562,11 +586,17 @@ module chd_wb_load (
   end
 
   always @(posedge clk) begin
-    if (row_handover) begin
-      w_row <= row_next;
+    if (row_handover && !pair_second) begin
+      w_top <= row_next;
+    end
+    if (row_handover && pair_second) begin
+      w_bottom <= row_next;
+    end
+    if (pair_start) begin
+      w_two <= pair_second;
       w_set <= desc[D_SET];
       w_block <= desc[D_BLOCK+:PIXEL_BLOCK_W];
-      w_y <= desc[D_ROW+:3];
+      w_y <= desc[D_ROW+1+:2];
       w_depth <= desc[D_DEPTH];
       w_nx <= desc[D_NX+:4];
       w_format <= desc[D_FORMAT+:2];
@@ -622,7 +652,7 @@ module chd_wb_load (
   wire [PORTS*COUNT_W-1:0] pending_mark;
   reg [PORTS-1:0] pending_landed;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the writer takes 32 clocks a block at least, so the queue never fills;
+  // the writer takes 16 clocks a block at least, so the queue never fills;
   // the checker reads the flag
   wire pending_push_ready;
   wire [$clog2(PENDING):0] pending_level;
