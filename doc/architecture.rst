@@ -623,13 +623,20 @@ the sequencer one clock after its last quad is written, because a read in
 the clock of that write returns the old entry. The clock is lost only while
 the sequencer waits on the copy, so it adds latency but not throughput.
 
-The format and resolve pipeline takes the beat from the staging read
-directly. The fp16 resolve takes 11 clocks, and the other beats (sample rows
-and the integer resolve of RGBA8 and RGB565) must reach the store buffer in
-the same order, so every beat is written at the end of those 11 clocks. Only
-its valid, commit and fp16 flags run beside the resolve lanes. Its data,
-store buffer address and strobe fields wait in a side queue of 16 entries
-and are read out as the beat reaches the end.
+The format and resolve pipeline registers the beat's pixel row of the
+staging read, with the beat's fields, in the clock after the sequencer
+issues it. The staging read address is the sequencer's next buffer, so the
+read multiplexer of all eight RAMs sits behind that register's fanout, and
+the resolve starts from the registered row. The fp16 resolve then takes 11
+clocks, and the other beats (sample rows and the integer resolve of RGBA8
+and RGB565) must reach the store buffer in the same order, so every beat is
+written at the end of those 11 clocks, 12 clocks after it was sequenced.
+Only its valid, commit and fp16 flags run beside the resolve lanes. Its
+data, store buffer address and strobe fields wait in a side queue of 16
+entries and are read out as the beat reaches the end. The pipeline takes a
+beat every clock and never stalls, and a buffer is freed as its last beat is
+sequenced, because the pixel row has been registered by the time the buffer
+can be written again.
 
 Copy time per block, with the read ports and the store buffer free, is set
 by the larger of the reads (8 clocks) and the beats written (8 for RGB565 and
@@ -951,10 +958,12 @@ unwritten: its quads are waited for and discarded, the sequencer drops its
 staged rows, and the drain drops its bursts and frees their chunks. The
 sequencer drops rows from the second clock of the abort, to keep the abort
 off its path into the chunk credit, and a row it writes in the first clock
-is dropped by the drain with the rest of its tile. Chunks
-that a dropped tile held for a block row it had not finished are freed in the
-cycle the back end's abort ends, which also clears the tile slots, so no
-block is prepared, loaded or copied in that cycle. Because tiles are copied
+is dropped by the drain with the rest of its tile. The back end's abort
+clears the tile slots in the cycle it ends, so no block is prepared, loaded
+or copied in that cycle. Chunks that a dropped tile held for a block row it
+had not finished, and their credit, are freed in the next cycle, from a
+register for the same reason. The store is quiet by then and the slots are
+empty, so no chunk is taken or reserved in between. Because tiles are copied
 and drained in order, at most one started tile still has bursts to issue.
 A store to a scratch multisample surface stops at a burst boundary, because
 the aborted frame is abandoned. Loads keep few enough bursts outstanding to

@@ -3,7 +3,7 @@ module chd_wb_beat_checker #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic beat_valid,
+    input logic pick_valid,
     input logic side_push_ready,
     input logic side_valid,
     input logic [STAGES-1:0] stage_valid,
@@ -12,7 +12,7 @@ module chd_wb_beat_checker #(
 
   // the side queue takes every beat and has its head ready when the beat leaves
   a_side_push :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> side_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> side_push_ready);
   a_side_head :
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid[STAGES-1] |-> side_valid);
 

@@ -80,20 +80,61 @@ module chd_wb_beat (
   genvar k;
 
   // pixel row of the quad row; a quad holds its upper pixel pair first
-  wire [COLOR_ROW_W-1:0] color_row;
-  wire [DEPTH_ROW_W-1:0] depth_row;
+  wire [COLOR_ROW_W-1:0] staging_color_row;
+  wire [DEPTH_ROW_W-1:0] staging_depth_row;
 
   generate
     for (g = 0; g < QUAD_ROW_QUADS; g = g + 1) begin : g_quad
       wire [COLOR_QUAD_W-1:0] color_quad = staging_color[g*COLOR_QUAD_W+:COLOR_QUAD_W];
       wire [DEPTH_QUAD_W-1:0] depth_quad = staging_depth[g*DEPTH_QUAD_W+:DEPTH_QUAD_W];
 
-      assign color_row[g*COLOR_HALF_W+:COLOR_HALF_W] = beat_row ?
+      assign staging_color_row[g*COLOR_HALF_W+:COLOR_HALF_W] = beat_row ?
           color_quad[COLOR_HALF_W+:COLOR_HALF_W] : color_quad[0+:COLOR_HALF_W];
-      assign depth_row[g*DEPTH_HALF_W+:DEPTH_HALF_W] = beat_row ?
+      assign staging_depth_row[g*DEPTH_HALF_W+:DEPTH_HALF_W] = beat_row ?
           depth_quad[DEPTH_HALF_W+:DEPTH_HALF_W] : depth_quad[0+:DEPTH_HALF_W];
     end
   endgenerate
+
+  // The staging RAMs are read at the sequencer's next pointer, and synthesis
+  // folds their read registers into the pointer, so the pixel row is
+  // registered once here, ahead of the resolve and the side queue. A depth
+  // row uses the lower part of the register only.
+  reg pick_valid;
+  reg pick_commit;
+  reg pick_depth;
+  reg [2:0] pick_index;
+  reg pick_half;
+  reg [8:0] pick_bytes;
+  reg [1:0] pick_mode;
+  reg [1:0] pick_format;
+  reg [RAM_ADDR_W-1:0] pick_ram_addr;
+  reg [COLOR_ROW_W-1:0] pick_row;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid  <= 1'b0;
+      pick_commit <= 1'b0;
+    end else begin
+      pick_valid  <= beat_valid;
+      pick_commit <= beat_valid & beat_commit;
+    end
+  end
+
+  always @(posedge clk) begin
+    pick_depth <= beat_depth;
+    pick_index <= beat_index;
+    pick_half <= beat_half;
+    pick_bytes <= beat_bytes;
+    pick_mode <= beat_mode;
+    pick_format <= beat_format;
+    pick_ram_addr <= beat_ram_addr;
+    pick_row[COLOR_ROW_W-1:DEPTH_ROW_W] <= staging_color_row[COLOR_ROW_W-1:DEPTH_ROW_W];
+    pick_row[DEPTH_ROW_W-1:0] <= beat_depth ? staging_depth_row :
+        staging_color_row[DEPTH_ROW_W-1:0];
+  end
+
+  wire [COLOR_ROW_W-1:0] color_row = pick_row;
+  wire [DEPTH_ROW_W-1:0] depth_row = pick_row[DEPTH_ROW_W-1:0];
 
   // samples packed to the surface's bytes
   wire [ROW_SAMPLES*32-1:0] packed_word;
@@ -110,11 +151,11 @@ module chd_wb_beat (
 
   always @(*) begin
     row_bytes = {ROW_BYTES_W{1'b0}};
-    if (beat_depth) begin
+    if (pick_depth) begin
       row_bytes[DEPTH_ROW_W-1:0] = depth_row;
-    end else if (beat_format == FMT_RGBA8) begin
+    end else if (pick_format == FMT_RGBA8) begin
       row_bytes[ROW_SAMPLES*32-1:0] = packed_word;
-    end else if (beat_format == FMT_RGB565) begin
+    end else if (pick_format == FMT_RGB565) begin
       row_bytes[ROW_SAMPLES*16-1:0] = packed_half;
     end else begin
       row_bytes[COLOR_ROW_W-1:0] = color_row;
@@ -126,7 +167,7 @@ module chd_wb_beat (
   reg [255:0] direct;
 
   always @(*) begin
-    case (beat_index)
+    case (pick_index)
       3'd0: direct = row_bytes[0*256+:256];
       3'd1: direct = row_bytes[1*256+:256];
       3'd2: direct = row_bytes[2*256+:256];
@@ -136,7 +177,7 @@ module chd_wb_beat (
       3'd6: direct = row_bytes[6*256+:256];
       default: direct = row_bytes[(WINDOWS-1)*256+:256];
     endcase
-    if (beat_half) begin
+    if (pick_half) begin
       direct = {row_bytes[127:0], 128'd0};
     end
   end
@@ -147,10 +188,10 @@ module chd_wb_beat (
 
   generate
     if (SAMPLES > 1) begin : g_resolve_in
-      wire [RESOLVE_W-1:0] half_pixels = beat_index[0] ?
+      wire [RESOLVE_W-1:0] half_pixels = pick_index[0] ?
           color_row[RESOLVE_W+:RESOLVE_W] : color_row[0+:RESOLVE_W];
 
-      assign resolve_in = (beat_mode == MODE_HALF_RESOLVE) ? half_pixels : packed_word;
+      assign resolve_in = (pick_mode == MODE_HALF_RESOLVE) ? half_pixels : packed_word;
     end else begin : g_no_resolve_in
       assign resolve_in = {RESOLVE_W{1'b0}};
     end
@@ -186,9 +227,9 @@ module chd_wb_beat (
   endgenerate
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [255:0] integer_beat = (beat_format == FMT_RGBA8) ? rgba8_beat :
-      (beat_format == FMT_RGB565 && beat_half) ? {rgb565_beat, 128'd0} : {128'd0, rgb565_beat};
-  wire [255:0] beat_data = (beat_mode == MODE_RESOLVE) ? integer_beat : direct;
+  wire [255:0] integer_beat = (pick_format == FMT_RGBA8) ? rgba8_beat :
+      (pick_format == FMT_RGB565 && pick_half) ? {rgb565_beat, 128'd0} : {128'd0, rgb565_beat};
+  wire [255:0] beat_data = (pick_mode == MODE_RESOLVE) ? integer_beat : direct;
 
   // Only valid, commit and the fp16 flag run beside the resolve lanes. The
   // beat's address, strobe fields and direct data wait in a side queue and
@@ -210,13 +251,13 @@ module chd_wb_beat (
       stage_valid  <= {STAGES{1'b0}};
       stage_commit <= {STAGES{1'b0}};
     end else begin
-      stage_valid  <= {stage_valid[STAGES-2:0], beat_valid};
-      stage_commit <= {stage_commit[STAGES-2:0], beat_valid & beat_commit};
+      stage_valid  <= {stage_valid[STAGES-2:0], pick_valid};
+      stage_commit <= {stage_commit[STAGES-2:0], pick_commit};
     end
   end
 
   always @(posedge clk) begin
-    stage_half <= {stage_half[STAGES-2:0], beat_mode == MODE_HALF_RESOLVE};
+    stage_half <= {stage_half[STAGES-2:0], pick_mode == MODE_HALF_RESOLVE};
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -227,9 +268,9 @@ module chd_wb_beat (
       .clk(clk),
       .rst_n(rst_n),
       .flush(1'b0),
-      .push_valid(beat_valid),
+      .push_valid(pick_valid),
       .push_ready(side_push_ready),
-      .push_data({beat_ram_addr, beat_index, beat_half, beat_bytes, beat_data}),
+      .push_data({pick_ram_addr, pick_index, pick_half, pick_bytes, beat_data}),
       .pop_valid(side_valid),
       .pop_ready(stage_valid[STAGES-1]),
       .pop_data(side),
@@ -299,6 +340,6 @@ module chd_wb_beat (
     ram_wr_mask <= last_strobe;
   end
 
-  assign beat_quiet = ~|stage_valid & ~ram_wr_valid;
+  assign beat_quiet = ~pick_valid & ~|stage_valid & ~ram_wr_valid;
 
 endmodule

@@ -72,7 +72,19 @@ module chd_wb_chunks (
 
   wire [CHUNKS-1:0] chunk_taken = ~take_valid ? {CHUNKS{1'b0}} :
       take_pair ? (TWO_CHUNKS << pair_chunk) : (ONE_CHUNK << single_chunk);
-  wire [5:0] credit_taken = (take_valid & take_credit) ? (take_pair ? 6'd2 : 6'd1) : 6'd0;
+
+  // The reservation arrives late in the clock, behind wb_blocks' choice of
+  // block, and the take behind the sequencer's. The credit is therefore
+  // formed ahead of them for each take, and the reservation is subtracted
+  // once, with the take choosing the result.
+  wire [6:0] released = credit + {4'd0, chunk_release_count};
+  wire [6:0] released_one = released - 7'd1;
+  wire [6:0] released_two = released - 7'd2;
+  wire [6:0] left_none = released - {2'd0, reserve_chunks};
+  wire [6:0] left_one = released_one - {2'd0, reserve_chunks};
+  wire [6:0] left_two = released_two - {2'd0, reserve_chunks};
+  wire credit_take = take_valid & take_credit;
+  wire [6:0] credit_next = ~credit_take ? left_none : take_pair ? left_two : left_one;
 
   // chunks that a tile cut short by an abort still holds return at its end
   always @(posedge clk or negedge rst_n) begin
@@ -84,8 +96,7 @@ module chd_wb_chunks (
       credit     <= ALL_CREDIT;
     end else begin
       chunk_free <= (chunk_free & ~chunk_taken) | chunk_release;
-      credit <= credit + {4'd0, chunk_release_count} - {2'd0, reserve_chunks} -
-          {1'b0, credit_taken};
+      credit <= credit_next;
     end
   end
 

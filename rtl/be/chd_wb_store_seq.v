@@ -168,14 +168,20 @@ module chd_wb_store_seq (
   end
 
   // abort end
-  reg  abort_q;
-  wire restart = abort_q & ~fe_abort;
+  // The chunk state is restarted in the clock after the abort ends, from a
+  // register, to keep the abort off the paths into the chunk credit. The
+  // store is quiet by then, and the tile slots are empty, so nothing takes or
+  // reserves a chunk in between.
+  reg abort_q;
+  reg restart;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_q <= 1'b0;
+      restart <= 1'b0;
     end else begin
       abort_q <= fe_abort;
+      restart <= abort_q & ~fe_abort;
     end
   end
 
