@@ -223,9 +223,9 @@ gives the state of the test or run that covers each finding.
      - ``top_rate_rgba8``, ``top_rate_rgb565``, ``top_rate_rgba16f`` and
        ``top_rate_rgba16f_layers4``, with the per-block retire, copy,
        release and ready times printed by the rate monitor.
-     - run: 7.10 (RGBA8) and 7.03 (RGB565) pixels per clock against 7,
+     - run: 7.01 (RGBA8) and 7.03 (RGB565) pixels per clock against 7,
        once tiles are prepared ahead of rast and their loads start at the
-       window check; 5.60 on two RGBA16F layers, at its write bound of 5.6;
+       window check; 5.62 on two RGBA16F layers, at its write bound of 5.6;
        7.14 on four RGBA16F layers
    * - R3-2
      - A one-tile target with 3,000 triangles: the scratch loads of pass 1
