@@ -230,9 +230,9 @@ finding.
      - ``top_rate_rgba8``, ``top_rate_rgb565``, ``top_rate_rgba16f`` and
        ``top_rate_rgba16f_layers4``, with the per-block retire, copy,
        release and ready times printed by the rate monitor.
-     - tests pass with 7.10 (RGBA8) and 7.03 (RGB565) pixels per clock
+     - tests pass with 7.01 (RGBA8) and 7.03 (RGB565) pixels per clock
        against 7, once tiles are prepared ahead of rast and their loads start
-       at the window check. Two RGBA16F layers reach 5.60, at their write
+       at the window check. Two RGBA16F layers reach 5.62, at their write
        bound of 5.6, and four reach 7.14.
    * - R3-2
      - A one-tile target with 3,000 triangles: the scratch loads of pass 1
