@@ -654,11 +654,16 @@ A block row whose chunks were taken as its blocks arrive could leave no
 chunk for the blocks that would complete it. wb therefore counts chunk
 credit: a render-target block row takes the credit for all its pixel rows
 when its first block is chosen for copy, and a block of a block row without
-credit is not chosen. With depth store two chunks stay in reserve for depth
-rows. Sample rows take their credit when they are written, and every chunk
-returns its credit when the drain frees it. A block row's reservation and a
-sample row's credit taken in the same clock can leave the credit below zero
-by one row's cost, and both then wait until freed chunks restore it. The sequencer waits only for
+credit is not chosen. The reservation is registered on its way to the chunk
+counter, so the choice is made against the credit less the reservation still
+in that register. Sample rows take their credit when they are written, and
+every chunk returns its credit when the drain frees it. The sequencer takes a
+sample row's credit against the counter alone, so a reservation must leave two
+chunks, which also hold the depth rows of a tile with depth store. The last
+block row of an RGBA8 tile, and the second block row of RGBA16F, can
+therefore wait for the first freed chunks. A sample row's credit taken while a
+reservation is on its way can leave the credit below zero by one row's cost,
+and both then wait until freed chunks restore it. The sequencer waits only for
 sample-row credit and for a free aligned pair, both of which the drain
 returns without waiting for the copy.
 

@@ -644,21 +644,21 @@ when eqy reports PASS for every partition. A missing eqy or configuration, a
 partition that fails or stays undecided, a run longer than 30 minutes and a
 result that cannot be read all fail the row.
 
-The proof is made on chd_wb_tiles. ``prep_slot`` and ``prep_is_load`` are
-outputs of chd_wb_blocks that follow ``prep_sb``, so they differ at its ports
-as well, and eqy on chd_wb_blocks alone fails on that partition.
-chd_wb_tiles reads both only together with ``prep_fire``. The nets that
-differ (``prep_sb``, ``prep_slot``, ``prep_is_load`` and ``prep_info``) are
-left out of the matched nets, together with ``prep_go``, ``prep_fire`` and
+The proof is made on chd_wb_tiles, which reads ``prep_sb`` only together
+with ``prep_fire``. The picked block and the nets that may follow it
+(``prep_sb``, ``prep_slot``, ``prep_is_load`` and ``prep_info``) are left out
+of the matched nets, together with ``prep_go``, ``prep_fire`` and
 ``prepared_now``. Every partition that reads them therefore derives them from
-``prep_want`` in both designs and is proved as a whole, while every register
-and output keeps its match. All 939 partitions of the default build are
-proved (``make mutants`` in ``.ci/run``, 160 processor seconds), each by an
-induction of length 1, so the result is a full proof and not a bounded one. The same
-configuration with TILE_SIZE=16, PASS_PRIMS=512, SAMPLES=1 or
-QUADS_PER_CLOCK=1 set on chd_wb_tiles proved every partition of the
-chd_wb_tiles that came before the store buffer, and has not been run on the
-present one. Only the default build is part of ``make mutants``.
+the block wants in both designs and is proved as a whole, while every
+register and output keeps its match. With one pick over every wanting block,
+all 939 partitions of the default build were proved (``make mutants`` in
+``.ci/run``, 160 processor seconds), each by an induction of length 1, so the
+result is a full proof and not a bounded one. The same configuration with
+TILE_SIZE=16, PASS_PRIMS=512, SAMPLES=1 or QUADS_PER_CLOCK=1 set on
+chd_wb_tiles proved every partition of the chd_wb_tiles that came before the
+store buffer. Neither has been run since the clearing and loading blocks are
+picked apart, with load_ready only choosing between the two picks. Only the
+default build is part of ``make mutants``.
 
 Row 32 sets ``l1_match`` of chd_mask_wcb to all ones, in place of zero, for a
 record forwarded from the entry resolved in the cycle before. A forwarded

@@ -309,7 +309,9 @@ module chd_wb_blocks (
   localparam SF_W = 11;
 
   // restart clears the slots in the cycle the abort ends, so nothing may be
-  // handed to the load or store unit in that cycle either
+  // handed to the load or store unit in that cycle either. The abort and the
+  // job handshakes are applied after the block picks, to keep those inputs
+  // off the pick logic.
   wire aborting = fe_abort | restart;
   reg [SLOTS*SF_W-1:0] slot_flags;
 
@@ -320,7 +322,7 @@ module chd_wb_blocks (
     for (s = 0; s < SLOTS; s = s + 1) begin
       buffer = tile[s][T_BUFFER];
       dep_index = {~s[1], dep_slot[s]};
-      slot_flags[s*SF_W+SF_PREP] = live[s] & checked[s] & ~failed[s] & ~aborting;
+      slot_flags[s*SF_W+SF_PREP] = live[s] & checked[s] & ~failed[s];
       slot_flags[s*SF_W+SF_FENCE] = (gen[~buffer] == fence[s]);
       slot_flags[s*SF_W+SF_END] = end_seen[s];
       slot_flags[s*SF_W+SF_TURN] = load_turn[s];
@@ -344,14 +346,14 @@ module chd_wb_blocks (
     end
   end
 
-  reg [SET_BLOCKS-1:0] prep_want;
-  reg [SET_BLOCKS-1:0] prep_load;
+  // every block that can store or skip belongs to the tile being copied
+  wire [1:0] copy_index = {copy_set, copy_seq[0]};
+  wire [SF_W-1:0] copy_flags = slot_flags[copy_index*SF_W+:SF_W];
+
+  reg [SET_BLOCKS-1:0] prep_clear_want;
+  reg [SET_BLOCKS-1:0] prep_load_want;
   reg [SET_BLOCKS-1:0] store_want;
   reg [SET_BLOCKS-1:0] skip_want;
-  reg [4:0] row_need[0:SET_BLOCKS-1];
-  reg [SET_BLOCKS-1:0] row_opens;
-  reg [PIXEL_BLOCKS_PER_AXIS-1:0] rows_open;
-  reg [SEQ_W:0] rows_tile;
   reg [JOB_W-1:0] load_job;
   reg [JOB_W-1:0] store_job;
   wire load_free = ~load_valid | load_ready;
@@ -384,91 +386,169 @@ module chd_wb_blocks (
       wire empty = (nx == 0) | (ny == 0);
       wire loads = ~flags[SF_FIRST] & ~empty;
       wire dep_wait = flags[SF_DEP] & ((owner[OTHER] == dep) | (owner[OTHER] == dep - SEQ_ONE));
-
-      // a render-target block row holds a chunk per pixel row, or a pair for
-      // rows of more than four beats, and leaves two chunks for depth rows
+      wire prep_ready = (phase[g] == PHASE_WAIT) & owned & flags[SF_PREP];
       wire in_copy = copy_valid & (SET == copy_set) & (owner[g] == copy_seq);
-      wire row_open = rows_open[BY_INDEX] & (rows_tile == {copy_set, copy_seq});
-      wire [4:0] need = flags[SF_PAIR] ? {ny, 1'b0} : {1'b0, ny};
-      wire [5:0] spare = flags[SF_DEPTH_STORE] ? 6'd2 : 6'd0;
-      wire room = ~flags[SF_LAST] | row_open | (chunk_credit >= {1'b0, need} + spare);
-      wire copy_ready = (phase[g] == PHASE_READY) & owned & in_copy & flags[SF_END] &
-          flags[SF_CONTINUE];
+      wire copy_ready = (phase[g] == PHASE_READY) & owned & in_copy & flags[SF_END];
 
       assign block_nx[4*g+:4] = nx;
       assign block_ny[4*g+:4] = ny;
 
       always @(*) begin
-        prep_load[g] = loads;
-        prep_want[g] = (phase[g] == PHASE_WAIT) & owned & flags[SF_PREP] &
-            (~loads | (flags[SF_FENCE] & flags[SF_TURN] & load_free));
+        prep_clear_want[g] = prep_ready & ~loads;
+        prep_load_want[g] = prep_ready & loads & flags[SF_FENCE] & flags[SF_TURN];
         skip_want[g] = copy_ready & empty;
         store_want[g] = copy_ready & ~empty & zs_idle_q[g] & blend_idle_q[g] & flags[SF_LOADED] &
-            ~dep_wait & store_free & room;
-        row_need[g] = need;
-        row_opens[g] = flags[SF_LAST] & ~row_open;
+            ~dep_wait;
       end
     end
   endgenerate
 
   // lowest wanting block first
-  reg prep_go;
-  reg [SET_BLOCK_W-1:0] prep_sb;
-  reg store_go;
-  reg [SET_BLOCK_W-1:0] store_sb;
-  reg skip_go;
+  reg prep_clear_any;
+  reg [SET_BLOCK_W-1:0] prep_clear_sb;
+  reg prep_load_any;
+  reg [SET_BLOCK_W-1:0] prep_load_sb;
+  reg skip_any;
   reg [SET_BLOCK_W-1:0] skip_sb;
 
   always @(*) begin : block_pick
     integer i;
-    prep_go  = 1'b0;
-    prep_sb  = {SET_BLOCK_W{1'b0}};
-    store_go = 1'b0;
-    store_sb = {SET_BLOCK_W{1'b0}};
-    skip_go  = 1'b0;
-    skip_sb  = {SET_BLOCK_W{1'b0}};
+    prep_clear_any = 1'b0;
+    prep_clear_sb  = {SET_BLOCK_W{1'b0}};
+    prep_load_any  = 1'b0;
+    prep_load_sb   = {SET_BLOCK_W{1'b0}};
+    skip_any       = 1'b0;
+    skip_sb        = {SET_BLOCK_W{1'b0}};
     for (i = SET_BLOCKS - 1; i >= 0; i = i - 1) begin
-      if (prep_want[i]) begin
-        prep_go = 1'b1;
-        prep_sb = i[SET_BLOCK_W-1:0];
+      if (prep_clear_want[i]) begin
+        prep_clear_any = 1'b1;
+        prep_clear_sb  = i[SET_BLOCK_W-1:0];
       end
-      if (store_want[i]) begin
-        store_go = 1'b1;
-        store_sb = i[SET_BLOCK_W-1:0];
+      if (prep_load_want[i]) begin
+        prep_load_any = 1'b1;
+        prep_load_sb  = i[SET_BLOCK_W-1:0];
       end
       if (skip_want[i]) begin
-        skip_go = 1'b1;
-        skip_sb = i[SET_BLOCK_W-1:0];
+        skip_any = 1'b1;
+        skip_sb  = i[SET_BLOCK_W-1:0];
       end
     end
   end
 
+  // A load goes first when it is the lower block and the load job register
+  // is free. The order of the two picks is settled from registers, so
+  // load_ready only selects between them.
+  wire load_lower = prep_load_any & (~prep_clear_any | (prep_load_sb < prep_clear_sb));
+  wire prep_go = (prep_clear_any | (prep_load_any & load_free)) & ~aborting;
+  reg [SET_BLOCK_W-1:0] prep_sb;
+
+  always @(*) begin : prep_choice
+    prep_sb = {SET_BLOCK_W{1'b0}};
+    if (load_lower && load_free) begin
+      prep_sb = prep_load_sb;
+    end else if (prep_clear_any) begin
+      prep_sb = prep_clear_sb;
+    end
+  end
+
+  wire [1:0] prep_load_slot = slot_index(prep_load_sb, owner[prep_load_sb]);
+  wire [1:0] prep_clear_slot = slot_index(prep_clear_sb, owner[prep_clear_sb]);
+  assign prep_is_load = load_lower & load_free;
+  assign prep_slot = prep_is_load ? prep_load_slot : prep_clear_slot;
+  wire [31:0] prep_clear_value = tile[prep_slot][T_CLEAR_DEPTH+:32];
+
+  // Store pick by block row of the copy tile. The reservation is registered
+  // and the chunk counter subtracts it a clock after the pick, so a row is
+  // picked against the credit less the reservation still in the register.
+  // The row must also leave two chunks, because while its reservation is in
+  // the register the sequencer can take that many for a sample row against
+  // the counter alone. The same two hold the depth rows of a tile that
+  // stores depth.
+  localparam BX_W = PIXEL_BLOCK_W / 2;
+  wire [PIXEL_BLOCKS-1:0] copy_store_want = copy_set ? store_want[SET_BLOCKS-1:PIXEL_BLOCKS] :
+      store_want[PIXEL_BLOCKS-1:0];
+  reg [PIXEL_BLOCKS_PER_AXIS-1:0] rows_open;
+  reg [SEQ_W:0] rows_tile;
+  reg [4:0] reserve_q;
+  wire [PIXEL_BLOCKS_PER_AXIS-1:0] row_go;
+  wire [PIXEL_BLOCKS_PER_AXIS-1:0] row_free;
+  wire [PIXEL_BLOCKS_PER_AXIS*BX_W-1:0] row_bx;
+  wire [PIXEL_BLOCKS_PER_AXIS*5-1:0] row_need;
+  wire [PIXEL_BLOCKS_PER_AXIS*4-1:0] row_ny;
+  wire [PIXEL_BLOCKS_PER_AXIS*4-1:0] column_nx;
+  wire copy_open = (rows_tile == {copy_set, copy_seq});
+
+  generate
+    for (g = 0; g < PIXEL_BLOCKS_PER_AXIS; g = g + 1) begin : g_row
+      wire [PIXEL_BLOCKS_PER_AXIS-1:0] wanting = copy_store_want[g*PIXEL_BLOCKS_PER_AXIS+:PIXEL_BLOCKS_PER_AXIS];
+      wire [3:0] ny = slot_ny[copy_index*EXTENT_W+4*g+:4];
+      wire [4:0] need = copy_flags[SF_PAIR] ? {ny, 1'b0} : {1'b0, ny};
+      wire [6:0] threshold = {2'd0, need} + {2'd0, reserve_q} + 7'd2;
+      wire room = ({1'b0, chunk_credit} >= threshold);
+      reg [BX_W-1:0] lowest;
+
+      always @(*) begin : column_pick
+        integer i;
+        lowest = {BX_W{1'b0}};
+        for (i = PIXEL_BLOCKS_PER_AXIS - 1; i >= 0; i = i - 1) begin
+          if (wanting[i]) begin
+            lowest = i[BX_W-1:0];
+          end
+        end
+      end
+
+      assign row_free[g] = ~copy_flags[SF_LAST] | (rows_open[g] & copy_open);
+      assign row_go[g] = (|wanting) & (row_free[g] | room);
+      assign row_bx[g*BX_W+:BX_W] = lowest;
+      assign row_need[g*5+:5] = need;
+      assign row_ny[g*4+:4] = ny;
+      assign column_nx[g*4+:4] = slot_nx[copy_index*EXTENT_W+4*g+:4];
+    end
+  endgenerate
+
+  reg store_any;
+  reg [BX_W-1:0] store_by;
+
+  always @(*) begin : row_pick
+    integer i;
+    store_any = 1'b0;
+    store_by  = {BX_W{1'b0}};
+    for (i = PIXEL_BLOCKS_PER_AXIS - 1; i >= 0; i = i - 1) begin
+      if (row_go[i]) begin
+        store_any = 1'b1;
+        store_by  = i[BX_W-1:0];
+      end
+    end
+  end
+
+  wire [BX_W-1:0] store_bx = row_bx[store_by*BX_W+:BX_W];
+  wire store_go = store_any & store_free & copy_flags[SF_CONTINUE];
+  wire [SET_BLOCK_W-1:0] store_sb = {copy_set, store_by, store_bx};
+  wire store_reserves = store_go & ~row_free[store_by];
+
   // block rows of the tile being copied that hold their chunks
-  wire [PIXEL_BLOCK_W/2-1:0] store_by = store_sb[PIXEL_BLOCK_W-1:PIXEL_BLOCK_W/2];
-
-  assign reserve_chunks = (store_go && row_opens[store_sb]) ? row_need[store_sb] : 5'd0;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rows_open <= {PIXEL_BLOCKS_PER_AXIS{1'b0}};
       rows_tile <= {(SEQ_W + 1) {1'b0}};
+      reserve_q <= 5'd0;
     end else if (restart) begin
       rows_open <= {PIXEL_BLOCKS_PER_AXIS{1'b0}};
-    end else if (store_go && row_opens[store_sb]) begin
-      if (rows_tile != {copy_set, copy_seq}) begin
-        rows_open <= {{(PIXEL_BLOCKS_PER_AXIS - 1) {1'b0}}, 1'b1} << store_by;
-      end else begin
-        rows_open <= rows_open | ({{(PIXEL_BLOCKS_PER_AXIS - 1) {1'b0}}, 1'b1} << store_by);
+      reserve_q <= 5'd0;
+    end else begin
+      reserve_q <= store_reserves ? row_need[store_by*5+:5] : 5'd0;
+      if (store_reserves) begin
+        if (!copy_open) begin
+          rows_open <= {{(PIXEL_BLOCKS_PER_AXIS - 1) {1'b0}}, 1'b1} << store_by;
+        end else begin
+          rows_open <= rows_open | ({{(PIXEL_BLOCKS_PER_AXIS - 1) {1'b0}}, 1'b1} << store_by);
+        end
+        rows_tile <= {copy_set, copy_seq};
       end
-      rows_tile <= {copy_set, copy_seq};
     end
   end
 
-  assign prep_slot = slot_index(prep_sb, owner[prep_sb]);
-  wire [TILE_W-1:0] prep_info = tile[prep_slot];
-  assign prep_is_load = prep_load[prep_sb];
-  wire [1:0] store_index = slot_index(store_sb, owner[store_sb]);
-  wire [TILE_W-1:0] store_info = tile[store_index];
+  assign reserve_chunks = reserve_q;
 
   // job fields of a block
   function [JOB_W-1:0] job_of;
@@ -520,6 +600,7 @@ module chd_wb_blocks (
   // prep, load and store actions; a block leaves its tile by a store
   // read-out or a skip, and a tile counts its blocks off as their stores
   // leave the sequencer or they are skipped, one per cycle
+  wire skip_go = skip_any & copy_flags[SF_CONTINUE];
   assign prep_fire  = prep_go;
   assign store_fire = store_go;
   wire skip_fire = skip_go & ~store_go & ~store_done_valid & ~store_finished_valid;
@@ -557,7 +638,7 @@ module chd_wb_blocks (
       wb_zs_clear_set      <= prep_sb[SET_BLOCK_W-1];
       wb_zs_clear_block    <= prep_sb[PIXEL_BLOCK_W-1:0];
       wb_zs_clear_load     <= prep_is_load;
-      wb_zs_clear_value    <= prep_info[T_CLEAR_DEPTH+:32];
+      wb_zs_clear_value    <= prep_clear_value;
       wb_blend_clear_set   <= prep_sb[SET_BLOCK_W-1];
       wb_blend_clear_block <= prep_sb[PIXEL_BLOCK_W-1:0];
       wb_blend_clear_slot  <= prep_slot[0];
@@ -565,28 +646,28 @@ module chd_wb_blocks (
     end
     if (prep_fire && prep_is_load) begin
       load_job <= job_of(
-          prep_sb,
-          prep_slot[0],
-          prep_info,
-          tile_addr[prep_slot],
+          prep_load_sb,
+          prep_load_slot[0],
+          tile[prep_load_slot],
+          tile_addr[prep_load_slot],
           1'b1,
-          owner[prep_sb],
-          block_nx[4*prep_sb+:4],
-          block_ny[4*prep_sb+:4],
-          slot_widths[prep_slot*6+:6]
+          owner[prep_load_sb],
+          block_nx[4*prep_load_sb+:4],
+          block_ny[4*prep_load_sb+:4],
+          slot_widths[prep_load_slot*6+:6]
       );
     end
     if (store_fire) begin
       store_job <= job_of(
           store_sb,
-          store_index[0],
-          store_info,
-          tile_addr[store_index],
+          copy_index[0],
+          tile[copy_index],
+          tile_addr[copy_index],
           1'b0,
-          owner[store_sb],
-          block_nx[4*store_sb+:4],
-          block_ny[4*store_sb+:4],
-          slot_widths[store_index*6+:6]
+          copy_seq,
+          column_nx[store_bx*4+:4],
+          row_ny[store_by*4+:4],
+          slot_widths[copy_index*6+:6]
       );
     end
   end

@@ -257,7 +257,7 @@ module chd_wb_tiles (
   output wire be_release_buffer;
 
   output wire tiles_quiet;
-  output wire tiles_progress;
+  output reg tiles_progress;
 
   genvar g;
 
@@ -654,6 +654,14 @@ module chd_wb_tiles (
   end
 
   assign tiles_quiet = ~must_store & ~load_valid & ~store_valid & ~wb_zs_clear_valid;
-  assign tiles_progress = prep_fire | store_fire | tile_take | end_token;
+
+  // registered, to keep the picks off the port
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tiles_progress <= 1'b0;
+    end else begin
+      tiles_progress <= prep_fire | store_fire | tile_take | end_token;
+    end
+  end
 
 endmodule
