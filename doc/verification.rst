@@ -650,14 +650,13 @@ with ``prep_fire``. The picked block and the nets that may follow it
 of the matched nets, together with ``prep_go``, ``prep_fire`` and
 ``prepared_now``. Every partition that reads them therefore derives them from
 the block wants in both designs and is proved as a whole, while every
-register and output keeps its match. With one pick over every wanting block,
-all 939 partitions of the default build were proved (``make mutants`` in
-``.ci/run``, 160 processor seconds), each by an induction of length 1, so the
-result is a full proof and not a bounded one. The same configuration with
-TILE_SIZE=16, PASS_PRIMS=512, SAMPLES=1 or QUADS_PER_CLOCK=1 set on
-chd_wb_tiles proved every partition of the chd_wb_tiles that came before the
-store buffer. Neither has been run since the clearing and loading blocks are
-picked apart, with load_ready only choosing between the two picks. Only the
+register and output keeps its match. All 891 partitions of the default build
+are proved (``scripts/mutants.py run --row 24``, as ``make mutants`` runs it,
+166 processor seconds), each by an induction of length 1, so the result is a
+full proof and not a bounded one. The same configuration with TILE_SIZE=16,
+PASS_PRIMS=512, SAMPLES=1 or QUADS_PER_CLOCK=1 set on chd_wb_tiles proved
+every partition of the chd_wb_tiles that came before the store buffer, and
+has not been run on the present one. Only the
 default build is part of ``make mutants``.
 
 Row 32 sets ``l1_match`` of chd_mask_wcb to all ones, in place of zero, for a

@@ -439,12 +439,12 @@ module chd_wb_blocks (
   // is free. The order of the two picks is settled from registers, so
   // load_ready only selects between them.
   wire load_lower = prep_load_any & (~prep_clear_any | (prep_load_sb < prep_clear_sb));
-  wire prep_go = (prep_clear_any | (prep_load_any & load_free)) & ~aborting;
+  wire prep_go = (prep_is_load | prep_clear_any) & ~aborting;
   reg [SET_BLOCK_W-1:0] prep_sb;
 
   always @(*) begin : prep_choice
     prep_sb = {SET_BLOCK_W{1'b0}};
-    if (load_lower && load_free) begin
+    if (prep_is_load) begin
       prep_sb = prep_load_sb;
     end else if (prep_clear_any) begin
       prep_sb = prep_clear_sb;
