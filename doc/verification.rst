@@ -646,8 +646,8 @@ result that cannot be read all fail the row.
 
 The proof is made on chd_wb_tiles, which reads ``prep_sb`` only together
 with ``prep_fire``. The picked block and the nets that may follow it
-(``prep_sb``, ``prep_slot``, ``prep_is_load`` and ``prep_info``) are left out
-of the matched nets, together with ``prep_go``, ``prep_fire`` and
+(``prep_sb``, ``prep_slot`` and ``prep_is_load``) are left out of the
+matched nets, together with ``prep_go``, ``prep_fire`` and
 ``prepared_now``. Every partition that reads them therefore derives them from
 the block wants in both designs and is proved as a whole, while every
 register and output keeps its match. All 891 partitions of the default build
