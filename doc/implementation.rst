@@ -280,6 +280,9 @@ The constraints of chd_top's ports are applied to the ports of each unit.
    * - input delay, late
      - 522 ps (30% of the period)
      - the neighbour's clock-to-output, logic and wire
+   * - reference of the port delays
+     - the clock pin of one flip-flop of the unit
+     - the neighbour's flip-flops are on the same balanced clock tree
    * - input delay, early
      - 87 ps (5% of the period)
      - a neighbour flip-flop with only a wire after it
@@ -304,10 +307,15 @@ the reset tree from it for the capacitance and slew limits. From then on the
 tree is timed as built, and recovery and removal are checked at every
 flip-flop against the input delays of rst_n.
 
-A unit laid out alone has its port delays measured from a clock edge at the
-port, while its flip-flops see the unit's own clock tree. Hold at the inputs
-is therefore repaired with buffers that a tree shared with the neighbour would
-not need, and setup at the inputs is optimistic by the same insertion delay.
+The port delays are set relative to the clock at one flip-flop of the unit
+(``-reference_pin``), because in chd_top the flip-flops on the other side of
+each port hang on the same tree. Before clock tree synthesis that clock is the
+ideal edge, so synthesis and ``make timing`` see the plain delays. After it,
+both the launch of an input and the capture of an output move with the tree's
+insertion delay. Measured from the ideal edge instead, every input of a wide
+unit violated hold by that delay: the earlier layout of chd_bin added 5,263
+hold buffers at clock tree synthesis and stopped at the flow's buffer limit,
+and with the reference its clock tree synthesis found no hold violation.
 
 A layout may take about 18 GB of the project's 24 GB machines, which at the
 memory measured so far is about 60,000 cells: the layouts of chd_fe_faults
