@@ -378,24 +378,19 @@ table (``dv/harness/assert_ctl.h``), because assertion control is set only on
 the command line. A build whose design or testbench can change it at run time
 keeps the library call.
 
-A clean ``.ci/run`` of d9c77d9 on eight cores shared with a layout and two
-syntheses took 3,037 s (51 minutes): the test stage 2,562 s, with lint
-(160 s), elab (457 s) and formal (152 s) beside it, then coverage and the
-mutants (459 s). Its 98 model builds and links took 3,358 processor seconds
-and its 362 tests 9,918, 16,458 in all. That run failed ``make coverage``
-alone, because wb_done_both at its former seed no longer reached c_done_both
-once loads started at the window check. At seed 6 the test reaches it three
-times, and ``make coverage`` on the run's coverage files, with that test's
-file made again at seed 6, passed with 55 of 56 cover points (the missed one
-is listed). The 56 tests that carry a ``+weight`` (their run seconds on a
-quieter machine) took 1.45 times those seconds in processor time here, and
-scaling the run's processor time by that factor estimates a two-core run of
-this tree at about 100 minutes, against CI's 120-minute limit. The last
-measured two-core run, of an earlier tree with 342 tests, took 98 minutes
-(``taskset -c 6,7 env JOBS=2 bash .ci/run``). The lists that ``make
-test-full`` adds to ``make test`` (``dv/tests/tests_full.txt`` and
-``dv/tests/tests_long.txt``) passed at 8927934 on two cores, 35 of 35, and
-have not been run whole since.
+CI runs ``.ci/run`` within 120 minutes on two cores. A ``.ci/run`` of
+0cd45e2 pinned to two cores (``taskset -c 0,1``), while the other six cores
+ran a layout, two syntheses and six test runs, took 142 minutes and passed
+390 of 390: the test stage 7,200 s, with lint (195 s), elab (541 s) and
+formal (133 s) beside it, then coverage (10 s) and the mutants (1,322 s). Its
+fuzz tests took about 1.8 times their ``+weight`` seconds, so each core ran
+far slower than on a quiet machine. Since then fault_top_fuzz_6 to _20 and the
+second fuzz test of the two other builds run only in ``make test-full``,
+which takes 4,062 processor seconds of that run out of every landing, and the
+same load would give about 110 minutes. The present list has not been timed
+on two cores. The lists that ``make test-full`` adds to ``make test``
+(``dv/tests/tests_full.txt`` and ``dv/tests/tests_long.txt``) passed at
+8927934 on two cores, 35 of 35, and have not been run whole since.
 
 Formal proofs
 -------------
