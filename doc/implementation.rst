@@ -21,22 +21,22 @@ placement. A unit input is therefore timed from the register that drives it in
 the neighbouring unit. A unit without a netlist is linked as an empty module of
 its ports, and the target then fails.
 
-Every netlist below was made from the RTL at 2440660, which is the RTL of the
-landing commit, by ``make synth-<unit>``, two units at a time with two cores
-each, on a machine running a layout and the test runs beside them, so the
-times are long. The slack column is the worst setup slack of the endpoints
-inside the unit, from any startpoint (``rst_n`` and other units included), in
-the ``make timing`` that linked them. The report groups
+Every netlist below was made by ``make synth-<unit>``, one or two at a time
+with one core each, on a machine running a layout and test runs beside them,
+so the times are long. The netlist column names the commit each was made at,
+and no unit's RTL has changed since. The slack column is the worst setup slack
+of the endpoints inside the unit, from any startpoint (``rst_n`` and other
+units included), in the ``make timing`` that linked them. The report groups
 the endpoints of chd_wb's parts with chd_wb, so its figure stands for all of
-them. The before column gives the cell count of the unit's netlist in the
-previous full ``make synth``, of 8927934.
+them. The column at 2440660 gives the unit's cells in the previous full
+``make synth``.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Before (RTL, cells)
-     - Cells
+     - Cells at 2440660
+     - Netlist of, cells
      - Area (um2)
      - Flip-flops
      - Macros
@@ -44,209 +44,206 @@ previous full ``make synth``, of 8927934.
      - Worst slack (ps)
      - Synthesis (min, peak GB)
    * - chd_cmd
-     - 8927934, 20,844
      - 20,844
+     - 58a6046, 20,844
      - 2,930
      - 3,712
      - none
      - fetch.beats.entries 1,040, regs.fault_log 768, fetch.beats.pop_data 260
      - +277.9
-     - 1.1, 0.19
+     - 6.4, 0.19
    * - chd_clip
-     - 8927934, 215,415
      - 115,311
-     - 18,886
+     - 0cd45e2, 115,311
+     - 18,887
      - 14,737
      - 2 fakeregfile_128x64, 18 fakeregfile_32x46, 5 fakeregfile_64x64
      - polygon.fan.corners 1,400, expand.out_data 455, output_skid.out_data 455
      - +215.0
-     - 16.2, 0.50
+     - 29.7, 0.51
    * - chd_setup
-     - 8927934, 116,129
      - 111,496
+     - b33b782, 111,496
      - 16,726
      - 12,065
      - 21 fakeregfile_32x46, 1 fakeregfile_64x64
      - u_writer.head_beat 768, u_writer.u_responses.entries 704, carry_s2 593
      - +73.9
-     - 11.2, 0.53
+     - 32.0, 0.53
    * - chd_bin
-     - 8927934, 24,942
      - 24,942
+     - 58a6046, 24,942
      - 3,460
      - 4,000
      - none
      - desc 748, u_input.out_data 674, u_input.skid_data 674
      - +481.9
-     - 1.9, 0.20
+     - 4.2, 0.20
    * - chd_mask
-     - 8927934, 59,624
      - 59,624
+     - 720f85e, 59,624
      - 20,890
      - 9,687
      - 4 fakeram7_256x256, 8 fakeregfile_64x64
      - u_evict.u_w.entries 2,080, u_coarse.row_valid 1,024, u_wcb.entry_key 960
      - +442.0
-     - 5.7, 0.28
+     - 6.6, 0.28
    * - chd_fe_faults
-     - 8927934, 21,772
      - 21,772
+     - 720f85e, 21,772
      - 2,978
      - 3,907
      - none
      - u_fault_arb.g_source[1].u_queue.entries 1,024, u_fault_arb.g_source[2].u_queue.entries 1,024, u_fault_arb.g_source[3].u_queue.entries 1,024
      - +739.7
-     - 0.9, 0.17
+     - 2.3, 0.17
    * - chd_walk
-     - 8927934, 29,981
      - 29,981
+     - 720f85e, 29,981
      - 4,286
      - 6,088
      - none
      - u_coarse_rsp.entries 1,024, u_wb_tiles.entries 690, table_rt 640
      - +369.6
-     - 1.3, 0.20
+     - 1.8, 0.20
    * - chd_pfetch
-     - 8927934, 127,621
      - 53,030
+     - b33b782, 53,030
      - 12,455
      - 10,366
      - 38 fakeregfile_32x46, 8 fakeregfile_64x64
      - u_read.u_source.entries 1,632, u_states.u_fill.u_ram.g_flop.entries 1,536, u_out_skid.out_data 806
      - +214.4
-     - 7.3, 0.24
+     - 14.1, 0.23
    * - chd_rast
-     - 8927934, 294,440
      - 236,568
-     - 36,708
-     - 27,768
+     - 720f85e, 236,694
+     - 36,748
+     - 27,769
      - 54 fakeregfile_32x46, 1 fakeregfile_64x64
      - u_out.u_slice.out_data 1,824, u_out.u_slice.skid_data 1,824, u_quad.u_offsets.out_so 1,245
-     - -42.0
-     - 29.6, 1.20
+     - +30.8
+     - 42.8, 1.20
    * - chd_zs
-     - 8927934, 193,087
      - 178,112
-     - 36,408
+     - 0cd45e2, 178,112
+     - 36,409
      - 23,721
      - 32 fakeregfile_128x64, 45 fakeregfile_32x46
      - u_positions.late_count 2,048, u_blend_out.g_blend[0].u_payload_queue.entries 1,600, u_blend_out.g_blend[1].u_payload_queue.entries 1,600
      - +70.5
-     - 21.9, 1.26
+     - 58.4, 1.26
    * - chd_order
-     - 8927934, 210,983
      - 106,784
-     - 34,266
+     - 3ca6625, 106,784
+     - 34,267
      - 17,988
      - 72 fakeregfile_128x64
      - g_response_queue[0].g_lane[0].u_response_queue.entries 1,456, g_response_queue[0].g_lane[1].u_response_queue.entries 1,456, g_response_queue[1].g_lane[0].u_response_queue.entries 1,456
      - +301.7
-     - 8.4, 0.55
+     - 15.2, 0.55
    * - chd_blend
-     - 8927934, 266,258
      - 231,349
-     - 49,279
-     - 32,664
+     - 58a6046, 242,402
+     - 51,223
+     - 35,752
      - 64 fakeregfile_128x64
-     - g_bank[0].u_bank.dst_quad_r1 1,024, g_bank[0].u_bank.rd_data 1,024, g_bank[1].u_bank.dst_quad_r1 1,024
-     - +96.7
-     - 16.9, 1.54
+     - g_bank[0].u_window.entry_data 1,480, g_bank[1].u_window.entry_data 1,474, g_bank[0].u_bank.dst_quad_r1 1,024
+     - -25.2
+     - 41.7, 1.59
    * - chd_wb, own logic
-     - 8927934, 37,762
      - 43,479
+     - 2fb146d, 43,479
      - 7,064
      - 8,080
      - 4 fakeregfile_128x64
-     - u_drain.u_b_queue.entries 2,368, u_drain.u_burst_queue.entries 1,888, u_drain.u_w_queue.entries 1156; black boxes chd_wb_beat, chd_wb_check, chd_wb_load, chd_wb_store, chd_wb_tiles
-     - -470.2 (all of wb)
-     - 1.6, 0.22
+     - u_drain.u_b_queue.entries 2,368, u_drain.u_burst_queue.entries 1,888, u_drain.u_w_queue.entries 1,156; black boxes chd_wb_beat, chd_wb_check, chd_wb_load, chd_wb_store, chd_wb_tiles
+     - +362.5 (all of wb)
+     - 4.5, 0.22
    * - chd_wb_tiles
-     - 8927934, 21,586
      - 18,070
-     - 2,353
-     - 2,344
+     - d8d9cba, 15,463
+     - 2,103
+     - 2,350
      - none
      - tile 896, tile_addr 512, u_blocks.store_job 128
      - in chd_wb
-     - 1.8, 0.18
+     - 2.4, 0.18
    * - chd_wb_check
-     - 8927934, 6,785
      - 6,785
+     - b33b782, 6,785
      - 1,086
      - 1,459
      - none
      - result_end 136, check_done_addr 128, result_start 128
      - in chd_wb
-     - 0.8, 0.17
+     - 1.8, 0.17
    * - chd_wb_load
-     - 8927934, 32,139
      - 32,139
-     - 4,295
-     - 5,345
+     - 9ef7426, 45,093
+     - 6,151
+     - 7,893
      - none
-     - row 2,048, w_row 2,048, u_bursts.entries 480
+     - row 2,048, w_bottom 2,048, w_top 2,048
      - in chd_wb
-     - 1.1, 0.20
+     - 1.5, 0.22
    * - chd_wb_store
-     - 8927934, 142,048
      - 142,546
-     - 21,635
-     - 33,322
+     - 2fb146d, 160,658
+     - 24,313
+     - 33,323
      - none
      - u_copy.g_staging[0].u_color.g_flop.entries 4,096, u_copy.g_staging[1].u_color.g_flop.entries 4,096, u_copy.g_staging[2].u_color.g_flop.entries 4,096
      - in chd_wb
-     - 5.1, 0.46
+     - 17.5, 0.52
    * - chd_wb_beat
-     - 8927934, 107,762
      - 103,687
-     - 13,390
-     - 10,361
+     - 2fb146d, 108,559
+     - 14,214
+     - 12,436
      - 6 fakeregfile_32x46
-     - ram_wr_data 256, g_half.g_lane[0].u_resolve.u_pair01.y 32, g_half.g_lane[0].u_resolve.u_pair23.y 32
+     - color_row 2,048, ram_wr_data 256, g_half.g_lane[0].u_resolve.u_pair01.y 32
      - in chd_wb
-     - 33.3, 0.72
+     - 38.5, 0.72
    * - chd_top, own logic
-     - 8927934, 37,563
      - 37,563
+     - b33b782, 37,563
      - 5,582
      - 8,298
      - none
      - u_be.u_write_arb.g_requester[0].u_w_skid.out_data 289, u_be.u_write_arb.g_requester[0].u_w_skid.skid_data 289, u_be.u_write_arb.u_w_out.out_data 289
      - +664.1
-     - 1.7, 0.23
+     - 4.5, 0.23
    * - total
-     - 8927934, 1,966,741
      - 1,574,082
-     - 294,684
-     - 235,912
+     - 1,618,592
+     - 301,774
+     - 243,631
      -
      -
      -
-     - 167.8 min
+     - 326.0 min
 
-The linked chd_top has 269,328 endpoints, of which 1,337 fail by up to
--470.2 ps (``make timing``, 320 s and 8.0 GB). 1,324 lie inside chd_wb and
-start at one register, the store sequencer's buffer pointer
-(u_store/u_seq.free_buffer). wb's staging RAMs are read at the pointer's next
-value, and synthesis folded the wrappers' read registers into the pointer, so
-the netlist holds no staging read register: the pointer drives a four-way
-multiplexer of 6,144 bits through a chain of 13 buffers, and its data runs on
-through chd_wb_beat's resolve into the side queue's RAM and the resolve
-registers (about 40 cells). Registering the staging data once more in
-chd_wb_beat, or keeping the read register on the data side, would remove
-them. The other 13 start at cmd's abort register and end in chd_wb_store's
-chunk credit (-92.6 ps) and in chd_rast's quad stage (-42.0 ps), behind the
-buffer chains that synthesis puts on the abort's fanout, and registering the
-abort inside each unit would remove them. No path from ``rst_n`` fails, and
-chd_rast's earlier failure from its block stage to the level of its primitive
-queue is gone, now that the queue is pushed from a register. Every other unit
-meets the clock, the closest being chd_zs (+70.5 ps, from ``rst_n``) and
-chd_setup (+73.9 ps, in u_dzy). Both failures are listed in
-``dv/known_issues.txt`` (target:clock).
+The linked chd_top has 277,047 endpoints, of which 32 fail by up to -25.2 ps
+(``make timing``, 520 s and 8.4 GB), with a total negative slack of
+-807.2 ps. All 32 lie in bank 0 of chd_blend and run from the head register
+of its reorder window through the head's multiplexer and a chain of buffers
+to the read address of the bank's 32 tile RAM macros (12 cells). Holding the
+head entry's word in a register of its own, written when the head is chosen,
+would take the multiplexer off the path. Every other unit meets the clock,
+the closest being chd_rast (+30.8 ps, from the tail RAM of its quad stage into the
+quad offsets), chd_zs (+70.5 ps, from ``rst_n``) and chd_setup (+73.9 ps, in
+u_dzy). chd_wb now has +362.5 ps: chd_wb_beat registers the staging row of a
+beat before its resolve and side queue, the store sequencer restarts its chunk
+state from a register, and chd_wb_blocks reserves chunks from a register, so
+the staging read, cmd's abort and the chunk credit no longer fail there.
+chd_rast takes the abort through a register of its own for its flushes. The
+failure is listed in ``dv/known_issues.txt`` (target:clock).
 
 The area budget of the default build is 1.2 million cells outside the macros,
-with no unit above 250,000. The total above, 1,574,082, misses it, and no unit
-is over 250,000 (``dv/known_issues.txt``, target:area). chd_wb_store holds its
+with no unit above 250,000. The total above, 1,618,592, misses it, and no unit
+is over 250,000, the largest being chd_blend with 242,402
+(``dv/known_issues.txt``, target:area). chd_wb_store holds its
 eight staging RAMs of four words (24,576 bits) in flip-flops by the wrapper's ``ALLOW_MACROS`` parameter, because as
 fakeregfile macros they would use four of 32 rows and put the late read
 address on 140 macros. As macros they made chd_wb_store 15,282 cells.
