@@ -314,13 +314,11 @@ unit violated hold by that delay: the earlier layout of chd_bin added 5,263
 hold buffers at clock tree synthesis and stopped at the flow's buffer limit,
 and with the reference its clock tree synthesis found no hold violation.
 
-A layout may take about 18 GB of the project's 24 GB machines, which at the
-memory measured so far is about 60,000 cells: the layouts of chd_fe_faults
-(21,772 cells in synthesis, 2,061 hold buffers added) and chd_cmd (20,844
-cells, 2,892 hold buffers) peaked at 7.3 and 7.5 GB, and that of
-chd_wb_check (6,785 cells) at 3.8 GB. Every layout so far is
-of a unit at full size, alone. No reduced build and no layout of chd_top has
-been run.
+A layout may take about 18 GB of the project's 24 GB machines. From the peak
+memory measured so far (8.9 GB for chd_bin's 24,942 cells, 7.5 GB for
+chd_cmd's 20,844 and 3.8 GB for chd_wb_check's 6,785) that is estimated at
+about 50,000 to 60,000 cells. Every layout so far is of a unit at full size,
+alone. No reduced build and no layout of chd_top has been run.
 
 .. list-table::
    :header-rows: 1
@@ -329,31 +327,44 @@ been run.
      - chd_fe_faults
      - chd_wb_check
      - chd_cmd
+     - chd_bin
+   * - port delays from
+     - the ideal edge
+     - the ideal edge
+     - the ideal edge
+     - a flip-flop's clock
    * - netlist of (RTL unchanged since)
      - 8927934
      - 64abf27
      - 64abf27
+     - 0cd45e2
    * - area (um2), utilization
      - 3,203.9, 43.1%
      - 1,186.8, 44.0%
      - 3,311.6, 45.4%
+     - 3,619.4, 41.9%
    * - worst setup slack WC, BC (ps)
      - +185.3, +444.8
      - +220.6, +851.5
      - +143.3, +457.6
+     - +244.4, +494.9
    * - worst hold slack WC, BC (ps)
      - +48.9, +31.4
      - +18.5, +4.0
      - +46.6, +15.8
+     - +58.2, +14.8
    * - worst recovery slack WC, BC (ps)
      - +1,078.5, +1,156.9
      - +1,066.1, +1,146.7
      - +588.2, +920.1
+     - +983.5, +1,092.5
    * - worst removal slack WC, BC (ps)
      - +48.9, +37.2
      - +46.0, +49.4
      - +59.9, +45.4
+     - +90.5, +73.2
    * - total negative setup and hold slack
+     - 0
      - 0
      - 0
      - 0
@@ -361,53 +372,72 @@ been run.
      - 0, 22,811 of 22,811
      - 0, 7,541 of 7,541
      - 0, 24,690 of 24,690
+     - 0, 25,352 of 25,352
    * - detailed routing passes (violations)
      - 4,623, 412, 235, 1, 0
      - 1,401, 106, 93, 4, 4, 0
      - 5,049, 469, 167, 4, 0
+     - 3,318, 409, 204, 0
    * - hold buffers after clock tree synthesis
      - 2,061
      - 386
      - 2,892
+     - 0
    * - run time, peak memory
      - 2 h 29 min, 7.3 GB
      - 43 min, 3.8 GB
      - 2 h 20 min, 7.5 GB
+     - 1 h 32 min, 8.9 GB
 
-All three were made with ``make pnr CHD_TOP=<unit>``, and the figures are those
-printed by ``scripts/layout_report.py``, on machines running other jobs.
-Clock tree synthesis of chd_fe_faults found 3,832 endpoints with hold
-violations of up to -140.6 ps, the worst at the fault queue entries written
-from the inputs (see above).
+The four were made with ``make pnr CHD_TOP=<unit>``, and the figures are
+those printed by ``scripts/layout_report.py``, on machines running other
+jobs. chd_fe_faults, chd_wb_check and chd_cmd were laid out with the port
+delays measured from the ideal clock edge and were not run again. Clock tree
+synthesis of chd_fe_faults then found 3,832 endpoints with hold violations
+of up to -140.6 ps, the worst at the fault queue entries written from the
+inputs, and an earlier layout of chd_bin that way added 5,263 hold buffers
+and stopped at the flow's buffer limit. chd_bin, laid out with the delays
+taken from the clock at one of its flip-flops, needed no hold buffer.
+
+A layout of chd_wb_tiles of 0cd45e2 was stopped at global routing, with
+setup at -406 ps on paths from the input ``chunk_credit`` through the block
+pick to the output ``reserve_chunks``, a path through the unit from port to
+port. ``make timing CHD_TOP=chd_wb_tiles`` gave -378.9 ps for it on that
+netlist. chd_wb_blocks now reserves chunks from a register and picks from
+registered terms, and the netlist of the present RTL meets the port budget
+alone with +289.9 ps (``make timing CHD_TOP=chd_wb_tiles``). Its layout has
+not been run. Timed alone in the same way, chd_bin had +332.3 ps and
+chd_walk +369.6 ps before their layouts, and chd_clip +215.0 ps.
 
 The units and parts below fit one layout but have not been laid out, for
 want of machine time (cell counts from the table of Synthesis and timing):
-chd_bin (24,942), chd_walk (29,981), chd_mask (59,624), chd_pfetch
-(53,030), chd_wb's own logic (43,479), chd_wb_tiles (18,070), chd_wb_load
-(32,139) and chd_top's own logic (37,563). The others are too large for
-these machines at full size:
+chd_walk (29,981), chd_mask (59,624), chd_pfetch (53,030), chd_wb_tiles
+(15,463), chd_wb_load (45,093), chd_wb's own logic (43,479) and chd_top's own
+logic (37,563). The last two hold their parts as black boxes, and a layout of
+either has not been tried. The others are too large for these machines at
+full size:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells
-   * - chd_rast
-     - 236,568
    * - chd_blend
-     - 231,349
+     - 242,402
+   * - chd_rast
+     - 236,694
    * - chd_zs
      - 178,112
    * - chd_wb_store
-     - 142,546
+     - 160,658
    * - chd_clip
      - 115,311
    * - chd_setup
      - 111,496
+   * - chd_wb_beat
+     - 108,559
    * - chd_order
      - 106,784
-   * - chd_wb_beat
-     - 103,687
 
 Netlist simulation
 ------------------
@@ -606,14 +636,16 @@ chd_clip's 215,415 cells took in Icarus, the linked chd_top would need about
 has not run on it.
 
 ``make gls-test JOBS=4`` of the default build, on the unit netlists of
-2440660 in the table of Synthesis and timing, passed: tile_corner (seed 1)
+2440660 (before the changes to blend, rast and wb in the table of Synthesis
+and timing), passed: tile_corner (seed 1)
 ran 5,201 clocks with no error, the same count as the RTL in ``make test``
 (top_tile_corner), in 83 s and 0.11 GB. Flattening and verilating the units
 took up to 14 minutes and 3.9 GB each (chd_setup's flattening 777 s, chd_rast's
 library 502 s and 3.3 GB) on a machine running other jobs. No other test has
 run on a netlist.
 
-``make gls`` of the default build passed on the same linked chd_top: all 19
+``make gls`` of the default build passed on the same linked chd_top of
+2440660: all 19
 control outputs of chd_top were known in the last reset cycle and in the 64
 cycles after it. Compiling and running the 1,574,082 cells in Icarus took
 532 s and 16.6 GB, run alone on the machine.
