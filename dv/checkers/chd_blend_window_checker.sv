@@ -13,6 +13,7 @@ module chd_blend_window_checker #(
     input logic head_ready,
     input logic head_hold,
     input logic [WIDTH-1:0] head_data,
+    input logic [WORD_W-1:0] head_word,
     input logic [(ENTRIES+1)*WORD_W-1:0] query_word,
     input logic [(1<<BLOCK_W)-1:0] busy_blocks,
     input logic empty,
@@ -32,6 +33,17 @@ module chd_blend_window_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !empty |-> head_valid);
   a_ready_valid :
   assert property (@(posedge clk) disable iff (!rst_n) head_ready |-> head_valid);
+
+  // the registered head word is the word of the head entry
+  logic [WORD_W-1:0] head_entry_word;
+
+  always_comb begin
+    head_entry_word = '0;
+    for (int s = 0; s < ENTRIES; s++) if (head[s]) head_entry_word |= word_of(s);
+  end
+
+  a_head_word :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> head_word == head_entry_word);
 
   // a quad whose slices have started stays at the head until its last slice
   a_hold_valid :

@@ -57,7 +57,8 @@ module chd_blend (
   localparam SET_BLOCK_W = PIXEL_BLOCK_W + 1;
   localparam CONSTANT_W = 64;
   localparam STATE_W = SR_USED_W - SR_BLEND_EN;
-  localparam QUAD_W = 1 + 2 * QUAD_COORD_W + QUAD_COVERAGE_W + QUAD_COLOR_W + STATE_W + CONSTANT_W;
+  localparam PAYLOAD_W = QUAD_COVERAGE_W + QUAD_COLOR_W + STATE_W + CONSTANT_W;
+  localparam QUAD_W = 1 + 2 * QUAD_COORD_W + PAYLOAD_W;
   localparam RD_W = 1 + 2 * QUAD_COORD_W;
   localparam WINDOW = 4;
   localparam WORD_W = 2 * QUAD_COORD_W;
@@ -334,17 +335,18 @@ module chd_blend (
       wire [QUAD_COVERAGE_W-1:0] push_coverage =
           push_quad[QUAD_COLOR_W+STATE_W+CONSTANT_W+:QUAD_COVERAGE_W];
       wire push_blend = push_quad[CONSTANT_W];
-      wire [QUAD_W-1:0] quad;
+      wire [PAYLOAD_W-1:0] quad;
       wire [RD_W-1:0] rd = rd_in_data[g*RD_W+:RD_W];
       wire head_valid;
       wire head_ready;
       wire head_hold;
+      wire [WORD_W-1:0] head_word;
       wire [(WINDOW+1)*WORD_W-1:0] query_word;
       wire [WINDOW:0] query_busy;
 
       chd_blend_window #(
           .ENTRIES(WINDOW),
-          .WIDTH  (QUAD_W),
+          .WIDTH  (PAYLOAD_W),
           .WORD_W (WORD_W),
           .BLOCK_W(SET_BLOCK_W)
       ) u_window (
@@ -355,11 +357,12 @@ module chd_blend (
           .push_word({push_set, push_y, push_x[QUAD_COORD_W-1:1]}),
           .push_block({push_set, push_y[QUAD_COORD_W-1:2], push_x[QUAD_COORD_W-1:2]}),
           .push_read(push_blend & (push_coverage != 0)),
-          .push_data(push_quad),
+          .push_data(push_quad[PAYLOAD_W-1:0]),
           .head_valid(head_valid),
           .head_ready(head_ready),
           .head_hold(head_hold),
           .head_data(quad),
+          .head_word(head_word),
           .query_word(query_word),
           .query_busy(query_busy),
           .busy_blocks(window_busy[g*SET_BLOCKS+:SET_BLOCKS]),
@@ -394,9 +397,7 @@ module chd_blend (
           .rst_n(rst_n),
           .in_valid(head_valid),
           .in_ready(head_ready),
-          .in_set(quad[QUAD_W-1]),
-          .in_quad_x(quad[QUAD_W-2-:QUAD_COORD_W]),
-          .in_quad_y(quad[QUAD_W-2-QUAD_COORD_W-:QUAD_COORD_W]),
+          .in_word(head_word),
           .in_coverage(quad[QUAD_COLOR_W+STATE_W+CONSTANT_W+:QUAD_COVERAGE_W]),
           .in_color(quad[STATE_W+CONSTANT_W+:QUAD_COLOR_W]),
           .in_state(quad[CONSTANT_W+:STATE_W]),

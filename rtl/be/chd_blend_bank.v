@@ -3,9 +3,7 @@ module chd_blend_bank (
     rst_n,
     in_valid,
     in_ready,
-    in_set,
-    in_quad_x,
-    in_quad_y,
+    in_word,
     in_coverage,
     in_color,
     in_state,
@@ -78,9 +76,7 @@ module chd_blend_bank (
   // retired quads of this bank, with the blend fields of the draw state
   input wire in_valid;
   output wire in_ready;
-  input wire in_set;
-  input wire [QUAD_COORD_W-1:0] in_quad_x;
-  input wire [QUAD_COORD_W-1:0] in_quad_y;
+  input wire [ADDR_W-1:0] in_word;
   input wire [QUAD_COVERAGE_W-1:0] in_coverage;
   input wire [QUAD_COLOR_W-1:0] in_color;
   input wire [STATE_W-1:0] in_state;
@@ -208,8 +204,7 @@ module chd_blend_bank (
   wire [WORD_W-1:0] ram_rd_data;
 
   // issue
-  wire [ADDR_W-1:0] in_word = word_of(in_set, in_quad_x, in_quad_y);
-  wire [SET_BLOCK_W-1:0] in_block = block_of(in_set, in_quad_x, in_quad_y);
+  wire [SET_BLOCK_W-1:0] in_block = block_of_word(in_word);
   wire in_blend = in_state[SR_BLEND_EN-STATE_LSB];
   wire in_empty = (in_coverage == 0);
   reg [SLICE_W-1:0] slice;

@@ -11,6 +11,7 @@ module chd_blend_window (
     head_ready,
     head_hold,
     head_data,
+    head_word,
     query_word,
     query_busy,
     busy_blocks,
@@ -41,6 +42,7 @@ module chd_blend_window (
   input wire head_ready;
   input wire head_hold;
   output reg [WIDTH-1:0] head_data;
+  output reg [WORD_W-1:0] head_word;
 
   // words of the entries and the input, and whether the bank's pipeline
   // holds them in the next clock
@@ -96,6 +98,7 @@ module chd_blend_window (
   reg [ENTRIES-1:0] next_busy;
   reg [ENTRIES*ENTRIES-1:0] next_older;
   reg [WORD_W-1:0] next_word[0:ENTRIES-1];
+  reg [WORD_W-1:0] next_head_word;
 
   always @(*) begin : next_entries
     integer s;
@@ -153,17 +156,30 @@ module chd_blend_window (
   // the head stays while the bank works through its slices
   wire [ENTRIES-1:0] next_head = head_hold ? head : (|pick_clear) ? pick_clear : pick_any;
 
+  // Register the head's word as the head is chosen, so that the read address
+  // of the bank's tile RAM macros starts at a flip-flop and not behind the
+  // head multiplexer.
+  always @(*) begin : head_word_mux
+    integer s;
+    next_head_word = {WORD_W{1'b0}};
+    for (s = 0; s < ENTRIES; s = s + 1) begin
+      if (next_head[s]) next_head_word = next_head_word | next_word[s];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid <= {ENTRIES{1'b0}};
       entry_read  <= {ENTRIES{1'b0}};
       older       <= {ENTRIES * ENTRIES{1'b0}};
       head        <= {ENTRIES{1'b0}};
+      head_word   <= {WORD_W{1'b0}};
     end else begin
       entry_valid <= next_valid;
       entry_read  <= next_read;
       older       <= next_older;
       head        <= next_head;
+      head_word   <= next_head_word;
     end
   end
 
