@@ -15,20 +15,42 @@ module chd_blend_bank_checker #(
     input logic blend_read_grant,
     input logic wb_read_grant,
     input logic wb_write_grant,
+    input logic wb_wr_done,
+    input logic load_valid,
+    input logic wb_wr_valid,
+    input logic wb_wr_ready,
+    input logic load_set,
+    input logic write_set,
     input logic write_valid,
     input logic wb_rd_valid,
-    input logic wb_wr_valid,
     input logic rd_valid,
     input logic guard_stall,
     input logic quiet
 );
   /* verilator lint_on UNUSEDPARAM */
 
-  // the bank's ram takes one read and one write per clock
+  localparam SPLIT = (TILE_SIZE == 32);
+
+  // One read a clock, and one write per set where the sets have RAMs of their
+  // own. A load waits at most 8 clocks for the guard and 15 for the pipeline
+  // to drain.
+  localparam LOAD_WAIT = 8 + 15;
+
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(blend_read_grant && wb_read_grant));
   a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(write_valid && wb_write_grant));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && wb_write_grant |-> SPLIT && write_set != load_set);
+  a_load_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_valid && !(write_valid && (!SPLIT || write_set == load_set)) |-> wb_write_grant);
+  a_load_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> ##[0:LOAD_WAIT] wb_write_grant);
+  a_load_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wb_wr_valid && wb_wr_ready |-> !load_valid || wb_write_grant);
+  a_load_done :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_wr_done == $past(wb_write_grant));
 
   // a blended quad reads only once every older write of its word is done
   a_read_after_write :
@@ -44,7 +66,7 @@ module chd_blend_bank_checker #(
   a_read_request :
   assert property (@(posedge clk) disable iff (!rst_n) wb_read_grant |-> wb_rd_valid);
   a_write_request :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_write_grant |-> wb_wr_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) wb_write_grant |-> load_valid);
   a_read_response :
   assert property (@(posedge clk) disable iff (!rst_n) wb_read_grant |-> ##2 rd_valid);
   a_response_read :
@@ -55,7 +77,7 @@ module chd_blend_bank_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) guard_stall |-> ##[0:32] wb_write_grant);
 
   a_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !write_valid && !rd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !write_valid && !rd_valid && !load_valid);
 
   c_hazard :
   cover property (@(posedge clk) disable iff (!rst_n) in_valid && need_read && hazard);

@@ -110,14 +110,21 @@ module chd_blend_checker #(
           wb_blend_wr_quad_y[b*QUAD_COORD_W+:QUAD_COORD_W]
         }
     ));
-    // a load write goes into the ram in the clock it is taken
-    a_write_done :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      wb_blend_wr_valid[b] && blend_wb_wr_ready[b] |=> blend_wb_wr_done[b]);
-    a_done_write :
-    assert property (@(posedge clk) disable iff (!rst_n) blend_wb_wr_done[b] |-> $past(
-        wb_blend_wr_valid[b] && blend_wb_wr_ready[b]
-    ));
+    // a taken load write lands within the bank's bound on its wait
+    logic [1:0] landing;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) landing <= '0;
+      else
+        landing <= landing + 2'(wb_blend_wr_valid[b] && blend_wb_wr_ready[b]) - 2'(blend_wb_wr_done[b]);
+    end
+
+    a_done_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) blend_wb_wr_done[b] |-> landing != 0);
+    a_landing_room :
+    assert property (@(posedge clk) disable iff (!rst_n) landing <= 2);
+    a_write_lands :
+    assert property (@(posedge clk) disable iff (!rst_n) landing != 0 |-> ##[0:24] blend_wb_wr_done[b]);
     a_read_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
       wb_blend_rd_valid[b] |-> wb_blend_rd_quad_x[b*QUAD_COORD_W] == b);

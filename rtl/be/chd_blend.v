@@ -108,7 +108,7 @@ module chd_blend (
   input wire [BANKS*QUAD_COORD_W-1:0] wb_blend_wr_quad_y;
   input wire [BANKS*BLEND_QUAD_W-1:0] wb_blend_wr_data;
   input wire [BANKS*QUAD_SAMPLES-1:0] wb_blend_wr_mask;
-  output reg [BANKS-1:0] blend_wb_wr_done;
+  output wire [BANKS-1:0] blend_wb_wr_done;
 
   output wire [SET_BLOCKS-1:0] blend_block_idle;
   output wire blend_quiet;
@@ -421,6 +421,7 @@ module chd_blend (
           .rd_data(blend_wb_rd_data[g*BLEND_QUAD_W+:BLEND_QUAD_W]),
           .wb_wr_valid(wb_blend_wr_valid[g]),
           .wb_wr_ready(blend_wb_wr_ready[g]),
+          .wb_wr_done(blend_wb_wr_done[g]),
           .wb_wr_set(wb_blend_wr_set[g]),
           .wb_wr_quad_x(wb_blend_wr_quad_x[g*QUAD_COORD_W+:QUAD_COORD_W]),
           .wb_wr_quad_y(wb_blend_wr_quad_y[g*QUAD_COORD_W+:QUAD_COORD_W]),
@@ -438,15 +439,6 @@ module chd_blend (
                               skid_busy);
   assign blend_quiet = &bank_quiet & &window_empty & ~|lane_valid & ~|rd_in_valid &
       ~|ctx_pipe_valid;
-
-  // load writes in the ram, one pulse each in the clock after
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      blend_wb_wr_done <= {BANKS{1'b0}};
-    end else begin
-      blend_wb_wr_done <= wb_blend_wr_valid & blend_wb_wr_ready;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

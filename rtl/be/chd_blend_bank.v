@@ -27,6 +27,7 @@ module chd_blend_bank (
     rd_data,
     wb_wr_valid,
     wb_wr_ready,
+    wb_wr_done,
     wb_wr_set,
     wb_wr_quad_x,
     wb_wr_quad_y,
@@ -110,6 +111,7 @@ module chd_blend_bank (
   // load writes
   input wire wb_wr_valid;
   output wire wb_wr_ready;
+  output reg wb_wr_done;
   input wire wb_wr_set;
   input wire [QUAD_COORD_W-1:0] wb_wr_quad_x;
   input wire [QUAD_COORD_W-1:0] wb_wr_quad_y;
@@ -459,64 +461,120 @@ module chd_blend_bank (
   wire [WORD_W-1:0] fill_data = (write_data & write_bits) |
       ({QUAD_SAMPLES{write_clear}} & ~write_bits);
 
-  // load writes take the write port when no slice writes
-  reg wb_write_open;
-  wire wb_write_grant = wb_wr_valid & wb_write_open;
-  wire [ADDR_W-1:0] wb_wr_word = word_of(wb_wr_set, wb_wr_quad_x, wb_wr_quad_y);
-  reg [WORD_W-1:0] wb_wr_bits;
+  // Each set has a RAM of its own where a set fills whole macros of the
+  // deepest register file (128 words), so a load write waits only for result
+  // writes to its own set. With 16x16 tiles both sets share one macro row and
+  // one RAM is kept, because split RAMs would take shallower macros and more
+  // area.
+  localparam MACRO_WORDS = 128;
+  localparam RAMS = (WORDS / 2 >= MACRO_WORDS) ? 2 : 1;
+  localparam RAM_WORDS = WORDS / RAMS;
+  localparam RAM_ADDR_W = $clog2(RAM_WORDS);
 
-  always @(*) begin : load_bits
-    integer i;
-    for (i = 0; i < QUAD_SAMPLES; i = i + 1) begin
-      wb_wr_bits[i*COLOR_SAMPLE_W+:COLOR_SAMPLE_W] = {COLOR_SAMPLE_W{wb_wr_mask[i]}};
-    end
-  end
+  // A load write is taken into a register and written from there, so the
+  // write address of the RAM macros comes from a flip-flop. The ready is
+  // registered from the stage before the write and the set of the register's
+  // next load, so it rises only when the register will be free or written in
+  // the next clock.
+  reg load_valid;
+  reg [ADDR_W-1:0] load_word;
+  reg [QUAD_SAMPLES-1:0] load_mask;
+  reg [WORD_W-1:0] load_data;
+  reg load_open;
+  wire write_set = write_word[ADDR_W-1];
+  wire load_set = load_word[ADDR_W-1];
+  wire load_blocked = write_valid & ((RAMS == 1) | (write_set == load_set));
+  wire wb_write_grant = load_valid & ~load_blocked;
+  wire load_take = wb_wr_valid & load_open;
+  wire next_load_valid = load_take | (load_valid & ~wb_write_grant);
+  wire next_load_set = load_take ? wb_wr_set : load_set;
+  wire next_blocked = stage_valid[WRITE_STAGE-1] &
+      ((RAMS == 1) | (stage_word[WRITE_STAGE-1][ADDR_W-1] == next_load_set));
 
-  // ready is registered from the stage before the write, so it is low
-  // exactly when a slice writes
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_write_open <= 1'b0;
+      load_valid <= 1'b0;
+      load_open  <= 1'b0;
+      wb_wr_done <= 1'b0;
     end else begin
-      wb_write_open <= ~stage_valid[WRITE_STAGE-1];
+      load_valid <= next_load_valid;
+      load_open  <= ~next_load_valid | ~next_blocked;
+      wb_wr_done <= wb_write_grant;
     end
   end
 
-  assign wb_wr_ready = wb_write_open;
+  always @(posedge clk) begin
+    if (load_take) begin
+      load_word <= word_of(wb_wr_set, wb_wr_quad_x, wb_wr_quad_y);
+      load_mask <= wb_wr_mask;
+      load_data <= wb_wr_data;
+    end
+  end
+
+  assign wb_wr_ready = load_open;
+
+  reg [WORD_W-1:0] load_bits;
+
+  always @(*) begin : load_bit_mask
+    integer i;
+    for (i = 0; i < QUAD_SAMPLES; i = i + 1) begin
+      load_bits[i*COLOR_SAMPLE_W+:COLOR_SAMPLE_W] = {COLOR_SAMPLE_W{load_mask[i]}};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       guard_count <= {GUARD_W{1'b0}};
-    end else if (!wb_wr_valid || wb_write_grant) begin
+    end else if (!load_valid || wb_write_grant) begin
       guard_count <= {GUARD_W{1'b0}};
     end else if (!guard_stall) begin
       guard_count <= guard_count + 1'b1;
     end
   end
 
-  // tile buffer bank
-  wire ram_wr_en = write_valid | wb_write_grant;
-  wire [ADDR_W-1:0] ram_wr_addr = write_valid ? write_word : wb_wr_word;
-  wire [WORD_W-1:0] ram_wr_data = write_valid ? fill_data : wb_wr_data;
-  wire [WORD_W-1:0] ram_wr_mask = write_valid ? (write_cleared ? {WORD_W{1'b1}} : write_bits) :
-      wb_wr_bits;
+  // tile buffer RAMs
   wire ram_rd_en = blend_read_grant | wb_read_grant;
   wire [ADDR_W-1:0] ram_rd_addr = wb_read_grant ? wb_rd_word : in_word;
+  wire [WORD_W-1:0] result_mask = write_cleared ? {WORD_W{1'b1}} : write_bits;
+  wire [RAMS*WORD_W-1:0] ram_rd_words;
 
-  chd_ram_1r1w #(
-      .WIDTH(WORD_W),
-      .DEPTH(WORDS),
-      .LANE_WIDTH(1)
-  ) u_ram (
-      .clk(clk),
-      .wr_en(ram_wr_en),
-      .wr_addr(ram_wr_addr),
-      .wr_data(ram_wr_data),
-      .wr_mask(ram_wr_mask),
-      .rd_en(ram_rd_en),
-      .rd_addr(ram_rd_addr),
-      .rd_data(ram_rd_data)
-  );
+  generate
+    for (g = 0; g < RAMS; g = g + 1) begin : g_ram
+      localparam [0:0] SET = g;
+      wire result_here = write_valid & ((RAMS == 1) | (write_set == SET));
+      wire load_here = wb_write_grant & ((RAMS == 1) | (load_set == SET));
+      wire read_here = ram_rd_en & ((RAMS == 1) | (ram_rd_addr[ADDR_W-1] == SET));
+
+      chd_ram_1r1w #(
+          .WIDTH(WORD_W),
+          .DEPTH(RAM_WORDS),
+          .LANE_WIDTH(1)
+      ) u_ram (
+          .clk(clk),
+          .wr_en(result_here | load_here),
+          .wr_addr(result_here ? write_word[RAM_ADDR_W-1:0] : load_word[RAM_ADDR_W-1:0]),
+          .wr_data(result_here ? fill_data : load_data),
+          .wr_mask(result_here ? result_mask : load_bits),
+          .rd_en(read_here),
+          .rd_addr(ram_rd_addr[RAM_ADDR_W-1:0]),
+          .rd_data(ram_rd_words[g*WORD_W+:WORD_W])
+      );
+    end
+
+    if (RAMS == 2) begin : g_read_select
+      reg read_ram;
+
+      always @(posedge clk) begin
+        if (ram_rd_en) begin
+          read_ram <= ram_rd_addr[ADDR_W-1];
+        end
+      end
+
+      assign ram_rd_data = read_ram ? ram_rd_words[WORD_W+:WORD_W] : ram_rd_words[0+:WORD_W];
+    end else begin : g_read_one
+      assign ram_rd_data = ram_rd_words;
+    end
+  endgenerate
 
   // clear flags
   generate
@@ -586,7 +644,7 @@ module chd_blend_bank (
     end
   endgenerate
 
-  assign quiet = ~|stage_valid & ~rd_s1_valid & ~rd_valid & (slice == 0);
+  assign quiet = ~|stage_valid & ~rd_s1_valid & ~rd_valid & (slice == 0) & ~load_valid;
   assign progress = issue | wb_read_grant | wb_write_grant;
 
 endmodule
