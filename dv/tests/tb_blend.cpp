@@ -144,6 +144,8 @@ int main(int argc, char** argv) {
   // two blended layers over one tile, the second quad of a position a few
   // quads behind the first in its lane, as order retires them
   const bool rate = test == "rate";
+  // loads into set 1 while the quads go to set 0
+  const bool beside = test == "load_beside";
 
   const int qpa = tile / 2;          // quads per axis
   const int blocks_axis = tile / 8;  // pixel blocks per axis
@@ -208,9 +210,12 @@ int main(int argc, char** argv) {
   dut.eval();
 
   long cycle = 0;
+  long loads_taken[2] = {0, 0};
+  long loads_landed[2] = {0, 0};
   auto tick = [&]() {
     unit::rising_edge(bench.context(), dut);
     ++cycle;
+    for (int b = 0; b < 2; ++b) loads_landed[b] += (dut.blend_wb_wr_done >> b) & 1;
   };
 
   // read every word of both sets through the store port and compare
@@ -320,7 +325,7 @@ int main(int argc, char** argv) {
     std::vector<std::pair<int, int>> loads;
     for (int set = 0; set < 2; ++set) {
       for (int b = 0; b < blocks; ++b) {
-        bool load = round > 0 && bench.chance(30);
+        bool load = round > 0 && (beside ? set == 1 : bench.chance(30));
         dut.wb_blend_clear_valid = 1;
         dut.wb_blend_clear_set = set;
         dut.wb_blend_clear_block = b;
@@ -338,64 +343,91 @@ int main(int argc, char** argv) {
     dut.wb_blend_clear_valid = 0;
     (void)block_w;
 
-    // load writes with random sample masks
-    {
-      std::vector<std::pair<int, int>> per_bank[2];
-      for (auto& o : loads) per_bank[(o.second % qpa) & 1].push_back(o);
-      size_t next[2] = {0, 0};
-      long guard = 0;
-      bool held[2] = {false, false};
-      uint64_t data[2][16];
-      uint32_t mask[2] = {0, 0};
-      while ((next[0] < per_bank[0].size() || next[1] < per_bank[1].size()) && guard++ < 100000) {
-        for (int b = 0; b < 2; ++b) {
-          if (held[b]) continue;
-          wr_valid.set_bits(b, 1, 0);
-          if (next[b] >= per_bank[b].size() || !bench.chance(70)) continue;
-          auto o = per_bank[b][next[b]];
-          wr_valid.set_bits(b, 1, 1);
-          wr_set.set_bits(b, 1, uint64_t(o.first));
-          wr_x.set_bits(b * coord_w, coord_w, uint64_t(o.second % qpa));
-          wr_y.set_bits(b * coord_w, coord_w, uint64_t(o.second / qpa));
-          mask[b] = bench.chance(70) ? (1u << quad_samples) - 1 : bench.next() & ((1u << quad_samples) - 1);
-          int format = ctx_format[o.first * 2 + slot_bit];
-          for (int s = 0; s < quad_samples; ++s) {
-            uint64_t v = (uint64_t(bench.next()) << 32) | bench.next();
-            if (format == 0) v &= 0xFFFFFFFFull;
-            if (format == 1) v &= 0xFFFFull;
-            if (format == 2) {
-              uint16_t h[4];
-              for (int c = 0; c < 4; ++c) h[c] = fp::half_store(pick_half(bench));
-              v = 0;
-              for (int c = 0; c < 4; ++c) v |= uint64_t(h[c]) << (16 * c);
-            }
-            data[b][s] = v;
-            wr_data.set_bits(b * quad_samples * 64 + 64 * s, 32, v & 0xFFFFFFFFu);
-            wr_data.set_bits(b * quad_samples * 64 + 64 * s + 32, 32, v >> 32);
+    // load writes with random sample masks, presented before a clock edge
+    // and entered in the model after it
+    std::vector<std::pair<int, int>> load_queue[2];
+    for (auto& o : loads) load_queue[(o.second % qpa) & 1].push_back(o);
+    size_t load_next[2] = {0, 0};
+    bool load_held[2] = {false, false};
+    bool load_fire[2] = {false, false};
+    uint64_t load_data[2][16];
+    uint32_t load_mask[2] = {0, 0};
+    auto loads_left = [&]() {
+      return load_next[0] < load_queue[0].size() || load_next[1] < load_queue[1].size();
+    };
+    auto present_loads = [&]() {
+      for (int b = 0; b < 2; ++b) {
+        if (load_held[b]) continue;
+        wr_valid.set_bits(b, 1, 0);
+        if (load_next[b] >= load_queue[b].size() || !bench.chance(70)) continue;
+        auto o = load_queue[b][load_next[b]];
+        wr_valid.set_bits(b, 1, 1);
+        wr_set.set_bits(b, 1, uint64_t(o.first));
+        wr_x.set_bits(b * coord_w, coord_w, uint64_t(o.second % qpa));
+        wr_y.set_bits(b * coord_w, coord_w, uint64_t(o.second / qpa));
+        load_mask[b] = bench.chance(70) ? (1u << quad_samples) - 1 : bench.next() & ((1u << quad_samples) - 1);
+        int format = ctx_format[o.first * 2 + slot_bit];
+        for (int s = 0; s < quad_samples; ++s) {
+          uint64_t v = (uint64_t(bench.next()) << 32) | bench.next();
+          if (format == 0) v &= 0xFFFFFFFFull;
+          if (format == 1) v &= 0xFFFFull;
+          if (format == 2) {
+            uint16_t h[4];
+            for (int c = 0; c < 4; ++c) h[c] = fp::half_store(pick_half(bench));
+            v = 0;
+            for (int c = 0; c < 4; ++c) v |= uint64_t(h[c]) << (16 * c);
           }
-          wr_mask.set_bits(b * quad_samples, quad_samples, mask[b]);
+          load_data[b][s] = v;
+          wr_data.set_bits(b * quad_samples * 64 + 64 * s, 32, v & 0xFFFFFFFFu);
+          wr_data.set_bits(b * quad_samples * 64 + 64 * s + 32, 32, v >> 32);
         }
-        dut.eval();
-        bool fire[2];
-        for (int b = 0; b < 2; ++b) {
-          fire[b] = wr_valid.bits(b, 1) && wr_ready.bits(b, 1);
-          held[b] = wr_valid.bits(b, 1) && !wr_ready.bits(b, 1);
-        }
-        tick();
-        for (int b = 0; b < 2; ++b) {
-          if (!fire[b]) continue;
-          auto o = per_bank[b][next[b]++];
-          Word& w = word(o.first, o.second % qpa, o.second / qpa);
-          if (o.first == trace_set && o.second % qpa == trace_x && o.second / qpa == trace_y)
-            std::printf("trace cycle %ld: load mask %x\n", cycle, mask[b]);
-          for (int s = 0; s < quad_samples; ++s) {
-            if (!((mask[b] >> s) & 1)) continue;
-            w.ram[s] = data[b][s];
-            w.known[s] = ~0ull;
-          }
+        wr_mask.set_bits(b * quad_samples, quad_samples, load_mask[b]);
+      }
+    };
+    auto sample_loads = [&]() {
+      for (int b = 0; b < 2; ++b) {
+        load_fire[b] = wr_valid.bits(b, 1) && wr_ready.bits(b, 1);
+        load_held[b] = wr_valid.bits(b, 1) && !wr_ready.bits(b, 1);
+      }
+    };
+    auto enter_loads = [&]() {
+      for (int b = 0; b < 2; ++b) {
+        if (!load_fire[b]) continue;
+        ++loads_taken[b];
+        auto o = load_queue[b][load_next[b]++];
+        Word& w = word(o.first, o.second % qpa, o.second / qpa);
+        if (o.first == trace_set && o.second % qpa == trace_x && o.second / qpa == trace_y)
+          std::printf("trace cycle %ld: load mask %x\n", cycle, load_mask[b]);
+        for (int s = 0; s < quad_samples; ++s) {
+          if (!((load_mask[b] >> s) & 1)) continue;
+          w.ram[s] = load_data[b][s];
+          w.known[s] = ~0ull;
         }
       }
+    };
+    // as wb does, a block takes quads once every load write has landed
+    auto wait_landed = [&]() {
+      long wait = 0;
+      while ((loads_landed[0] != loads_taken[0] || loads_landed[1] != loads_taken[1]) && wait++ < 100) {
+        bench.check(loads_landed[0] <= loads_taken[0] && loads_landed[1] <= loads_taken[1],
+                    "load pulse without a load write");
+        tick();
+      }
+      bench.check(loads_landed[0] == loads_taken[0] && loads_landed[1] == loads_taken[1],
+                  "load writes did not all land");
+    };
+
+    if (!beside) {
+      long guard = 0;
+      while (loads_left() && guard++ < 100000) {
+        present_loads();
+        dut.eval();
+        sample_loads();
+        tick();
+        enter_loads();
+      }
       wr_valid.set(0);
+      wait_landed();
     }
 
     // retired quads, each lane in order
@@ -435,7 +467,7 @@ int main(int argc, char** argv) {
     };
     for (int n = 0; n < quads_per_round && !rate; ++n) {
       Quad q;
-      q.set = int(bench.below(2));
+      q.set = beside && round > 0 ? 0 : int(bench.below(2));
       if (hot) {
         q.qx = int(bench.below(4));
         q.qy = int(bench.below(2));
@@ -525,8 +557,10 @@ int main(int argc, char** argv) {
     long guard = 0;
     bool offered[2] = {false, false};
     const long first_cycle = cycle;
-    while ((!pending[0].empty() || !pending[1].empty()) && guard++ < 2000000) {
+    long loads_end = cycle;
+    while ((!pending[0].empty() || !pending[1].empty() || (beside && loads_left())) && guard++ < 2000000) {
       in_valid.set(0);
+      if (beside) present_loads();
       for (int l = 0; l < lanes; ++l) {
         // a quad once offered stays offered until it is taken
         if (pending[l].empty() || (!offered[l] && !bench.chance(valid_percent))) continue;
@@ -547,7 +581,10 @@ int main(int argc, char** argv) {
         fire[l] = in_valid.bits(l, 1) && in_ready.bits(l, 1);
         offered[l] = in_valid.bits(l, 1) && !in_ready.bits(l, 1);
       }
+      if (beside) sample_loads();
       tick();
+      if (beside) enter_loads();
+      if (beside && loads_left()) loads_end = cycle;
       for (int l = 0; l < lanes; ++l) {
         if (!fire[l]) continue;
         const Quad q = pending[l].front();
@@ -560,6 +597,12 @@ int main(int argc, char** argv) {
       }
     }
     in_valid.set(0);
+    wr_valid.set(0);
+    if (beside && round > 0)
+      std::printf("round %d: %zu load writes taken in the first %ld of %ld cycles of %zu quads\n", round,
+                  load_queue[0].size() + load_queue[1].size(), loads_end - first_cycle, cycle - first_cycle,
+                  quads_offered);
+    wait_landed();
     bench.check(pending[0].empty() && pending[1].empty(), "quads were not all taken");
     wait_idle();
     if (rate) {
