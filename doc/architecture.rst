@@ -551,16 +551,28 @@ pipeline, which is 15 clocks from issue to write. order retires the next quad
 at a position soon after the one before it, often one or two quads later in
 the same lane, so each bank takes its quads into a window of four entries. The
 window offers the bank the oldest quad whose word will be out of the pipeline
-in the next clock, or the oldest quad when none is. A quad never passes an
-older quad of its own position, so blends still commit per sample in API
-order, and the blocks of the quads in the window read busy to wb.
+in the next clock, or the oldest quad when none is. The window registers the
+word of the quad it offers as it chooses it, and that register is the read
+address of the tile RAM. A quad never passes an older quad of its own
+position, so blends still commit per sample in API order, and the blocks of
+the quads in the window read busy to wb.
 ``blend_rate`` measures the rate on two blended RGBA16F 4x layers over one
 tile.
 
-A load write from wb goes into the tile RAM in the clock it is accepted. The
-ready of the load port is a register that is low in every clock in which a
-blend result is written, so an accepted load write always finds the write
-port free.
+A load write from wb is taken into a register of its bank and written from
+there, so the write address of the tile RAM macros comes from a flip-flop.
+The ready of the load port is registered and is high only when that register
+will be free, or written, in the clock of the transfer. With 32x32 tiles each
+set fills one row of 128-word macros and has a RAM of its own, with its own
+write port. A load is then written in any clock in which no blend result
+goes to its own set, so the loads of the set being prepared do not wait for
+the rendering of the other set. With 16x16 tiles both sets share one macro
+row, and a load is written only in a clock with no result write. A load that
+has waited 8 clocks in the register stops the issue of quads in its bank
+until it is written. A load is therefore written at most 24 clocks after it
+is taken (one clock into the register, 8 of waiting and at most 15 for the
+pipeline to drain), and the bank's issue stops for at most 15 clocks for
+each load. The done pulse of a load follows in the clock after its write.
 
 Tile buffer sets are released block by block, on copy. Once rast has passed
 the end token of a tile and every quad of an 8x8 block has retired, wb copies
@@ -615,9 +627,9 @@ as it had taken writes up to the block's last write.
 A load job reads its block a pair of pixel rows at a time, both color rows
 and then both depth/stencil rows, with up to 16 bursts outstanding. Each
 quad is written once, with both of its pixel rows, so a 32x32 tile takes 128
-load writes on each color bank. blend accepts a load write only in a clock in
-which it writes no result, so these writes fill the gaps of the rendering of
-the other set. A row whose writes wait holds the last beat of the next row's
+load writes on each color bank. blend writes a load into the set being
+prepared beside the result writes of the other set (see Blend and
+writeback). A row whose writes wait holds the last beat of the next row's
 burst with ``rready`` low.
 
 Two rules keep preparation ahead of rast from overtaking memory or the copy:
@@ -771,7 +783,8 @@ Memories
      - 2 × 32x32 pixels × 4 samples × 32 bits
      - one read, one write, per-sample mask
    * - color tile
-     - 2 × 32x32 pixels × 4 samples × 64 bits
+     - 2 × 32x32 pixels × 4 samples × 64 bits, per bank one RAM per set
+       (one RAM with 16x16 tiles)
      - one read, one write, per-sample mask
    * - wb staging
      - 4 quad rows, as 4 RAMs of 4 color quads and 4 of 4 depth/stencil quads
