@@ -144,7 +144,7 @@ int main(int argc, char** argv) {
   // two blended layers over one tile, the second quad of a position a few
   // quads behind the first in its lane, as order retires them
   const bool rate = test == "rate";
-  // loads into set 1 while the quads go to set 0
+  // loads into the even blocks of set 1 while quads go to the other blocks
   const bool beside = test == "load_beside";
 
   const int qpa = tile / 2;          // quads per axis
@@ -325,7 +325,7 @@ int main(int argc, char** argv) {
     std::vector<std::pair<int, int>> loads;
     for (int set = 0; set < 2; ++set) {
       for (int b = 0; b < blocks; ++b) {
-        bool load = round > 0 && (beside ? set == 1 : bench.chance(30));
+        bool load = round > 0 && (beside ? set == 1 && b % 2 == 0 : bench.chance(30));
         dut.wb_blend_clear_valid = 1;
         dut.wb_blend_clear_set = set;
         dut.wb_blend_clear_block = b;
@@ -467,7 +467,7 @@ int main(int argc, char** argv) {
     };
     for (int n = 0; n < quads_per_round && !rate; ++n) {
       Quad q;
-      q.set = beside && round > 0 ? 0 : int(bench.below(2));
+      q.set = int(bench.below(2));
       if (hot) {
         q.qx = int(bench.below(4));
         q.qy = int(bench.below(2));
@@ -475,6 +475,7 @@ int main(int argc, char** argv) {
         q.qx = int(bench.below(uint32_t(qpa)));
         q.qy = int(bench.below(uint32_t(qpa)));
       }
+      if (beside && round > 0 && q.set == 1 && block_of(q.qx, q.qy) % 2 == 0) q.set = 0;
       q.coverage = bench.chance(5) ? 0 : int(bench.next() & 0xFFFF);
       if (samples == 1) q.coverage &= 0x1111;
       if (bench.chance(30)) q.coverage = samples == 1 ? 0x1111 : 0xFFFF;
