@@ -571,7 +571,7 @@ row, and a load is written only in a clock with no result write. A load that
 has waited 8 clocks in the register stops the issue of quads in its bank
 until it is written. A load is therefore written at most 24 clocks after it
 is taken (one clock into the register, 8 of waiting and at most 15 for the
-pipeline to drain), and the bank's issue stops for at most 15 clocks for
+pipeline to drain), and the bank's issue stops for at most 16 clocks for
 each load. The done pulse of a load follows in the clock after its write.
 
 Tile buffer sets are released block by block, on copy. Once rast has passed

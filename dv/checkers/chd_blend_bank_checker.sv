@@ -72,9 +72,10 @@ module chd_blend_bank_checker #(
   a_response_read :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> $past(wb_read_grant, 2));
 
-  // a load write waits for a free write slot for a bounded time
+  // a load that stops the issue is written once the 15 stages have drained,
+  // so the stall lasts 16 clocks at most
   a_write_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) guard_stall |-> ##[0:32] wb_write_grant);
+  assert property (@(posedge clk) disable iff (!rst_n) guard_stall |-> ##[0:15] wb_write_grant);
 
   a_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !write_valid && !rd_valid && !load_valid);
