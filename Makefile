@@ -120,7 +120,7 @@ model:
 	@status=0; \
 	for model in $(MODELS); do \
 	  name=$$(basename $$model .m); \
-	  if ! $(RUMUR) --output $(BUILD)/model/$$name.c $$model > $(BUILD)/model/$$name.rumur.log 2>&1; then \
+	  if ! $(RUMUR) --threads $(JOBS) --output $(BUILD)/model/$$name.c $$model > $(BUILD)/model/$$name.rumur.log 2>&1; then \
 	    tail -20 $(BUILD)/model/$$name.rumur.log; echo "FAILED model $$name: rumur"; status=1; continue; \
 	  fi; \
 	  if ! $(CC) -O2 -mcx16 -pthread -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -latomic \
