@@ -47,6 +47,7 @@ struct Quad {
   Bits bary{kBaryW};
   Bits state{kStateW};
   Bits blend_const{kConstW};
+  int latency = -1;  // fixed shader latency, or -1 for the bench's range
   int tag = -1;
   bool answered = false;
   bool given_up = false;
@@ -192,6 +193,20 @@ class OrderBench {
 
   void stop_issue(bool stop) { abort_stop_ = stop; }
 
+  // a beat of set 0 with one quad per lane at the given columns of row quad_y,
+  // each answered after its own latency; a column of -1 leaves the lane empty
+  void script_beat(const std::vector<int>& quad_x, int quad_y, const std::vector<int>& latency) {
+    Beat beat = new_beat(kKindPrim, 0);
+    for (int l = 0; l < lanes_; ++l) {
+      if (quad_x[l] < 0) continue;
+      Quad quad = new_quad(beat, l, quad_x[l], quad_y);
+      quad.latency = latency[l];
+      quads_.push_back(quad);
+      beat.quads[l] = quad.id;
+    }
+    beats_.push_back(beat);
+  }
+
   void finish_checks() {
     bench_.check(lists_empty(), "quads never retired");
     bench_.check(expected_faults_.empty(),
@@ -246,12 +261,10 @@ class OrderBench {
   }
 
   // stimulus
-  void make_beat() {
-    if (!bench_.chance(issue_percent)) return;
+  Beat new_beat(int kind, int set) {
     Beat beat;
-    int token = bench_.below(40);
-    beat.kind = token == 0 ? kKindBegin : token == 1 ? kKindEnd : kKindPrim;
-    beat.set = bench_.below(2);
+    beat.kind = kind;
+    beat.set = set;
     beat.tile_x = bench_.below(1u << tile_coord_w_);
     beat.tile_y = bench_.below(1u << tile_coord_w_);
     beat.pass = pass_;
@@ -259,33 +272,47 @@ class OrderBench {
     beat.state = bench_.random_bits(kStateW);
     beat.blend_const = bench_.random_bits(kConstW);
     beat.quads.assign(lanes_, -1);
+    return beat;
+  }
+
+  Quad new_quad(const Beat& beat, int lane, int quad_x, int quad_y) {
+    Quad quad;
+    quad.id = static_cast<int>(quads_.size());
+    quad.lane = lane;
+    quad.set = beat.set;
+    quad.quad_x = quad_x;
+    quad.quad_y = quad_y;
+    quad.pixel_x = beat.tile_x * tile_ + quad.quad_x * 2;
+    quad.pixel_y = beat.tile_y * tile_ + quad.quad_y * 2;
+    quad.prim = beat.prim;
+    quad.pass = beat.pass;
+    quad.late = bench_.chance(20);
+    do {
+      quad.coverage = bench_.random_bits(16);
+    } while (quad.coverage.low64() == 0);
+    quad.depth = bench_.random_bits(kDepthW);
+    quad.bary = bench_.random_bits(kBaryW);
+    quad.state = beat.state;
+    quad.blend_const = beat.blend_const;
+    return quad;
+  }
+
+  void make_beat() {
+    if (!bench_.chance(issue_percent)) return;
+    int token = bench_.below(40);
+    int kind = token == 0 ? kKindBegin : token == 1 ? kKindEnd : kKindPrim;
+    Beat beat = new_beat(kind, bench_.below(2));
     if (beat.kind == kKindPrim) {
       bool any = false;
       for (int l = 0; l < lanes_; ++l) {
         if (!full_beats && !bench_.chance(85) && !(l == lanes_ - 1 && !any)) continue;
-        Quad quad;
-        quad.id = static_cast<int>(quads_.size());
-        quad.lane = l;
-        quad.set = beat.set;
         int columns = quads_per_axis_ / 2;
         int span = positions ? positions : quads_per_axis_ * columns;
         int slot = bench_.below(span);
         int column = slot % columns;
-        quad.quad_y = (slot / columns) % quads_per_axis_;
+        int quad_y = (slot / columns) % quads_per_axis_;
         int parity = lanes_ > 1 ? l : bench_.below(2);
-        quad.quad_x = column * 2 + parity;
-        quad.pixel_x = beat.tile_x * tile_ + quad.quad_x * 2;
-        quad.pixel_y = beat.tile_y * tile_ + quad.quad_y * 2;
-        quad.prim = beat.prim;
-        quad.pass = beat.pass;
-        quad.late = bench_.chance(20);
-        do {
-          quad.coverage = bench_.random_bits(16);
-        } while (quad.coverage.low64() == 0);
-        quad.depth = bench_.random_bits(kDepthW);
-        quad.bary = bench_.random_bits(kBaryW);
-        quad.state = beat.state;
-        quad.blend_const = beat.blend_const;
+        Quad quad = new_quad(beat, l, column * 2 + parity, quad_y);
         quads_.push_back(quad);
         beat.quads[l] = quad.id;
         any = true;
@@ -431,7 +458,8 @@ class OrderBench {
       if (lose_percent && bench_.chance(lose_percent)) {
         lost_.push_back(tag);
       } else {
-        long latency = latency_min + bench_.below(latency_max - latency_min + 1);
+        long latency = quad.latency >= 0 ? quad.latency
+                                         : latency_min + bench_.below(latency_max - latency_min + 1);
         answers_.push_back({tag, cycle_count + latency});
       }
     }
@@ -678,6 +706,27 @@ int main(int argc, char** argv) {
     bench.check(issue_rate >= 0.875 * lanes, "issue rate below 7/8 of the lanes");
     bench.check(retire_rate >= 0.875 * lanes, "retire rate below 7/8 of the lanes");
     drain(5000);
+  } else if (test == "pair_sweep") {
+    // two quads of one position in each bank at every spacing of issue and
+    // response within a window, alone and with a third quad at a second position
+    // of the bank issued between them
+    order.issue_percent = 0;
+    bool two = std::stoi(bench.plusarg("lanes", "2")) > 1;
+    std::vector<int> here = two ? std::vector<int>{0, 1} : std::vector<int>{0};
+    std::vector<int> there = two ? std::vector<int>{2, 3} : std::vector<int>{2};
+    for (int third = 0; third < 2; ++third) {
+      for (int gap = 1; gap <= 6; ++gap) {
+        for (int first = 1; first <= 14; ++first) {
+          for (int second = 1; second <= 14; ++second) {
+            order.script_beat(here, 0, {first, second});
+            if (third) order.script_beat(there, 0, {second, first});
+            run(gap);
+            order.script_beat(here, 0, {second, first});
+            drain(2000);
+          }
+        }
+      }
+    }
   } else if (test == "reset") {
     for (int round = 0; round < 10; ++round) {
       order.latency_min = 1;
