@@ -24,7 +24,10 @@ module chd_fifo_ram #(
   reg [ADDR_W-1:0] read_ptr;
   reg [LEVEL_W-1:0] level_next;
 
-  wire push_fire = push_valid & push_ready;
+  // the push is taken from not_full alone to keep rst_n to one gate on its
+  // way into the queue. In reset the pointers and level are held, so a push
+  // offered then is not counted and its slot is written again before a read.
+  wire push_fire = push_valid & not_full;
   wire pop_fire = pop_valid & pop_ready;
 
   // the head is the read register of the RAM, so an entry is read out once
