@@ -77,7 +77,6 @@ be/chd_rast_quad.v
 be/chd_rast_setup.v
 be/chd_rast_setup_depth.v
 be/chd_rast_setup_edge.v
-be/chd_rast_slice.v
 be/chd_walk.v
 be/chd_walk_ids.v
 be/chd_walk_iter.v

@@ -1,5 +1,6 @@
 module chd_skid_checker #(
-    parameter WIDTH = 32
+    parameter WIDTH = 32,
+    parameter GATE_READY = 1
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -19,9 +20,9 @@ module chd_skid_checker #(
     );
   endproperty
 
-  // quiet in reset
+  // quiet in reset, and ready low there unless the user gates its own
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !in_ready && !out_valid);
+  assert property (@(posedge clk) !rst_n |-> (!in_ready || GATE_READY == 0) && !out_valid);
 
   // ready in the first cycle after reset
   a_ready_after_reset :
@@ -52,4 +53,7 @@ module chd_skid_checker #(
 
 endmodule
 
-bind chd_skid chd_skid_checker #(.WIDTH(WIDTH)) u_chd_skid_checker (.*);
+bind chd_skid chd_skid_checker #(
+    .WIDTH(WIDTH),
+    .GATE_READY(GATE_READY)
+) u_chd_skid_checker (.*);

@@ -24,7 +24,6 @@
 ../../rtl/be/chd_rast_setup.v
 ../../rtl/be/chd_rast_setup_depth.v
 ../../rtl/be/chd_rast_setup_edge.v
-../../rtl/be/chd_rast_slice.v
 ../../rtl/be/chd_rast_block.v
 ../../rtl/be/chd_rast_quad.v
 ../../rtl/be/chd_rast.v

@@ -172,8 +172,9 @@ module chd_rast (
   wire in_take;
   wire in_slice_ready;
 
-  chd_rast_slice #(
-      .WIDTH(IN_W)
+  chd_skid #(
+      .WIDTH(IN_W),
+      .GATE_READY(0)
   ) u_in_slice (
       .clk(clk),
       .rst_n(rst_n),

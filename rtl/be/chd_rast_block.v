@@ -562,8 +562,9 @@ module chd_rast_block (
 
   wire skid_valid;
 
-  chd_rast_slice #(
-      .WIDTH(OUT_W)
+  chd_skid #(
+      .WIDTH(OUT_W),
+      .GATE_READY(0)
   ) u_out_skid (
       .clk(clk),
       .rst_n(rst_n),

@@ -186,8 +186,9 @@ module chd_rast_out (
   wire out_valid;
   wire [LANES*LANE_OUT_W-1:0] out_lanes;
 
-  chd_rast_slice #(
-      .WIDTH(OUT_W)
+  chd_skid #(
+      .WIDTH(OUT_W),
+      .GATE_READY(0)
   ) u_slice (
       .clk(clk),
       .rst_n(rst_n),

@@ -1,5 +1,6 @@
 module chd_skid #(
-    parameter WIDTH = 32
+    parameter WIDTH = 32,
+    parameter GATE_READY = 1
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -18,9 +19,20 @@ module chd_skid #(
   wire             out_free = ~out_valid | out_ready;
 
   // a beat only lands in the skid register while the output register is
-  // stalled. in_ready is gated by rst_n so that it is low in reset yet high in
-  // the first cycle after it.
-  assign in_ready = ~skid_valid & rst_n;
+  // stalled
+  generate
+    if (GATE_READY) begin : g_gated
+      // in_ready is gated by rst_n so that it is low in reset yet high in the
+      // first cycle after it
+      assign in_ready = ~skid_valid & rst_n;
+    end else begin : g_register
+      // in_ready comes from the register alone, to keep the reset off the
+      // wide enables behind it. A beat offered in reset is not taken, because
+      // the control registers are held, and a port that must show a low ready
+      // in reset gates its own.
+      assign in_ready = ~skid_valid;
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
