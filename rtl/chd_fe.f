@@ -8,6 +8,7 @@ common/chd_axi_wr_arb.v
 common/chd_axi_rd_arb.v
 fp/chd_fp_add.v
 fp/chd_fp_mul.v
+fp/chd_fp_round.v
 fp/chd_fp_i2f.v
 fp/chd_fp_f2i.v
 fp/chd_fp_recip.v

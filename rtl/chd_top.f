@@ -11,6 +11,7 @@ fp/chd_fp_add.v
 fp/chd_fp_f2i.v
 fp/chd_fp_i2f.v
 fp/chd_fp_mul.v
+fp/chd_fp_round.v
 fp/chd_fp_recip.v
 fp/chd_fp_recip_seed.v
 fp/chd_hp_add.v

@@ -3,6 +3,7 @@
 ../../rtl/common/chd_ram_1r1w.v
 ../../rtl/fp/chd_fp_recip_seed.v
 ../../rtl/fp/chd_fp_mul.v
+../../rtl/fp/chd_fp_round.v
 ../../rtl/fp/chd_fp_add.v
 ../../rtl/fp/chd_fp_i2f.v
 ../../rtl/fp/chd_fp_f2i.v

@@ -7,6 +7,7 @@
 ../../rtl/common/chd_axi_rd_arb.v
 ../../rtl/fp/chd_fp_i2f.v
 ../../rtl/fp/chd_fp_mul.v
+../../rtl/fp/chd_fp_round.v
 ../../rtl/fp/chd_fp_add.v
 ../../rtl/fp/chd_fp_recip.v
 ../../rtl/fp/chd_fp_recip_seed.v

@@ -3,7 +3,7 @@ module chd_fp_mul (
     input  wire        en,
     input  wire [31:0] a,
     input  wire [31:0] b,
-    output reg  [31:0] y
+    output wire [31:0] y
 );
 
   localparam EXP_W = 8;
@@ -15,7 +15,6 @@ module chd_fp_mul (
   localparam SEXP_W = 10;
   localparam [EXP_W-1:0] EXP_MAX = 8'hFF;
   localparam [SEXP_W-1:0] BIAS = 10'd127;
-  localparam [31:0] QNAN = 32'h7FC00000;
 
   // unpack, denormals as zero
   wire [EXP_W-1:0] a_exp = a[30:23];
@@ -77,30 +76,16 @@ module chd_fp_mul (
   end
 
   // stage 2: normalize, round, flush and overflow
-  wire carry_s1 = product_s1[PRODUCT_W-1];
-  wire [SIG_W-1:0] mant_s1 = carry_s1 ? product_s1[PRODUCT_W-1:SIG_W] :
-      product_s1[PRODUCT_W-2:SIG_W-1];
-  wire guard_s1 = carry_s1 ? product_s1[SIG_W-1] : product_s1[SIG_W-2];
-  wire sticky_s1 = (product_s1[SIG_W-3:0] != 0) | (carry_s1 & product_s1[SIG_W-2]);
-  wire round_up_s1 = guard_s1 & (sticky_s1 | mant_s1[0]);
-  wire [SIG_W:0] mant_rounded_s1 = {1'b0, mant_s1} + {{SIG_W{1'b0}}, round_up_s1};
-  wire [SEXP_W-1:0] exp_rounded_s1 = exp_s1 + {{(SEXP_W - 1) {1'b0}}, carry_s1} +
-      {{(SEXP_W - 1) {1'b0}}, mant_rounded_s1[SIG_W]};
-  wire flush_s1 = exp_rounded_s1[SEXP_W-1] | (exp_rounded_s1 == 0);
-  wire overflow_s1 = ~flush_s1 & (exp_rounded_s1 >= {2'b00, EXP_MAX});
-
-  always @(posedge clk) begin
-    if (en) begin
-      if (nan_s1) begin
-        y <= QNAN;
-      end else if (inf_s1 | overflow_s1) begin
-        y <= {sign_s1, EXP_MAX, {FRAC_W{1'b0}}};
-      end else if (zero_s1 | flush_s1) begin
-        y <= {sign_s1, {(EXP_W + FRAC_W) {1'b0}}};
-      end else begin
-        y <= {sign_s1, exp_rounded_s1[EXP_W-1:0], mant_rounded_s1[FRAC_W-1:0]};
-      end
-    end
-  end
+  chd_fp_round u_round (
+      .clk     (clk),
+      .en      (en),
+      .product (product_s1),
+      .exponent(exp_s1),
+      .sign    (sign_s1),
+      .nan     (nan_s1),
+      .infinite(inf_s1),
+      .zero    (zero_s1),
+      .y       (y)
+  );
 
 endmodule
