@@ -11,6 +11,7 @@ fp/chd_fp_add.v
 fp/chd_fp_f2i.v
 fp/chd_fp_i2f.v
 fp/chd_fp_mul.v
+fp/chd_fp_round.v
 fp/chd_fp_recip.v
 fp/chd_fp_recip_seed.v
 fp/chd_hp_add.v
@@ -47,7 +48,6 @@ be/chd_rast_quad.v
 be/chd_rast_setup.v
 be/chd_rast_setup_depth.v
 be/chd_rast_setup_edge.v
-be/chd_rast_slice.v
 be/chd_walk.v
 be/chd_walk_ids.v
 be/chd_walk_iter.v
