@@ -10,7 +10,7 @@ module chd_fp_checker #(
   `include "chd_fp.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam int LATENCY = (KIND == "mul") ? FP_MUL_LATENCY :
+  localparam int LATENCY = (KIND == "round") ? 1 : (KIND == "mul") ? FP_MUL_LATENCY :
       (KIND == "add") ? FP_ADD_LATENCY : (KIND == "i2f") ? FP_I2F_LATENCY : FP_RECIP_LATENCY;
 
   // the datapath has no reset, so results count only once the pipeline has
@@ -42,6 +42,15 @@ bind chd_fp_mul chd_fp_checker #(
     .clk(clk),
     .en (en),
     .y  (y)
+);
+
+// the round stage is shared with rast's barycentric multiplier
+bind chd_fp_round chd_fp_checker #(
+    .KIND("round")
+) fp_round_checker (
+    .clk(clk),
+    .en (en),
+    .y  (y_s2)
 );
 
 bind chd_fp_add chd_fp_checker #(

@@ -13,6 +13,9 @@ struct Skid {
   std::deque<Bits> expected;
   bool holding = false;
   Bits offered{kWidth};
+  // with GATE_READY=0 in_ready stays high in reset, and a beat offered then
+  // must not be taken
+  bool gated = true;
   long accepted = 0;
   long delivered = 0;
 
@@ -21,14 +24,19 @@ struct Skid {
     dut.rst_n = 1;
     dut.eval();
     dut.rst_n = 0;
-    dut.in_valid = 0;
+    dut.in_valid = !gated;
+    unit::put(dut.in_data, bench.random_bits(kWidth));
     dut.out_ready = 0;
     dut.eval();
-    bench.check(!dut.in_ready && !dut.out_valid, "ready or valid high in reset");
+    bench.check((gated ? !dut.in_ready : true) && !dut.out_valid, "ready or valid high in reset");
     for (int i = 0; i < cycles; ++i) {
+      dut.out_ready = bench.chance(50);
       unit::rising_edge(bench.context(), dut);
-      bench.check(!dut.in_ready && !dut.out_valid, "ready or valid high in reset");
+      bench.check((gated ? !dut.in_ready : dut.in_ready) && !dut.out_valid,
+                  "ready or valid wrong in reset");
     }
+    dut.in_valid = 0;
+    dut.out_ready = 0;
     expected.clear();
     holding = false;
     dut.rst_n = 1;
@@ -75,6 +83,7 @@ int main(int argc, char** argv) {
   dut.clk = 0;
   dut.eval();
   Skid skid{bench, dut};
+  skid.gated = bench.plusarg("gate_ready", "1") != "0";
   skid.reset(3);
 
   if (bench.test() == "random") {

@@ -24,9 +24,9 @@ module chd_fifo_ram #(
   reg [ADDR_W-1:0] read_ptr;
   reg [LEVEL_W-1:0] level_next;
 
-  // the push is taken from not_full alone to keep rst_n to one gate on its
-  // way into the queue. In reset the pointers and level are held, so a push
-  // offered then is not counted and its slot is written again before a read.
+  // the push is taken from not_full alone, so rst_n stays off the write enable
+  // and the pointer and level enables. A write offered in reset lands in slot
+  // 0, which is not counted and is written again before any read.
   wire push_fire = push_valid & not_full;
   wire pop_fire = pop_valid & pop_ready;
 

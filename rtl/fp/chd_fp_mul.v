@@ -77,15 +77,15 @@ module chd_fp_mul (
 
   // stage 2: normalize, round, flush and overflow
   chd_fp_round u_round (
-      .clk     (clk),
-      .en      (en),
-      .product (product_s1),
-      .exponent(exp_s1),
-      .sign    (sign_s1),
-      .nan     (nan_s1),
-      .infinite(inf_s1),
-      .zero    (zero_s1),
-      .y       (y)
+      .clk        (clk),
+      .en         (en),
+      .product_s1 (product_s1),
+      .exponent_s1(exp_s1),
+      .sign_s1    (sign_s1),
+      .nan_s1     (nan_s1),
+      .infinite_s1(inf_s1),
+      .zero_s1    (zero_s1),
+      .y_s2       (y)
   );
 
 endmodule
