@@ -369,7 +369,8 @@ gls:
 	  tail -25 $(GLS_DIR)/sim.log; echo "FAILED gls $(GLS_TOP), log $(GLS_DIR)/sim.log"; exit 1; \
 	fi
 
-# gls-test: one test of tb_top.cpp on chd_top linked from every unit netlist,
+# gls-test: the tests of tb_top.cpp in GLS_TEST, separated by semicolons, on
+# chd_top linked from every unit netlist,
 # built by Verilator without the checkers. Yosys first reads each netlist with
 # the PDK's combinational cell models and the project's flip-flop models and
 # flattens the cells into gates, because Verilator takes no UDP and inlined
@@ -380,7 +381,7 @@ gls:
 # libraries' wrappers, because a Verilator run over every unit netlist at once
 # passed 8.6 GB. The bench learns the build from CHD_PARAMS, as +tile_size=16
 # and so on.
-GLS_TEST ?= +test=tile_corner +seed=1
+GLS_TEST ?= +test=tile_corner +seed=1; +test=fault_fine_read +where=first +seed=1
 GLS_TEST_DIR = $(BUILD)/gls$(BUILD_SUFFIX)/test
 GLS_TEST_UNITS = $(call gls_units,chd_top)
 GLS_UDP_GUARDS := dff_ dff_err_ dff_r_ dff_r_err_ dff_s_ dff_s_err_ dff_sr_0 dff_sr_1 dff_sr_err_ \
@@ -440,13 +441,21 @@ gls-test:
 	@set -- $(CHD_PARAMS); while [ $$# -gt 1 ]; do \
 	  echo "+$$(echo $$1 | tr A-Z a-z)=$$2"; shift 2; \
 	done > $(GLS_TEST_DIR)/build_args.txt
-	@cd $(GLS_TEST_DIR) && /usr/bin/time -f '%e %M' -o run_usage.txt \
-	  obj/Vchd_top $$(cat build_args.txt) $(GLS_TEST) +verilator+seed+1 +verilator+rand+reset+2 > run.log 2>&1; \
-	if grep -qx 'TEST PASSED' run.log; then \
-	  echo "ok gls-test $(GLS_TEST): $$(grep -E '^test .*cycles=' run.log), in $$(cat run_usage.txt) (seconds, peak kB)"; \
-	else \
-	  tail -25 run.log; echo "FAILED gls-test $(GLS_TEST), log $(GLS_TEST_DIR)/run.log"; exit 1; \
-	fi
+	@cd $(GLS_TEST_DIR) || exit 1; status=0; index=0; \
+	echo '$(GLS_TEST)' | tr ';' '\n' > tests.txt; \
+	while read -r test; do \
+	  [ -n "$$test" ] || continue; \
+	  index=$$((index + 1)); \
+	  /usr/bin/time -f '%e %M' -o run_$$index.usage obj/Vchd_top $$(cat build_args.txt) $$test \
+	    +verilator+seed+1 +verilator+rand+reset+2 > run_$$index.log 2>&1; \
+	  if grep -qx 'TEST PASSED' run_$$index.log; then \
+	    echo "ok gls-test $$test: $$(grep -E '^test .*cycles=' run_$$index.log), in $$(cat run_$$index.usage) (seconds, peak kB)"; \
+	  else \
+	    tail -25 run_$$index.log; echo "FAILED gls-test $$test, log $(GLS_TEST_DIR)/run_$$index.log"; status=1; \
+	  fi; \
+	done < tests.txt; \
+	[ $$index -gt 0 ] || { echo "FAILED gls-test: no test in GLS_TEST"; status=1; }; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

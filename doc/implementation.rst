@@ -457,10 +457,13 @@ bindings for the netlist's top module into the build folder. By default the
 netlist is chd_top linked with every unit netlist, and ``GLS_TOP=<unit>``
 takes one unit with its parts.
 
-``make gls-test`` runs one test of the top-level testbench
+``make gls-test`` runs tests of the top-level testbench
 (``dv/tests/tb_top.cpp`` with the harness and the reference model, as in
-``make test``) on chd_top linked from every unit netlist. The test is chosen
-with ``GLS_TEST``, and the bench is told the build as ``+tile_size=16`` and so
+``make test``) on chd_top linked from every unit netlist. The tests are
+listed in ``GLS_TEST``, separated by semicolons. By default they are
+tile_corner at seed 1 and fault_fine_read at seed 1, in which a fine-mask read
+fails while the next pass bins and the abort, fault record, interrupt and
+restarted frame are checked against the model. The bench is told the build as ``+tile_size=16`` and so
 on, from ``CHD_PARAMS``. The checkers are left out, because they bind to RTL
 modules that a netlist does not have. Verilator takes no UDP, so the
 flip-flops are simulated with the project's own models of the two cells that
