@@ -568,8 +568,8 @@ write port. A load is then written in any clock in which no blend result
 goes to its own set, so the loads of the set being prepared do not wait for
 the rendering of the other set. With 16x16 tiles both sets share one macro
 row, and a load is written only in a clock with no result write. A load that
-has waited 8 clocks in the register stops the issue of quads in its bank
-until it is written. A load is therefore written at most 24 clocks after it
+has waited 8 clocks in the register stops the issue in its bank until it is
+written, the remaining slices of a quad already started included. A load is therefore written at most 24 clocks after it
 is taken (one clock into the register, 8 of waiting and at most 15 for the
 pipeline to drain), and the bank's issue stops for at most 16 clocks for
 each load. The done pulse of a load follows in the clock after its write.

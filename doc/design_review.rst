@@ -8,7 +8,8 @@ changed architecture found the cases R2-1 to R2-6. A review of the store
 buffer, which releases tile-buffer blocks on copy, found R3-1 to R3-5, and a
 review of preparing tiles ahead of rast found R4-1 and R4-2. A review of
 blend's reorder window found no failing case, and R5-1 records the case it
-worked. The last column gives the state of the test or run that covers each
+worked. A review of blend's tile RAMs split by set, with their load register,
+found R6-1 and worked R6-2. The last column gives the state of the test or run that covers each
 finding.
 
 .. list-table::
@@ -357,3 +358,35 @@ finding.
        the busy flags.
      - both planted faults caught on copies of the tree. ``blend_hazard``
        and ``blend_random_1`` alone miss the second one
+   * - R6-1
+     - A load for set 0 of bank 0 waits in the load register from clock
+       T+1 while results keep going to set 0, and a blended 4x quad issues
+       its first slice at T+8. If the stop after 8 waiting clocks held only
+       new quads, the quad's other three slices would issue at T+9 to T+11
+       and write at T+26, and the load would be written at T+27, past the
+       stated bound of 24 clocks.
+     - low
+     - The stop holds every slice, the remaining slices of a started quad
+       included, and Blend and writeback now says so. The bound stays 24
+       clocks from the take and 16 clocks of stopped issue.
+     - ``blend_load_beside`` and ``blend_q1_t16_load_beside``, with the bank
+       checker's ``a_load_bound`` and ``a_write_progress`` and the blend
+       checker's ``a_write_lands`` (24 clocks from the take to the done
+       pulse) in every test that loads
+     - tests pass
+   * - R6-2
+     - Reviewed case, no failure. RGBA16F 4x with depth store, in the last
+       pass. Tile n on set 0 has copied block B, so tile n+2 loads B. An
+       abort arrives with bank 0's load register full while tile n's
+       blended quads stream into set 0. The held load stops bank 0 for at
+       most 16 clocks and no later load follows, because wb drops load data
+       in an abort. It is written once the pipeline has drained, and its
+       done pulse comes before the back end's quiet cycles end, so wb's load
+       counts stay matched.
+     - none
+     - No change. A load and a result never meet on one word, because a
+       block is prepared only after its release and rast enters it only
+       once its ready bit rises.
+     - ``fault_top_resolve_abort``, ``fault_top_store_abort_shader`` and
+       ``store_abort_loads``
+     - tests pass
