@@ -666,6 +666,10 @@ the resolve starts from the registered row. The fp16 resolve then takes 11
 clocks, and the other beats (sample rows and the integer resolve of RGBA8
 and RGB565) must reach the store buffer in the same order, so every beat is
 written at the end of those 11 clocks, 12 clocks after it was sequenced.
+The commit that queues a row's burst leaves the last resolve stage, a clock
+ahead of the write of the row's last beat. The drain reads a burst's first
+beat two clocks after it takes the burst at the earliest, so every beat it
+reads has been written.
 Only its valid, commit and fp16 flags run beside the resolve lanes. Its
 data, store buffer address and strobe fields wait in a side queue of 16
 entries and are read out as the beat reaches the end. The pipeline takes a

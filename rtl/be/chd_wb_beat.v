@@ -73,7 +73,7 @@ module chd_wb_beat (
   output reg [RAM_ADDR_W-1:0] ram_wr_addr;
   output reg [255:0] ram_wr_data;
   output reg [31:0] ram_wr_mask;
-  output reg commit_valid;
+  output wire commit_valid;
   output wire beat_quiet;
 
   genvar g;
@@ -327,12 +327,15 @@ module chd_wb_beat (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ram_wr_valid <= 1'b0;
-      commit_valid <= 1'b0;
     end else begin
       ram_wr_valid <= stage_valid[STAGES-1];
-      commit_valid <= stage_commit[STAGES-1];
     end
   end
+
+  // The commit leaves from the last resolve stage, a clock ahead of its
+  // write. The drain reads a burst's first beat two clocks after it takes
+  // the burst at the earliest, by which time the last write has landed.
+  assign commit_valid = stage_commit[STAGES-1];
 
   always @(posedge clk) begin
     ram_wr_addr <= last_ram_addr;
