@@ -704,10 +704,13 @@ credit is not chosen. The reservation is registered on its way to the chunk
 counter, so the choice is made against the credit less the reservation still
 in that register. Sample rows take their credit when they are written, and
 every chunk returns its credit when the drain frees it. The sequencer takes a
-sample row's credit against the counter alone, so a reservation must leave two
-chunks, which also hold the depth rows of a tile with depth store. The last
-block row of an RGBA8 tile, and the second block row of RGBA16F, can
-therefore wait for the first freed chunks. A sample row's credit taken while a
+sample row's credit against the counter alone, so while a live tile has
+sample rows (a scratch pass, or a last pass with depth store) a reservation
+must leave two chunks, which also hold the depth rows of a tile with depth
+store. The last block row of such a tile can wait for the first freed chunks.
+In a last pass without depth store no row takes credit at the sequencer, and
+the block rows of one tile can hold every chunk (four block rows of RGBA8,
+two of RGBA16F). A sample row's credit taken while a
 reservation is on its way can leave the credit below zero by one row's cost,
 and both then wait until freed chunks restore it. The sequencer waits only for
 sample-row credit and for a free aligned pair, both of which the drain

@@ -28,7 +28,9 @@ module chd_wb_blocks_checker #(
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [$clog2(TILE_SIZE/8)*2:0] skip_sb,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [1:0] skip_slot
+    input logic [1:0] skip_slot,
+    input logic [10:0] copy_flags,
+    input logic sample_rows
 );
   /* verilator lint_on UNUSEDPARAM */
 
@@ -47,6 +49,14 @@ module chd_wb_blocks_checker #(
   // an abort prepares no block
   a_no_prep_in_abort :
   assert property (@(posedge clk) disable iff (!rst_n) prep_fire |-> !fe_abort && !(prep_is_load && fe_abort));
+
+  // A block of a tile with sample rows goes to the store only while the
+  // reservations keep two chunks for them, so no sample row meets a
+  // reservation without that margin. Bits 7 and 8 of the flags are the
+  // last-pass and depth-store flags.
+  a_sample_margin :
+  assert property (@(posedge clk) disable iff (!rst_n) store_fire &&
+    (!copy_flags[7] || copy_flags[8]) |-> sample_rows);
 
   // job registers hold until taken
   a_load_hold :

@@ -460,16 +460,20 @@ module chd_wb_blocks (
   // Store pick by block row of the copy tile. The reservation is registered
   // and the chunk counter subtracts it a clock after the pick, so a row is
   // picked against the credit less the reservation still in the register.
-  // The row must also leave two chunks, because while its reservation is in
-  // the register the sequencer can take that many for a sample row against
-  // the counter alone. The same two hold the depth rows of a tile that
-  // stores depth.
+  // While a live tile has sample rows (a scratch pass, or depth store) the
+  // row must also leave two chunks, because the sequencer can take that many
+  // for a sample row against the counter alone while the reservation is in
+  // the register. The same two hold the depth rows of a tile that stores
+  // depth. A tile's rows reach the sequencer long after its slot is taken,
+  // so the flag may follow the slots a clock late.
   localparam BX_W = PIXEL_BLOCK_W / 2;
   wire [PIXEL_BLOCKS-1:0] copy_store_want = copy_set ? store_want[SET_BLOCKS-1:PIXEL_BLOCKS] :
       store_want[PIXEL_BLOCKS-1:0];
   reg [PIXEL_BLOCKS_PER_AXIS-1:0] rows_open;
   reg [SEQ_W:0] rows_tile;
   reg [4:0] reserve_q;
+  reg sample_rows;
+  reg sample_rows_now;
   wire [PIXEL_BLOCKS_PER_AXIS-1:0] row_go;
   wire [PIXEL_BLOCKS_PER_AXIS-1:0] row_free;
   wire [PIXEL_BLOCKS_PER_AXIS*BX_W-1:0] row_bx;
@@ -483,7 +487,7 @@ module chd_wb_blocks (
       wire [PIXEL_BLOCKS_PER_AXIS-1:0] wanting = copy_store_want[g*PIXEL_BLOCKS_PER_AXIS+:PIXEL_BLOCKS_PER_AXIS];
       wire [3:0] ny = slot_ny[copy_index*EXTENT_W+4*g+:4];
       wire [4:0] need = copy_flags[SF_PAIR] ? {ny, 1'b0} : {1'b0, ny};
-      wire [6:0] threshold = {2'd0, need} + {2'd0, reserve_q} + 7'd2;
+      wire [6:0] threshold = {2'd0, need} + {2'd0, reserve_q} + {5'd0, sample_rows, 1'b0};
       wire room = ({1'b0, chunk_credit} >= threshold);
       reg [BX_W-1:0] lowest;
 
@@ -526,17 +530,30 @@ module chd_wb_blocks (
   wire [SET_BLOCK_W-1:0] store_sb = {copy_set, store_by, store_bx};
   wire store_reserves = store_go & ~row_free[store_by];
 
+  always @(*) begin : sample_slots
+    integer s;
+    sample_rows_now = 1'b0;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (live[s] && (!tile[s][T_LAST] || tile[s][T_DEPTH_STORE])) begin
+        sample_rows_now = 1'b1;
+      end
+    end
+  end
+
   // block rows of the tile being copied that hold their chunks
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rows_open <= {PIXEL_BLOCKS_PER_AXIS{1'b0}};
-      rows_tile <= {(SEQ_W + 1) {1'b0}};
-      reserve_q <= 5'd0;
+      rows_open   <= {PIXEL_BLOCKS_PER_AXIS{1'b0}};
+      rows_tile   <= {(SEQ_W + 1) {1'b0}};
+      reserve_q   <= 5'd0;
+      sample_rows <= 1'b1;
     end else if (restart) begin
-      rows_open <= {PIXEL_BLOCKS_PER_AXIS{1'b0}};
-      reserve_q <= 5'd0;
+      rows_open   <= {PIXEL_BLOCKS_PER_AXIS{1'b0}};
+      reserve_q   <= 5'd0;
+      sample_rows <= 1'b1;
     end else begin
-      reserve_q <= store_reserves ? row_need[store_by*5+:5] : 5'd0;
+      sample_rows <= sample_rows_now;
+      reserve_q   <= store_reserves ? row_need[store_by*5+:5] : 5'd0;
       if (store_reserves) begin
         if (!copy_open) begin
           rows_open <= {{(PIXEL_BLOCKS_PER_AXIS - 1) {1'b0}}, 1'b1} << store_by;

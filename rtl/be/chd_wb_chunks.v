@@ -42,10 +42,10 @@ module chd_wb_chunks (
 
   reg [CHUNKS-1:0] chunk_free;
 
-  // wb_blocks reserves a block row's credit and the sequencer takes a sample
-  // row's in the same clock, each against the credit register alone, so the
-  // credit can fall below zero by one row's cost. It is kept signed and
-  // shown as zero until releases bring it back, which holds both off.
+  // The sequencer takes a sample row's credit against this register alone,
+  // while a block row's reservation may still be on its way from wb_blocks,
+  // so the credit can fall below zero by one row's cost. It is kept signed
+  // and shown as zero until releases bring it back, which holds both off.
   reg [6:0] credit;
 
   assign chunk_credit = credit[6] ? 6'd0 : credit[5:0];
@@ -73,10 +73,10 @@ module chd_wb_chunks (
   wire [CHUNKS-1:0] chunk_taken = ~take_valid ? {CHUNKS{1'b0}} :
       take_pair ? (TWO_CHUNKS << pair_chunk) : (ONE_CHUNK << single_chunk);
 
-  // The reservation arrives late in the clock, behind wb_blocks' choice of
-  // block, and the take behind the sequencer's. The credit is therefore
-  // formed ahead of them for each take, and the reservation is subtracted
-  // once, with the take choosing the result.
+  // The reservation comes from wb_blocks' register, early in the clock, and
+  // the take arrives late, behind the sequencer's choice. The credit less
+  // the reservation is therefore formed for each size of take, and the take
+  // chooses the result.
   wire [6:0] released = credit + {4'd0, chunk_release_count};
   wire [6:0] released_one = released - 7'd1;
   wire [6:0] released_two = released - 7'd2;
