@@ -52,24 +52,15 @@ module chd_wb_store_job (
   output wire job_quiet;
 
   reg s1_valid;
-  reg s2_valid;
   reg [JOB_W-1:0] s1_job;
-  reg [JOB_W-1:0] s2_job;
   reg [21:0] s1_color_row0;
   reg [21:0] s1_color_row1;
   reg [21:0] s1_depth_row0;
   reg [21:0] s1_depth_row1;
-  reg [9:0] s1_color_x;
-  reg [9:0] s1_depth_x;
-  reg [21:0] s2_color_off0;
-  reg [21:0] s2_color_off1;
-  reg [21:0] s2_depth_off0;
-  reg [21:0] s2_depth_off1;
-  reg [21:0] s2_tile_off0;
-  reg [21:0] s2_tile_off1;
-  wire s3_move = job_valid & job_take;
-  wire s2_move = s2_valid & (~job_valid | s3_move);
-  wire s1_move = s1_valid & (~s2_valid | s2_move);
+  reg [31:0] s1_color_column;
+  reg [31:0] s1_depth_column;
+  wire s2_move = job_valid & job_take;
+  wire s1_move = s1_valid & (~job_valid | s2_move);
   wire [16:0] color_pitch = store_job[J_COLOR_PITCH+:17];
   wire [16:0] depth_pitch = store_job[J_DEPTH_PITCH+:17];
   wire [2:0] color_log2 = store_job[J_COLOR_LOG2+:3];
@@ -77,6 +68,8 @@ module chd_wb_store_job (
   wire [BX_W-1:0] in_bx = store_job[J_BLOCK+:BX_W];
   wire [BX_W-1:0] in_by = store_job[J_BLOCK+BX_W+:BX_W];
   wire [4:0] row_first;
+  wire [9:0] color_x = {{(10 - BX_W) {1'b0}}, in_bx} << ({1'b0, color_log2} + 4'd3);
+  wire [9:0] depth_x = {{(10 - BX_W) {1'b0}}, in_bx} << ({1'b0, depth_log2} + 4'd3);
 
   generate
     if (BX_W == 2) begin : g_row_wide
@@ -94,7 +87,6 @@ module chd_wb_store_job (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid  <= 1'b0;
-      s2_valid  <= 1'b0;
       job_valid <= 1'b0;
     end else begin
       if (store_valid && store_ready) begin
@@ -103,19 +95,14 @@ module chd_wb_store_job (
         s1_valid <= 1'b0;
       end
       if (s1_move) begin
-        s2_valid <= 1'b1;
-      end else if (s2_move) begin
-        s2_valid <= 1'b0;
-      end
-      if (s2_move) begin
         job_valid <= 1'b1;
-      end else if (s3_move) begin
+      end else if (s2_move) begin
         job_valid <= 1'b0;
       end
     end
   end
 
-  // block offsets, then the addresses of the block's first two rows
+  // row offsets beside the block's column address, then their sums
   always @(posedge clk) begin
     if (store_valid && store_ready) begin
       s1_job <= store_job;
@@ -123,32 +110,23 @@ module chd_wb_store_job (
       s1_color_row1 <= {17'd0, row_first + 5'd1} * {5'd0, color_pitch};
       s1_depth_row0 <= {17'd0, row_first} * {5'd0, depth_pitch};
       s1_depth_row1 <= {17'd0, row_first + 5'd1} * {5'd0, depth_pitch};
-      s1_color_x <= {{(10 - BX_W) {1'b0}}, in_bx} << ({1'b0, color_log2} + 4'd3);
-      s1_depth_x <= {{(10 - BX_W) {1'b0}}, in_bx} << ({1'b0, depth_log2} + 4'd3);
+      s1_color_column <= store_job[J_COLOR_ADDR+:32] + {22'd0, color_x};
+      s1_depth_column <= store_job[J_DEPTH_ADDR+:32] + {22'd0, depth_x};
     end
     if (s1_move) begin
-      s2_job <= s1_job;
-      s2_color_off0 <= s1_color_row0 + {12'd0, s1_color_x};
-      s2_color_off1 <= s1_color_row1 + {12'd0, s1_color_x};
-      s2_depth_off0 <= s1_depth_row0 + {12'd0, s1_depth_x};
-      s2_depth_off1 <= s1_depth_row1 + {12'd0, s1_depth_x};
-      s2_tile_off0 <= s1_color_row0;
-      s2_tile_off1 <= s1_color_row1;
-    end
-    if (s2_move) begin
-      job <= s2_job;
-      job_color_a0 <= s2_job[J_COLOR_ADDR+:32] + {10'd0, s2_color_off0};
-      job_color_a1 <= s2_job[J_COLOR_ADDR+:32] + {10'd0, s2_color_off1};
-      job_depth_a0 <= s2_job[J_DEPTH_ADDR+:32] + {10'd0, s2_depth_off0};
-      job_depth_a1 <= s2_job[J_DEPTH_ADDR+:32] + {10'd0, s2_depth_off1};
-      job_tile_a0 <= s2_job[J_COLOR_ADDR+:32] + {10'd0, s2_tile_off0};
-      job_tile_a1 <= s2_job[J_COLOR_ADDR+:32] + {10'd0, s2_tile_off1};
+      job <= s1_job;
+      job_color_a0 <= s1_color_column + {10'd0, s1_color_row0};
+      job_color_a1 <= s1_color_column + {10'd0, s1_color_row1};
+      job_depth_a0 <= s1_depth_column + {10'd0, s1_depth_row0};
+      job_depth_a1 <= s1_depth_column + {10'd0, s1_depth_row1};
+      job_tile_a0 <= s1_job[J_COLOR_ADDR+:32] + {10'd0, s1_color_row0};
+      job_tile_a1 <= s1_job[J_COLOR_ADDR+:32] + {10'd0, s1_color_row1};
     end
   end
 
   // quad rows of the block minus one, (ny - 1) / 2 for ny of 1 to 8
   assign job_rows_m1 = job[J_NY+1+:2] - {1'b0, ~job[J_NY]};
 
-  assign job_quiet   = ~s1_valid & ~s2_valid & ~job_valid;
+  assign job_quiet   = ~s1_valid & ~job_valid;
 
 endmodule
