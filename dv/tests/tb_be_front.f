@@ -4,6 +4,7 @@
 ../../rtl/common/chd_ram_1r1w.v
 ../../rtl/fp/chd_fp_add.v
 ../../rtl/fp/chd_fp_mul.v
+../../rtl/fp/chd_fp_round.v
 ../../rtl/fp/chd_fp_i2f.v
 ../../rtl/fp/chd_fp_f2i.v
 ../../rtl/be/chd_walk_iter.v
@@ -24,7 +25,6 @@
 ../../rtl/be/chd_rast_setup.v
 ../../rtl/be/chd_rast_setup_depth.v
 ../../rtl/be/chd_rast_setup_edge.v
-../../rtl/be/chd_rast_slice.v
 ../../rtl/be/chd_rast_block.v
 ../../rtl/be/chd_rast_quad.v
 ../../rtl/be/chd_rast.v

@@ -24,7 +24,10 @@ module chd_fifo_ram #(
   reg [ADDR_W-1:0] read_ptr;
   reg [LEVEL_W-1:0] level_next;
 
-  wire push_fire = push_valid & push_ready;
+  // the push is taken from not_full alone, so rst_n stays off the write enable
+  // and the pointer and level enables. A write offered in reset lands in slot
+  // 0, which is not counted and is written again before any read.
+  wire push_fire = push_valid & not_full;
   wire pop_fire = pop_valid & pop_ready;
 
   // the head is the read register of the RAM, so an entry is read out once
