@@ -642,7 +642,8 @@ The copy path has four stages:
   the tile's surfaces;
 * the reader fetches the block a quad row at a time into four staging
   buffers, color and depth/stencil together, and starts a row in the cycle
-  the previous one issues its last reads;
+  the previous one issues its last reads, or in the cycle a job reaches an
+  idle reader;
 * the sequencer takes each pixel row of a staged quad row, color before
   depth, through the format and resolve pipeline, which writes one 256-bit
   beat a clock into the store buffer;

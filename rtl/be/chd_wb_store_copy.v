@@ -103,14 +103,14 @@ module chd_wb_store_copy (
   // quad rows started, for the sequencer's descriptors
   output wire row_start;
   output wire [STAGING_W-1:0] row_buffer;
-  output reg [JOB_W-1:0] row_job;
-  output reg [1:0] row_number;
-  output reg [31:0] row_color_a0;
-  output reg [31:0] row_color_a1;
-  output reg [31:0] row_depth_a0;
-  output reg [31:0] row_depth_a1;
-  output reg [31:0] row_tile_a0;
-  output reg [31:0] row_tile_a1;
+  output wire [JOB_W-1:0] row_job;
+  output wire [1:0] row_number;
+  output wire [31:0] row_color_a0;
+  output wire [31:0] row_color_a1;
+  output wire [31:0] row_depth_a0;
+  output wire [31:0] row_depth_a1;
+  output wire [31:0] row_tile_a0;
+  output wire [31:0] row_tile_a1;
 
   // staging buffers
   output wire [STAGING-1:0] buffer_ready;
@@ -132,8 +132,17 @@ module chd_wb_store_copy (
   // with a depth surface, two from zs, into a staging buffer. A row is
   // started in the cycle the previous one reads its last quads, and a job
   // is taken once its last row has started, so rows follow back to back.
+  // An idle reader starts a job's first row from the job register itself.
   reg cur_valid;
   reg [1:0] cur_rows_m1;
+  reg [JOB_W-1:0] cur_job;
+  reg [1:0] cur_number;
+  reg [31:0] cur_color_a0;
+  reg [31:0] cur_color_a1;
+  reg [31:0] cur_depth_a0;
+  reg [31:0] cur_depth_a1;
+  reg [31:0] cur_tile_a0;
+  reg [31:0] cur_tile_a1;
   reg row_active;
   reg phase;
   reg [PORTS-1:0] port_done;
@@ -153,13 +162,23 @@ module chd_wb_store_copy (
   wire [PORTS-1:0] port_fire = port_valid & port_ready;
   wire phase_done = row_active & ((port_done | port_fire | ~port_need) == {PORTS{1'b1}});
   wire row_done = phase_done & phase;
-  wire last_start = row_start & (row_number == cur_rows_m1);
+  wire [1:0] rows_m1 = cur_valid ? cur_rows_m1 : job_rows_m1;
+  wire last_start = row_start & (row_number == rows_m1);
+  wire more_rows = row_start & ~last_start;
   wire [BX_W-1:0] cur_bx = row_job[J_BLOCK+:BX_W];
   wire [BX_W-1:0] cur_by = row_job[J_BLOCK+BX_W+:BX_W];
 
-  assign row_start  = cur_valid & alloc_free & (~row_active | row_done);
+  assign row_job = cur_valid ? cur_job : job;
+  assign row_number = cur_valid ? cur_number : 2'd0;
+  assign row_color_a0 = cur_valid ? cur_color_a0 : job_color_a0;
+  assign row_color_a1 = cur_valid ? cur_color_a1 : job_color_a1;
+  assign row_depth_a0 = cur_valid ? cur_depth_a0 : job_depth_a0;
+  assign row_depth_a1 = cur_valid ? cur_depth_a1 : job_depth_a1;
+  assign row_tile_a0 = cur_valid ? cur_tile_a0 : job_tile_a0;
+  assign row_tile_a1 = cur_valid ? cur_tile_a1 : job_tile_a1;
+  assign row_start = (cur_valid | job_valid) & alloc_free & (~row_active | row_done);
   assign row_buffer = alloc_next;
-  assign job_take   = ~cur_valid | last_start;
+  assign job_take = ~cur_valid | last_start;
 
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_read
@@ -183,13 +202,14 @@ module chd_wb_store_copy (
       phase      <= 1'b0;
       port_done  <= {PORTS{1'b0}};
       alloc_next <= {STAGING_W{1'b0}};
-      row_number <= 2'd0;
+      cur_number <= 2'd0;
     end else begin
-      if (job_take) begin
-        cur_valid  <= job_valid;
-        row_number <= 2'd0;
-      end else if (row_start) begin
-        row_number <= row_number + 2'd1;
+      if (more_rows) begin
+        cur_valid  <= 1'b1;
+        cur_number <= row_number + 2'd1;
+      end else if (job_take) begin
+        cur_valid  <= job_valid & (cur_valid | ~row_start);
+        cur_number <= 2'd0;
       end
       if (row_start) begin
         row_active <= 1'b1;
@@ -215,22 +235,24 @@ module chd_wb_store_copy (
       read_bx <= cur_bx;
       read_y <= {cur_by, row_number};
     end
-    if (job_valid && job_take) begin
-      row_job <= job;
+    if (more_rows) begin
+      cur_job <= row_job;
+      cur_rows_m1 <= rows_m1;
+      cur_color_a0 <= row_color_a0 + {14'd0, row_job[J_COLOR_PITCH+:17], 1'b0};
+      cur_color_a1 <= row_color_a1 + {14'd0, row_job[J_COLOR_PITCH+:17], 1'b0};
+      cur_depth_a0 <= row_depth_a0 + {14'd0, row_job[J_DEPTH_PITCH+:17], 1'b0};
+      cur_depth_a1 <= row_depth_a1 + {14'd0, row_job[J_DEPTH_PITCH+:17], 1'b0};
+      cur_tile_a0 <= row_tile_a0 + {14'd0, row_job[J_COLOR_PITCH+:17], 1'b0};
+      cur_tile_a1 <= row_tile_a1 + {14'd0, row_job[J_COLOR_PITCH+:17], 1'b0};
+    end else if (job_valid && job_take) begin
+      cur_job <= job;
       cur_rows_m1 <= job_rows_m1;
-      row_color_a0 <= job_color_a0;
-      row_color_a1 <= job_color_a1;
-      row_depth_a0 <= job_depth_a0;
-      row_depth_a1 <= job_depth_a1;
-      row_tile_a0 <= job_tile_a0;
-      row_tile_a1 <= job_tile_a1;
-    end else if (row_start) begin
-      row_color_a0 <= row_color_a0 + {14'd0, row_job[J_COLOR_PITCH+:17], 1'b0};
-      row_color_a1 <= row_color_a1 + {14'd0, row_job[J_COLOR_PITCH+:17], 1'b0};
-      row_depth_a0 <= row_depth_a0 + {14'd0, row_job[J_DEPTH_PITCH+:17], 1'b0};
-      row_depth_a1 <= row_depth_a1 + {14'd0, row_job[J_DEPTH_PITCH+:17], 1'b0};
-      row_tile_a0  <= row_tile_a0 + {14'd0, row_job[J_COLOR_PITCH+:17], 1'b0};
-      row_tile_a1  <= row_tile_a1 + {14'd0, row_job[J_COLOR_PITCH+:17], 1'b0};
+      cur_color_a0 <= job_color_a0;
+      cur_color_a1 <= job_color_a1;
+      cur_depth_a0 <= job_depth_a0;
+      cur_depth_a1 <= job_depth_a1;
+      cur_tile_a0 <= job_tile_a0;
+      cur_tile_a1 <= job_tile_a1;
     end
   end
 
@@ -361,7 +383,7 @@ module chd_wb_store_copy (
           full[i] <= 1'b0;
           settled[i] <= 1'b0;
           received[i] <= 4'd0;
-          buffer_last[i] <= (row_number == cur_rows_m1);
+          buffer_last[i] <= last_start;
         end else begin
           received[i] <= received[i] + arrive[i];
           settled[i]  <= full[i];
