@@ -230,11 +230,12 @@ finding.
      - ``top_rate_rgba8``, ``top_rate_rgb565``, ``top_rate_rgba16f`` and
        ``top_rate_rgba16f_layers4``, with the per-block retire, copy,
        release and ready times printed by the rate monitor.
-     - RGB565 passes with 7.01 pixels per clock against 7, and RGBA8 misses
-       with 6.97 (listed in ``dv/known_issues.txt``) since wb registers its
-       staging row and holds two store-buffer chunks in reserve for every
-       block row. Two RGBA16F layers reach 5.58 against their write bound of
-       5.6, and four reach 7.09.
+     - RGBA8 passes with 7.06 pixels per clock against 7 and RGB565 with
+       7.04, with the store commit sent from the last resolve stage, two
+       chunks kept in reserve only while a live tile has sample rows, and
+       a copy reader that starts a job's first row as it arrives. Two
+       RGBA16F layers reach 5.61 against their write bound of 5.6, and four
+       reach 7.15.
    * - R3-2
      - A one-tile target with 3,000 triangles: the scratch loads of pass 1
        issue while pass 0's last blocks sit in the store buffer with their
