@@ -654,7 +654,8 @@ The copy path has four stages:
   the tile's surfaces;
 * the reader fetches the block a quad row at a time into four staging
   buffers, color and depth/stencil together, and starts a row in the cycle
-  the previous one issues its last reads;
+  the previous one issues its last reads, or in the cycle a job reaches an
+  idle reader;
 * the sequencer takes each pixel row of a staged quad row, color before
   depth, through the format and resolve pipeline, which writes one 256-bit
   beat a clock into the store buffer;
@@ -678,6 +679,10 @@ the resolve starts from the registered row. The fp16 resolve then takes 11
 clocks, and the other beats (sample rows and the integer resolve of RGBA8
 and RGB565) must reach the store buffer in the same order, so every beat is
 written at the end of those 11 clocks, 12 clocks after it was sequenced.
+The commit that queues a row's burst leaves the last resolve stage, a clock
+ahead of the write of the row's last beat. The drain reads a burst's first
+beat two clocks after it takes the burst at the earliest, so every beat it
+reads has been written.
 Only its valid, commit and fp16 flags run beside the resolve lanes. Its
 data, store buffer address and strobe fields wait in a side queue of 16
 entries and are read out as the beat reaches the end. The pipeline takes a
@@ -712,10 +717,13 @@ credit is not chosen. The reservation is registered on its way to the chunk
 counter, so the choice is made against the credit less the reservation still
 in that register. Sample rows take their credit when they are written, and
 every chunk returns its credit when the drain frees it. The sequencer takes a
-sample row's credit against the counter alone, so a reservation must leave two
-chunks, which also hold the depth rows of a tile with depth store. The last
-block row of an RGBA8 tile, and the second block row of RGBA16F, can
-therefore wait for the first freed chunks. A sample row's credit taken while a
+sample row's credit against the counter alone, so while a live tile has
+sample rows (a scratch pass, or a last pass with depth store) a reservation
+must leave two chunks, which also hold the depth rows of a tile with depth
+store. The last block row of such a tile can wait for the first freed chunks.
+In a last pass without depth store no row takes credit at the sequencer, and
+the block rows of one tile can hold every chunk (four block rows of RGBA8,
+two of RGBA16F). A sample row's credit taken while a
 reservation is on its way can leave the credit below zero by one row's cost,
 and both then wait until freed chunks restore it. The sequencer waits only for
 sample-row credit and for a free aligned pair, both of which the drain
