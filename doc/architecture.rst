@@ -705,7 +705,9 @@ copied and filled by the others. The row's burst is queued when the last of
 them has written it, so the buffer holds a whole RGBA8 tile, or two block
 rows of RGBA16F. Sample rows (scratch color and depth/stencil, and the depth
 store of the last pass) take a chunk each and are queued as soon as they are
-written. A queued burst leaves once its last beat is in the RAM. The drain
+written. A burst may be taken from the clock of its commit, which comes a
+clock ahead of the write of its last beat, and its first beat is read two
+clocks after the take, so every beat read has been written. The drain
 splits a row that crosses a 4 KB boundary into two bursts and frees the chunk
 when its last beat has been read out.
 
@@ -720,7 +722,11 @@ every chunk returns its credit when the drain frees it. The sequencer takes a
 sample row's credit against the counter alone, so while a live tile has
 sample rows (a scratch pass, or a last pass with depth store) a reservation
 must leave two chunks, which also hold the depth rows of a tile with depth
-store. The last block row of such a tile can wait for the first freed chunks.
+store. With depth store the fourth block row of RGBA8 or RGB565, and every
+block row after the first of RGBA16F, can wait for freed chunks. The flag
+falls a clock after the last such tile completes, and a tile completes only
+when the sequencer has finished every row of its blocks, so no row that
+takes credit at the sequencer is left when the two chunks are given up.
 In a last pass without depth store no row takes credit at the sequencer, and
 the block rows of one tile can hold every chunk (four block rows of RGBA8,
 two of RGBA16F). A sample row's credit taken while a

@@ -9,7 +9,8 @@ buffer, which releases tile-buffer blocks on copy, found R3-1 to R3-5, and a
 review of preparing tiles ahead of rast found R4-1 and R4-2. A review of
 blend's reorder window found no failing case, and R5-1 records the case it
 worked. A review of blend's tile RAMs split by set, with their load register,
-found R6-1 and worked R6-2. The last column gives the state of the test or run that covers each
+found R6-1 and worked R6-2, and a review of wb's earlier store commit and
+narrower chunk reserve found R7-1 and R7-2 and worked R7-3. The last column gives the state of the test or run that covers each
 finding.
 
 .. list-table::
@@ -391,3 +392,45 @@ finding.
      - ``fault_top_resolve_abort``, ``fault_top_store_abort_shader`` and
        ``store_abort_loads``
      - tests pass
+   * - R7-1
+     - The commit of a sample row leaves the last resolve stage at clock C
+       and the row's last beat is written at C+1, so an idle drain can take
+       the burst at C+1, before that beat is in the RAM. The first read comes
+       at C+3 and the data are right, but Writeback still said that a burst
+       leaves once its last beat is in the RAM, and a checker written from
+       that sentence fails on every such take.
+     - low
+     - Writeback now gives the rule as built: a burst may be taken from its
+       commit, and its first beat is read two clocks after the take.
+     - ``wb_s1_frames`` and ``wb_t16_q1_frames`` (one-beat bursts), with the
+       drain checker's assertions that a beat is read only after its write
+       and that a commit is followed by its write, in every test of wb
+     - tests pass
+   * - R7-2
+     - RGBA16F at 4x with depth store: block row 0 reserves 16 chunks and
+       leaves 16, and row 1 needs 16 and the 2 held back, so it waits, and
+       so do rows 2 and 3. The plan said only that the last block row of
+       such a tile can wait, which disagreed with the one open block row
+       that the abort budget of Faults and abort counts.
+     - low
+     - Writeback now says that with depth store the fourth block row of
+       RGBA8 or RGB565, and every block row after the first of RGBA16F, can
+       wait for freed chunks.
+     - ``wb_rgba16f`` and ``fault_top_resolve_abort``
+     - tests pass
+   * - R7-3
+     - Reviewed case, no failure. The reserve flag falls while a depth-store
+       RGBA16F tile B, cut to three quad rows in its last block row, still
+       has depth rows in staging, and a color-only frame C starts right
+       behind it. B holds at most 12 chunks and C can reserve at most 16,
+       so 4 stay out of C's reach, and each depth row needs one.
+     - none
+     - No change to the design. The case holds because the flag falls only
+       once B's slot is freed, after the sequencer has finished every row
+       of B's blocks; had it fallen when B's last block was chosen, C's
+       first block could reserve 16 against B's 16 held and leave a depth
+       row of B without credit. Writeback now states when the flag falls.
+     - ``wb_credit_overdraw``, ``wb_rgba16f`` and the store tests, with the
+       blocks checker's ``a_sample_margin``. No test makes a depth-store
+       frame of height 30 modulo 32 followed by a color-only RGBA16F frame
+     - tests pass, the exact case not run
