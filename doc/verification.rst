@@ -135,7 +135,11 @@ Test plan
      - ``fault_top_empty_frames``, ``wb_backpressure``, ``fault_top_fuzz_*``
    * - reset alone in mid-traffic, access in the first cycle after reset
      - ``fe_reset_mid``, ``top_reset_mid``, ``fault_*_regs``
-   * - an AXI error on a fine-mask read while the next pass bins
+   * - an AXI error on a fine-mask read while the next pass bins, taken
+       before the next pass has had every record write answered. The abort,
+       the single fault record held (code, pass, context, primitive and
+       address), the interrupt, which rises only with the fault and falls at
+       the clear, and the restarted frame are compared with the model
      - ``top_fault_fine_read``, ``top_fault_fine_read_last``
    * - every fault code, lost records, restart after the clear
      - ``fault_fe_*``, ``fault_top_*``
@@ -287,12 +291,30 @@ Test plan
        two-layer RGBA16F rate printed beside its write bound
      - ``fe_binner_rate``, ``top_rate_rgba8``, ``top_rate_rgb565``,
        ``top_rate_rgba16f``, ``top_rate_rgba16f_layers4``, ``top_q1_rate``
+   * - the single-pass rates with a target at two more seeds each. The
+       layers are the same at every seed, and the seed draws the shader
+       latencies and response order, the memory's ready and valid
+       backpressure and the initial register contents
+     - ``top_rate_rgba8_2``, ``top_rate_rgba8_3``, ``top_rate_rgb565_2``,
+       ``top_rate_rgb565_3``, ``top_rate_rgba16f_layers4_2``,
+       ``top_rate_rgba16f_layers4_3`` (``make test-full``)
    * - the back-end rate over the second pass of a two-pass frame, which
        loads every tile, in RGBA8 and RGBA16F, each failing below the
        single-pass target. The layers put the memory's read bound at 11.2
        pixels per clock, and a front triangle in every tile of the first pass
        carries loaded samples into the image
      - ``top_load_rate_rgba8``, ``top_load_rate_rgba16f``
+   * - the back-end rate over the middle pass of a three-pass 128x128 RGBA8
+       frame, which loads every tile and stores its samples for the last
+       pass, and over the second pass of a two-pass 512x512 RGBA8 frame, each
+       failing below the single-pass target. The middle pass ends when its
+       256 state indexes are used up by hidden triangles drawn after the
+       layers, each with a state record of its own, and the last pass draws
+       one more front triangle in every tile. Its 16 layers put both the
+       read bound of the loads and the write bound of the sample stores at
+       11.2 pixels per clock
+     - ``top_middle_rate_rgba8``, ``top_load_rate_rgba8_512`` (``make
+       test-full``)
 
 The fuzzed streams mix valid and broken packets, state words in and out of
 range, bus errors and register accesses. Their draws are made by the

@@ -845,17 +845,23 @@ class ReadProbe : public Component {
   Sig rvalid_, rready_;
 };
 
-// back-end rate of the second pass of a frame that spills. The first pass
-// holds PASS_PRIMS small triangles, behind the layers but for one in front in
+// back-end rate of a pass that loads its tiles. The first pass holds
+// PASS_PRIMS small triangles, behind the layers but for one in front in
 // every tile, so the second pass loads every tile and the front triangles
-// show whether the loads came back. The rate is taken over the second pass's
-// shader requests.
+// show whether the loads came back. The layers go in the second pass, the
+// last one unless +middle is given. With +middle the second pass also stores
+// its samples for a third: hidden triangles drawn after the layers, each with
+// a state record of its own, use up the pass's state indexes, and the third
+// pass draws one more front triangle in every tile. The rate is taken over
+// the second pass's shader requests.
 int test_load_rate(TopBench& b) {
   Rng& rng = b.env.scene_rng;
   const int width = (int)b.env.args.num("width", 128);
   const int height = (int)b.env.args.num("height", 128);
   const int format = (int)b.env.args.num("format", 0);
   const int layers = (int)b.env.args.num("layers", 16);
+  const bool middle = b.env.args.has("middle");
+  const int state_indexes = 256;
   const int tile = b.build.tile_size;
   Scene s;
   TargetSetup t = b.target_for(0, width, height, format);
@@ -864,20 +870,24 @@ int test_load_rate(TopBench& b) {
   s.set_word(1, 1u | 8u | 16u);
   auto v = [&](double x, double y, double z) { return pixel_vertex(x, y, z, t); };
 
-  // first pass
-  std::vector<md::Beat> list;
-  int made = 0;
-  for (int ty = 0; ty * tile < height; ++ty) {
-    for (int tx = 0; tx * tile < width; ++tx) {
-      const double cx = tx * tile + rng.uniform(0.3, 0.7) * std::min(tile, width - tx * tile);
-      const double cy = ty * tile + rng.uniform(0.3, 0.7) * std::min(tile, height - ty * tile);
-      list.push_back(v(cx - 2, cy - 2, 0.05));
-      list.push_back(v(cx + 2, cy - 1, 0.05));
-      list.push_back(v(cx, cy + 2, 0.05));
-      ++made;
+  // one small triangle in every tile at depth z
+  auto front_triangles = [&](double z) {
+    std::vector<md::Beat> list;
+    for (int ty = 0; ty * tile < height; ++ty) {
+      for (int tx = 0; tx * tile < width; ++tx) {
+        const double cx = tx * tile + rng.uniform(0.3, 0.7) * std::min(tile, width - tx * tile);
+        const double cy = ty * tile + rng.uniform(0.3, 0.7) * std::min(tile, height - ty * tile);
+        list.push_back(v(cx - 2, cy - 2, z));
+        list.push_back(v(cx + 2, cy - 1, z));
+        list.push_back(v(cx, cy + 2, z));
+      }
     }
-  }
-  for (; made < b.build.pass_prims; ++made) {
+    return list;
+  };
+
+  // first pass
+  std::vector<md::Beat> list = front_triangles(0.05);
+  for (int made = (int)list.size() / 3; made < b.build.pass_prims; ++made) {
     const double cx = rng.uniform(0, width), cy = rng.uniform(0, height), r = rng.uniform(1, 6);
     list.push_back(v(cx - r, cy - r, rng.uniform(0.75, 0.95)));
     list.push_back(v(cx + r, cy - 0.5 * r, rng.uniform(0.75, 0.95)));
@@ -891,12 +901,24 @@ int test_load_rate(TopBench& b) {
     s.draw(kTriList, {v(0, 0, z), v(width, 0, z), v(0, height, z), v(width, 0, z), v(width, height, z),
                       v(0, height, z)});
   }
+
+  // hidden triangles up to the last state index, then the third pass
+  if (middle) {
+    for (int i = 1; i < state_indexes; ++i) {
+      s.set_word(5, (uint32_t)i);
+      const double cx = rng.uniform(2, width - 2), cy = rng.uniform(2, height - 2);
+      s.draw(kTriList, {v(cx - 1.5, cy - 1.5, 0.9), v(cx + 1.5, cy - 1, 0.9), v(cx, cy + 1.5, 0.9)});
+    }
+    s.set_word(5, 0);
+    s.draw(kTriList, front_triangles(0.02));
+  }
   s.end_frame();
 
   // requests of the second pass, and the back-end bus beats over their span
   bool seen_first = false;
   uint32_t first_pass = 0;
-  uint64_t first = 0, last = 0, pixels = 0, last_of_first_pass = 0;
+  int measured = -1;
+  uint64_t first = 0, last = 0, pixels = 0, last_before = 0;
   uint64_t reads_at_first = 0, reads_at_last = 0, writes_at_first = 0, writes_at_last = 0;
   uint64_t bursts_at_first = 0, bursts_at_last = 0;
   ReadProbe probe(b.env, *b.be_axi, Sig(b.top->m_be_rvalid), Sig(b.top->m_be_rready));
@@ -905,9 +927,11 @@ int test_load_rate(TopBench& b) {
     if (!seen_first) {
       seen_first = true;
       first_pass = q.pass;
+      const std::vector<int>& passes = b.model->frames()[0].passes;
+      measured = passes.size() > 1 ? b.model->passes()[passes[1]].number : 256;
     }
-    if (q.pass == first_pass) {
-      last_of_first_pass = q.cycle;
+    if (q.pass != (uint32_t)measured) {
+      if (first == 0) last_before = q.cycle;
       return;
     }
     if (first == 0) {
@@ -930,17 +954,22 @@ int test_load_rate(TopBench& b) {
   run(b, s, 20000000);
   if (b.dry || b.env.stopped()) return b.env.finish();
   const std::vector<int>& passes = b.model->frames()[0].passes;
-  if (passes.size() != 2) {
-    b.env.error(strf("test scene spans %zu passes, not two", passes.size()));
+  const size_t want_passes = middle ? 3 : 2;
+  if (passes.size() != want_passes) {
+    b.env.error(strf("test scene spans %zu passes, not %zu", passes.size(), want_passes));
     return b.env.finish();
   }
+  if (middle && (int)b.model->passes()[passes[1]].state_records.size() != state_indexes)
+    b.env.error(strf("test scene: the second pass holds %zu state records, not %d",
+                     b.model->passes()[passes[1]].state_records.size(), state_indexes));
   if (first_pass != (uint32_t)b.model->passes()[passes[0]].number || first == 0) {
     b.env.error("no shader request of the second pass, or the first request not of the first pass");
     return b.env.finish();
   }
 
-  // bounds of the memory model: the sample loads on the read channel, and the
-  // resolved pixels and the depth store on the write channel
+  // bounds of the memory model: the sample loads on the read channel, and on
+  // the write channel the sample stores of a middle pass, or the resolved
+  // pixels and the depth store of a last one
   const double span = last > first ? (double)(last - first) : 1.0;
   const double rate = (double)pixels / span;
   const double peak = 4.0 * b.build.quads_per_clock;
@@ -948,16 +977,18 @@ int test_load_rate(TopBench& b) {
   const double bytes = format == 2 ? 8.0 : format == 1 ? 2.0 : 4.0;
   const double samples = b.build.samples;
   const double read_bound = 32.0 / (samples * (bytes + 4.0)) * layers * b.be_axi->cfg.p_rvalid;
-  const double write_bound = 32.0 / (bytes + samples * 4.0) * layers * b.be_axi->cfg.p_wready;
+  const double stored = middle ? samples * (bytes + 4.0) : bytes + samples * 4.0;
+  const double write_bound = 32.0 / stored * layers * b.be_axi->cfg.p_wready;
+  const char* kind = middle ? "middle pass of three, loading and storing its tiles" : "last pass of two, loading its tiles";
   b.env.figure("load_pass_pixels", strf("%llu", (unsigned long long)pixels));
   b.env.figure("load_pass_cycles", strf("%.0f (first to last shader request of the second pass)", span));
   b.env.figure("load_pass_gap", strf("%llu cycles from the last shader request of the first pass to the first of "
                                      "the second",
-                                     (unsigned long long)(first - last_of_first_pass)));
+                                     (unsigned long long)(first - last_before)));
   b.env.figure("load_pass_rate",
-               strf("%.2f pixels per clock, format %d, %dx%d, %d layers over loaded tiles (target %.1f of %.0f, the "
-                    "single-pass figure, read bound %.1f, write bound %.1f)",
-                    rate, format, width, height, layers, target, peak, read_bound, write_bound));
+               strf("%.2f pixels per clock, format %d, %dx%d, %d layers, %s (target %.1f of %.0f, the single-pass "
+                    "figure, read bound %.1f, write bound %.1f)",
+                    rate, format, width, height, layers, kind, target, peak, read_bound, write_bound));
   const uint64_t bursts = bursts_at_last - bursts_at_first;
   const double cycles = reads.cycles ? (double)reads.cycles : 1.0;
   b.env.figure("load_pass_bus",
@@ -969,15 +1000,18 @@ int test_load_rate(TopBench& b) {
                     (double)reads.outstanding / cycles, reads.peak, b.be_axi->cfg.read_latency,
                     100.0 * (double)reads.idle / cycles, 100.0 * (double)reads.refused / cycles));
   if (rate < target)
-    b.env.error(strf("back-end rate %.2f pixels per clock in a loading pass, below the target of %.1f", rate, target));
+    b.env.error(strf("back-end rate %.2f pixels per clock in a %s pass, below the target of %.1f", rate,
+                     middle ? "middle" : "loading", target));
   return b.env.finish();
 }
 
 // waits for the abort to finish after a fault at cycle start, checks the
-// fault record, then restarts with a small frame, which starts from the reset
-// state in pass 0 and is compared with the model
+// fault record (its pass, and FAULT_STATUS exactly, when given), then
+// restarts with a small frame, which starts from the reset state in pass 0
+// and is compared with the model
 void fault_and_restart(TopBench& b, uint64_t start, uint32_t code, const std::vector<uint32_t>& addrs,
-                       const std::vector<std::pair<int, int>>& exempt_pixels = {}, uint32_t prim = 0xffff) {
+                       const std::vector<std::pair<int, int>>& exempt_pixels = {}, uint32_t prim = 0xffff,
+                       int pass = -1, int fault_status = -1) {
   Rng& rng = b.env.scene_rng;
   if (!b.env.run_until([&] { return b.top->irq != 0; }, 2000, "fault interrupt within 2,000 cycles of the fault"))
     return;
@@ -986,14 +1020,23 @@ void fault_and_restart(TopBench& b, uint64_t start, uint32_t code, const std::ve
   if ((status & (reg::kStatusFault | reg::kStatusIdle)) != (reg::kStatusFault | reg::kStatusIdle) ||
       (status & reg::kStatusBusy))
     b.env.error(strf("STATUS 0x%x after the abort, expected fault and idle", status));
+  const uint32_t irq_status = b.regs->read_now(reg::kIrqStatus);
+  if (!(irq_status & reg::kIrqFault)) b.env.error(strf("IRQ_STATUS 0x%x after the abort, fault not set", irq_status));
   const uint32_t fs = b.regs->read_now(reg::kFaultStatus);
-  const uint32_t got_code = b.regs->read_now(reg::kFaultCode) & 0xff;
+  const uint32_t code_word = b.regs->read_now(reg::kFaultCode);
+  const uint32_t got_code = code_word & 0xff, got_pass = (code_word >> 8) & 0xff;
   const uint32_t got_addr = b.regs->read_now(reg::kFaultAddr);
   const bool addr_ok = addrs.empty() || std::find(addrs.begin(), addrs.end(), got_addr) != addrs.end();
   const uint32_t got_prim = b.regs->read_now(reg::kFaultPrim);
+  const uint32_t got_context = b.regs->read_now(reg::kFaultContext);
   if ((fs & 0xf) < 1 || got_code != code || !addr_ok || got_prim != prim)
     b.env.error(strf("fault record: status 0x%x code %u prim 0x%x addr 0x%08x; expected code %u prim 0x%x addr 0x%08x",
                      fs, got_code, got_prim, got_addr, code, prim, addrs.empty() ? 0u : addrs[0]));
+  if (fault_status >= 0 && fs != (uint32_t)fault_status)
+    b.env.error(strf("FAULT_STATUS 0x%x after the abort, expected 0x%x", fs, fault_status));
+  if (pass >= 0 && got_pass != (uint32_t)pass)
+    b.env.error(strf("fault record names pass %u, expected pass %d", got_pass, pass));
+  if (got_context != 0x70) b.env.error(strf("fault record context 0x%x, expected CONTEXT 0x70", got_context));
   if (b.be_axi->outstanding_reads() || b.be_axi->outstanding_writes() || b.fe_axi->outstanding_reads() ||
       b.fe_axi->outstanding_writes())
     b.env.error("memory traffic outstanding with the block idle after the abort");
@@ -1038,6 +1081,8 @@ void fault_and_restart(TopBench& b, uint64_t start, uint32_t code, const std::ve
   const uint32_t cleared = b.regs->read_now(reg::kStatus);
   if (cleared != reg::kStatusIdle)
     b.env.error(strf("STATUS 0x%x after the fault clear with the source drained, expected idle only", cleared));
+  if (b.top->irq) b.env.error(strf("irq still high after IRQ_STATUS was cleared, IRQ_STATUS 0x%x",
+                                   b.regs->read_now(reg::kIrqStatus)));
   b.be_axi->error_rules.clear();
   b.fe_axi->error_rules.clear();
   b.shader->mislabel_count = 0;
@@ -1093,7 +1138,8 @@ void save_prefill(TopBench& b) {
 
 // a bus error on a fine-word read of the rendering pass while the next pass
 // bins, or in the last pass of a frame while its tiles are stored; with
-// +region=records on a setup-record read, whose record names the primitive
+// +region=records on a setup-record read, whose record names the primitive.
+// The error is the only fault, so exactly one record is held
 int test_fault_fine_read(TopBench& b) {
   Rng& rng = b.env.scene_rng;
   const bool last = b.env.args.str("where", "first") == "last";
@@ -1120,6 +1166,16 @@ int test_fault_fine_read(TopBench& b) {
   rule.resp = (uint32_t)b.env.args.num("resp", 2);
   rule.skip = (int)rng.range(last ? 20 : 2, last ? 40 : 30);
   b.be_axi->error_rules.push_back(rule);
+
+  // answered front-end writes to pass buffer 1: the first, and the records
+  uint64_t buffer1_first = 0, buffer1_records = 0;
+  const uint64_t buffer1_lo = kPassBase1, buffer1_hi = kPassBase1 + b.build.region_bytes();
+  const uint64_t records_hi = kPassBase1 + b.build.state_offset();
+  b.fe_axi->on_write = [&](const AxiWriteEvent& w) {
+    if (w.addr < buffer1_lo || w.addr >= buffer1_hi) return;
+    if (buffer1_first == 0) buffer1_first = w.cycle;
+    if (w.addr < records_hi && w.strb) ++buffer1_records;
+  };
   b.irq_enable = reg::kIrqFault;
   b.program();
   b.submit(s);
@@ -1128,10 +1184,25 @@ int test_fault_fine_read(TopBench& b) {
   if (!b.env.run_until([&] { return !b.be_axi->error_events.empty(); }, 8000000, "the injected fine-read error"))
     return b.env.finish();
   const AxiErrorEvent ev = b.be_axi->error_events.front();
+  b.fe_axi->on_write = nullptr;
+  if (b.top->irq) b.env.error("irq high before the injected error was taken");
   b.env.info(strf("error on the read of 0x%08llx (id %u) at cycle %llu, %d passes binned so far",
                   (unsigned long long)ev.addr, ev.id, (unsigned long long)ev.cycle,
                   (int)b.regs->read_now(reg::kCntPasses)));
-  fault_and_restart(b, ev.cycle, 8, {(uint32_t)ev.addr}, {}, records ? (uint32_t)(ev.addr - kPassBase0) / 64 : 0xffffu);
+
+  // the next pass has begun binning and has records still to write
+  const auto& passes = b.model->passes();
+  if (!last && !records) {
+    const uint64_t beats_of_records = passes.size() > 1 ? 2 * passes[1].prims.size() : 0;
+    b.env.info(strf("pass 1: first front-end write answered at cycle %llu, %llu of its %llu record beats answered "
+                    "before the error",
+                    (unsigned long long)buffer1_first, (unsigned long long)buffer1_records,
+                    (unsigned long long)beats_of_records));
+    if (buffer1_first == 0 || buffer1_records >= beats_of_records)
+      b.env.error("test scene: the error did not come while the next pass was binning");
+  }
+  fault_and_restart(b, ev.cycle, 8, {(uint32_t)ev.addr}, {}, records ? (uint32_t)(ev.addr - kPassBase0) / 64 : 0xffffu,
+                    passes.empty() ? 0 : passes[0].number, 1);
   return b.env.finish();
 }
 
