@@ -292,9 +292,10 @@ Test plan
      - ``fe_binner_rate``, ``top_rate_rgba8``, ``top_rate_rgb565``,
        ``top_rate_rgba16f``, ``top_rate_rgba16f_layers4``, ``top_q1_rate``
    * - the single-pass rates with a target at two more seeds each. The
-       layers are the same at every seed, and the seed draws the shader
-       latencies and response order, the memory's ready and valid
-       backpressure and the initial register contents
+       layers are the same at every seed. The seed draws the shader
+       latencies and response order and the memory's ready and valid
+       backpressure, and each test name gives other initial register
+       contents
      - ``top_rate_rgba8_2``, ``top_rate_rgba8_3``, ``top_rate_rgb565_2``,
        ``top_rate_rgb565_3``, ``top_rate_rgba16f_layers4_2``,
        ``top_rate_rgba16f_layers4_3`` (``make test-full``)
