@@ -21,21 +21,21 @@ placement. A unit input is therefore timed from the register that drives it in
 the neighbouring unit. A unit without a netlist is linked as an empty module of
 its ports, and the target then fails.
 
-Every netlist below was made by ``make synth-<unit>``, one or two at a time
-with one core each, on a machine running a layout and test runs beside them,
-so the times are long. The netlist column names the commit each was made at,
+Every netlist below was made by ``make synth-<unit>``, two at a time with one
+core each, on a machine running two layouts and test runs beside them. The
+netlist column names the commit each was made at,
 and no unit's RTL has changed since. The slack column is the worst setup slack
 of the endpoints inside the unit, from any startpoint (``rst_n`` and other
 units included), in the ``make timing`` that linked them. The report groups
 the endpoints of chd_wb's parts with chd_wb, so its figure stands for all of
-them. The column at 2440660 gives the unit's cells in the previous full
+them. The column at 935d31d gives the unit's cells in the previous full
 ``make synth``.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells at 2440660
+     - Cells at 935d31d
      - Netlist of, cells
      - Area (um2)
      - Flip-flops
@@ -45,205 +45,214 @@ them. The column at 2440660 gives the unit's cells in the previous full
      - Synthesis (min, peak GB)
    * - chd_cmd
      - 20,844
-     - 58a6046, 20,844
+     - 7ce94d0, 20,844
      - 2,930
      - 3,712
      - none
      - fetch.beats.entries 1,040, regs.fault_log 768, fetch.beats.pop_data 260
-     - +277.9
-     - 6.4, 0.19
+     - -18.5
+     - 2.4, 0.19
    * - chd_clip
      - 115,311
-     - 0cd45e2, 115,311
-     - 18,887
+     - 7ce94d0, 115,796
+     - 18,917
      - 14,737
      - 2 fakeregfile_128x64, 18 fakeregfile_32x46, 5 fakeregfile_64x64
      - polygon.fan.corners 1,400, expand.out_data 455, output_skid.out_data 455
-     - +215.0
-     - 29.7, 0.51
+     - +207.3
+     - 9.4, 0.51
    * - chd_setup
      - 111,496
-     - b33b782, 111,496
-     - 16,726
+     - 7ce94d0, 111,123
+     - 16,682
      - 12,065
      - 21 fakeregfile_32x46, 1 fakeregfile_64x64
      - u_writer.head_beat 768, u_writer.u_responses.entries 704, carry_s2 593
-     - +73.9
-     - 32.0, 0.53
+     - +43.1
+     - 10.9, 0.52
    * - chd_bin
      - 24,942
-     - 58a6046, 24,942
+     - 7ce94d0, 24,942
      - 3,460
      - 4,000
      - none
      - desc 748, u_input.out_data 674, u_input.skid_data 674
-     - +481.9
-     - 4.2, 0.20
+     - +327.5
+     - 1.5, 0.20
    * - chd_mask
      - 59,624
-     - 720f85e, 59,624
+     - 7ce94d0, 59,624
      - 20,890
      - 9,687
      - 4 fakeram7_256x256, 8 fakeregfile_64x64
      - u_evict.u_w.entries 2,080, u_coarse.row_valid 1,024, u_wcb.entry_key 960
      - +442.0
-     - 6.6, 0.28
+     - 4.6, 0.28
    * - chd_fe_faults
      - 21,772
-     - 720f85e, 21,772
+     - 7ce94d0, 21,772
      - 2,978
      - 3,907
      - none
      - u_fault_arb.g_source[1].u_queue.entries 1,024, u_fault_arb.g_source[2].u_queue.entries 1,024, u_fault_arb.g_source[3].u_queue.entries 1,024
      - +739.7
-     - 2.3, 0.17
+     - 0.5, 0.17
    * - chd_walk
      - 29,981
-     - 720f85e, 29,981
+     - 7ce94d0, 29,981
      - 4,286
      - 6,088
      - none
      - u_coarse_rsp.entries 1,024, u_wb_tiles.entries 690, table_rt 640
      - +369.6
-     - 1.8, 0.20
+     - 0.8, 0.20
    * - chd_pfetch
      - 53,030
-     - b33b782, 53,030
-     - 12,455
+     - 7ce94d0, 52,675
+     - 12,445
      - 10,366
      - 38 fakeregfile_32x46, 8 fakeregfile_64x64
      - u_read.u_source.entries 1,632, u_states.u_fill.u_ram.g_flop.entries 1,536, u_out_skid.out_data 806
-     - +214.4
-     - 14.1, 0.23
+     - +174.5
+     - 4.6, 0.22
    * - chd_rast
-     - 236,568
-     - 720f85e, 236,694
-     - 36,748
+     - 236,694
+     - 7ce94d0, 236,530
+     - 36,686
      - 27,769
      - 54 fakeregfile_32x46, 1 fakeregfile_64x64
      - u_out.u_slice.out_data 1,824, u_out.u_slice.skid_data 1,824, u_quad.u_offsets.out_so 1,245
-     - +30.8
-     - 42.8, 1.20
+     - -26.5
+     - 18.3, 1.18
    * - chd_zs
      - 178,112
-     - 0cd45e2, 178,112
+     - 7ce94d0, 178,112
      - 36,409
      - 23,721
      - 32 fakeregfile_128x64, 45 fakeregfile_32x46
      - u_positions.late_count 2,048, u_blend_out.g_blend[0].u_payload_queue.entries 1,600, u_blend_out.g_blend[1].u_payload_queue.entries 1,600
      - +70.5
-     - 58.4, 1.26
+     - 16.4, 1.26
    * - chd_order
      - 106,784
-     - 3ca6625, 106,784
+     - 7ce94d0, 106,784
      - 34,267
      - 17,988
      - 72 fakeregfile_128x64
      - g_response_queue[0].g_lane[0].u_response_queue.entries 1,456, g_response_queue[0].g_lane[1].u_response_queue.entries 1,456, g_response_queue[1].g_lane[0].u_response_queue.entries 1,456
      - +301.7
-     - 15.2, 0.55
+     - 8.9, 0.55
    * - chd_blend
-     - 231,349
-     - 58a6046, 242,402
-     - 51,223
-     - 35,752
+     - 242,402
+     - ea62602, 256,767
+     - 52,955
+     - 37,842
      - 64 fakeregfile_128x64
-     - g_bank[0].u_window.entry_data 1,480, g_bank[1].u_window.entry_data 1,474, g_bank[0].u_bank.dst_quad_r1 1,024
-     - -25.2
-     - 41.7, 1.59
+     - g_bank[0].u_window.entry_data 1,452, g_bank[1].u_window.entry_data 1,452, g_bank[0].u_bank.dst_quad_r1 1,024
+     - +164.0
+     - 16.1, 1.61
    * - chd_wb, own logic
      - 43,479
-     - 2fb146d, 43,479
+     - fc36cb6, 43,479
      - 7,064
      - 8,080
      - 4 fakeregfile_128x64
-     - u_drain.u_b_queue.entries 2,368, u_drain.u_burst_queue.entries 1,888, u_drain.u_w_queue.entries 1,156; black boxes chd_wb_beat, chd_wb_check, chd_wb_load, chd_wb_store, chd_wb_tiles
-     - +362.5 (all of wb)
-     - 4.5, 0.22
+     - u_drain.u_b_queue.entries 2,368, u_drain.u_burst_queue.entries 1,888, u_drain.u_w_queue.entries 1,156;
+       black boxes chd_wb_beat, chd_wb_check, chd_wb_load, chd_wb_store, chd_wb_tiles
+     - +264.0 (all of wb)
+     - 1.3, 0.22
    * - chd_wb_tiles
-     - 18,070
-     - d8d9cba, 15,463
-     - 2,103
-     - 2,350
+     - 15,463
+     - fc36cb6, 15,669
+     - 2,136
+     - 2,351
      - none
      - tile 896, tile_addr 512, u_blocks.store_job 128
      - in chd_wb
-     - 2.4, 0.18
+     - 1.1, 0.18
    * - chd_wb_check
      - 6,785
-     - b33b782, 6,785
+     - fc36cb6, 6,785
      - 1,086
      - 1,459
      - none
      - result_end 136, check_done_addr 128, result_start 128
      - in chd_wb
-     - 1.8, 0.17
+     - 0.4, 0.17
+   * - chd_wb_store
+     - 160,658
+     - fc36cb6, 172,736
+     - 24,949
+     - 33,066
+     - none
+     - u_copy.g_staging[0].u_color.g_flop.entries 4,096, u_copy.g_staging[1].u_color.g_flop.entries 4,096, u_copy.g_staging[2].u_color.g_flop.entries 4,096
+     - in chd_wb
+     - 4.9, 0.57
+   * - chd_wb_beat
+     - 108,559
+     - fc36cb6, 108,671
+     - 14,227
+     - 12,435
+     - 6 fakeregfile_32x46
+     - color_row 2,048, ram_wr_data 256, g_half.g_lane[0].u_resolve.u_pair01.y 32
+     - in chd_wb
+     - 13.6, 0.72
    * - chd_wb_load
-     - 32,139
-     - 9ef7426, 45,093
+     - 45,093
+     - fc36cb6, 45,093
      - 6,151
      - 7,893
      - none
      - row 2,048, w_bottom 2,048, w_top 2,048
      - in chd_wb
-     - 1.5, 0.22
-   * - chd_wb_store
-     - 142,546
-     - 2fb146d, 160,658
-     - 24,313
-     - 33,323
-     - none
-     - u_copy.g_staging[0].u_color.g_flop.entries 4,096, u_copy.g_staging[1].u_color.g_flop.entries 4,096, u_copy.g_staging[2].u_color.g_flop.entries 4,096
-     - in chd_wb
-     - 17.5, 0.52
-   * - chd_wb_beat
-     - 103,687
-     - 2fb146d, 108,559
-     - 14,214
-     - 12,436
-     - 6 fakeregfile_32x46
-     - color_row 2,048, ram_wr_data 256, g_half.g_lane[0].u_resolve.u_pair01.y 32
-     - in chd_wb
-     - 38.5, 0.72
+     - 1.3, 0.22
    * - chd_top, own logic
      - 37,563
-     - b33b782, 37,563
+     - fc36cb6, 37,563
      - 5,582
      - 8,298
      - none
-     - u_be.u_write_arb.g_requester[0].u_w_skid.out_data 289, u_be.u_write_arb.g_requester[0].u_w_skid.skid_data 289, u_be.u_write_arb.u_w_out.out_data 289
-     - +664.1
-     - 4.5, 0.23
+     - u_be.u_write_arb.g_requester[0].u_w_skid.out_data 289, u_be.u_write_arb.g_requester[0].u_w_skid.skid_data 289, u_be.u_write_arb.u_w_out.out_data 289;
+       black boxes chd_bin, chd_blend, chd_clip, chd_cmd, chd_fe_faults, chd_mask, chd_order, chd_pfetch, chd_rast, chd_setup, chd_walk, chd_wb, chd_zs
+     - +463.6 (fe), +664.1 (be)
+     - 1.2, 0.22
    * - total
-     - 1,574,082
      - 1,618,592
-     - 301,774
-     - 243,631
+     - 1,644,946
+     - 304,102
+     - 245,464
      -
      -
      -
-     - 326.0 min
+     - 118.4 min
 
-The linked chd_top has 277,047 endpoints, of which 32 fail by up to -25.2 ps
-(``make timing``, 520 s and 8.4 GB), with a total negative slack of
--807.2 ps. All 32 lie in bank 0 of chd_blend and run from the head register
-of its reorder window through the head's multiplexer and a chain of buffers
-to the read address of the bank's 32 tile RAM macros (12 cells). Holding the
-head entry's word in a register of its own, written when the head is chosen,
-would take the multiplexer off the path. Every other unit meets the clock,
-the closest being chd_rast (+30.8 ps, from the tail RAM of its quad stage into the
-quad offsets), chd_zs (+70.5 ps, from ``rst_n``) and chd_setup (+73.9 ps, in
-u_dzy). chd_wb now has +362.5 ps: chd_wb_beat registers the staging row of a
-beat before its resolve and side queue, the store sequencer restarts its chunk
-state from a register, and chd_wb_blocks reserves chunks from a register, so
-the staging read, cmd's abort and the chunk credit no longer fail there.
-chd_rast takes the abort through a register of its own for its flushes. The
-failure is listed in ``dv/known_issues.txt`` (target:clock).
+The linked chd_top has 278,880 endpoints, of which 59 fail by up to -26.5 ps
+(``make timing``, 305 s and 8.5 GB), with a total negative slack of -712.9 ps. Nine lie in
+chd_rast's quad stage and run from the read data of its tail RAM through the
+stall term to the stage registers, where synthesis drives 53 loads of 228 fF
+from one BUFx2 (764 ps of the path). That path had +30.8 ps in the previous
+netlist, and the RTL of rast has changed since only by logic proven
+equivalent (chd_skid with ``GATE_READY`` 0 in place of chd_rast_slice, and the
+round stage shared with chd_fp_mul), so it is the buffering that differs. The
+other 50 run from ``cur_valid`` of wb_store's copy reader, which also drives
+about 130 staging enables through a chain of 13 buffers, into the quiet term
+of the back end and on to the register write enables of chd_cmd (worst
+-18.5 ps). The copy reader now starts a job's first row from the job
+register, which put the quiet term behind that chain. A register on rast's
+stall term and a busy flag of its own for the copy reader's quiet output
+would take both off. The 32 endpoints of blend's reorder window that failed
+before are gone, because the window registers the head entry's word as it
+chooses the head, and chd_blend now has +164.0 ps. The closest units that
+meet the clock are chd_setup (+43.1 ps, in u_dzy) and chd_zs (+70.5 ps, from
+``rst_n``). The failure is listed in ``dv/known_issues.txt`` (target:clock).
 
 The area budget of the default build is 1.2 million cells outside the macros,
-with no unit above 250,000. The total above, 1,618,592, misses it, and no unit
-is over 250,000, the largest being chd_blend with 242,402
-(``dv/known_issues.txt``, target:area). chd_wb_store holds its
+with no unit above 250,000. The total above, 1,644,946, misses it, and
+chd_blend is over 250,000 with 256,767, because its tile RAMs split by set
+added a load register of 1,048 bits and a second write multiplexer of data
+and mask per bank (``dv/known_issues.txt``, target:area). chd_wb_store grew
+by 12,078 cells when its copy reader began to start a job's first row from
+the job register. chd_wb_store holds its
 eight staging RAMs of four words (24,576 bits) in flip-flops by the wrapper's ``ALLOW_MACROS`` parameter, because as
 fakeregfile macros they would use four of 32 rows and put the late read
 address on 140 macros. As macros they made chd_wb_store 15,282 cells.
@@ -315,9 +324,9 @@ hold buffers at clock tree synthesis and stopped at the flow's buffer limit,
 and with the reference its clock tree synthesis found no hold violation.
 
 A layout may take about 18 GB of the project's 24 GB machines. From the peak
-memory measured so far (8.9 GB for chd_bin's 24,942 cells, 7.5 GB for
-chd_cmd's 20,844 and 3.8 GB for chd_wb_check's 6,785) that is estimated at
-about 50,000 to 60,000 cells. Every layout so far is of a unit at full size,
+memory measured so far (9.9 GB for chd_walk's 29,981 cells, 8.9 GB for
+chd_bin's 24,942, 7.5 GB for chd_cmd's 20,844 and 2.7 GB for chd_wb_check's
+6,785) that is estimated at about 50,000 to 60,000 cells. Every layout so far is of a unit at full size,
 alone. No reduced build and no layout of chd_top has been run.
 
 .. list-table::
@@ -328,71 +337,88 @@ alone. No reduced build and no layout of chd_top has been run.
      - chd_wb_check
      - chd_cmd
      - chd_bin
+     - chd_walk
    * - port delays from
      - the ideal edge
+     - a flip-flop's clock
      - the ideal edge
-     - the ideal edge
+     - a flip-flop's clock
      - a flip-flop's clock
    * - netlist of (RTL unchanged since)
      - 8927934
-     - 64abf27
+     - 935d31d (same cells at fc36cb6)
      - 64abf27
      - 0cd45e2
+     - 935d31d (same cells at 7ce94d0)
    * - area (um2), utilization
      - 3,203.9, 43.1%
-     - 1,186.8, 44.0%
+     - 1,158.7, 42.9%
      - 3,311.6, 45.4%
      - 3,619.4, 41.9%
+     - 4,531.4, 42.4%
    * - worst setup slack WC, BC (ps)
      - +185.3, +444.8
-     - +220.6, +851.5
+     - +222.5, +779.7
      - +143.3, +457.6
      - +244.4, +494.9
+     - +165.2, +503.2
    * - worst hold slack WC, BC (ps)
      - +48.9, +31.4
-     - +18.5, +4.0
+     - +35.3, +4.0
      - +46.6, +15.8
      - +58.2, +14.8
+     - +51.9, +23.6
    * - worst recovery slack WC, BC (ps)
      - +1,078.5, +1,156.9
-     - +1,066.1, +1,146.7
+     - +1,061.0, +1,137.7
      - +588.2, +920.1
      - +983.5, +1,092.5
+     - +908.9, +1,043.1
    * - worst removal slack WC, BC (ps)
      - +48.9, +37.2
-     - +46.0, +49.4
+     - +47.3, +56.0
      - +59.9, +45.4
      - +90.5, +73.2
+     - +51.9, +55.2
    * - total negative setup and hold slack
+     - 0
      - 0
      - 0
      - 0
      - 0
    * - router DRC violations, routed signal nets
      - 0, 22,811 of 22,811
-     - 0, 7,541 of 7,541
+     - 0, 7,155 of 7,155
      - 0, 24,690 of 24,690
      - 0, 25,352 of 25,352
+     - 0, 30,316 of 30,316
    * - detailed routing passes (violations)
      - 4,623, 412, 235, 1, 0
-     - 1,401, 106, 93, 4, 4, 0
+     - 1,341, 141, 83, 0
      - 5,049, 469, 167, 4, 0
      - 3,318, 409, 204, 0
+     - 6,631, 599, 258, 0
    * - hold buffers after clock tree synthesis
      - 2,061
-     - 386
+     - 0
      - 2,892
+     - 0
      - 0
    * - run time, peak memory
      - 2 h 29 min, 7.3 GB
-     - 43 min, 3.8 GB
+     - 1 h 21 min, 2.7 GB
      - 2 h 20 min, 7.5 GB
      - 1 h 32 min, 8.9 GB
+     - 2 h 33 min, 9.9 GB
 
-The four were made with ``make pnr CHD_TOP=<unit>``, and the figures are
+The five were made with ``make pnr CHD_TOP=<unit>``, and the figures are
 those printed by ``scripts/layout_report.py``, on machines running other
-jobs. chd_fe_faults, chd_wb_check and chd_cmd were laid out with the port
-delays measured from the ideal clock edge and were not run again. Clock tree
+jobs. The netlists of chd_walk and chd_wb_check were made at 935d31d, and
+their netlists of the present RTL are the same cells, differing only in
+source-line attributes (chd_walk's RTL since changed only in chd_skid, by a
+parameter whose default leaves its logic as it was). chd_fe_faults and chd_cmd
+were laid out with the port delays measured from the ideal clock edge and
+were not run again. Clock tree
 synthesis of chd_fe_faults then found 3,832 endpoints with hold violations
 of up to -140.6 ps, the worst at the fault queue entries written from the
 inputs, and an earlier layout of chd_bin that way added 5,263 hold buffers
@@ -411,9 +437,8 @@ chd_walk +369.6 ps before their layouts, and chd_clip +215.0 ps.
 
 The units and parts below fit one layout but have not been laid out, for
 want of machine time (cell counts from the table of Synthesis and timing):
-chd_walk (29,981), chd_mask (59,624), chd_pfetch (53,030), chd_wb_tiles
-(15,463), chd_wb_load (45,093), chd_wb's own logic (43,479) and chd_top's own
-logic (37,563). The last two hold their parts as black boxes, and a layout of
+chd_mask (59,624), chd_pfetch (52,675), chd_wb_tiles (15,669), chd_wb_load
+(45,093), chd_wb's own logic (43,479) and chd_top's own logic (37,563). The last two hold their parts as black boxes, and a layout of
 either has not been tried. The others are too large for these machines at
 full size:
 
@@ -423,19 +448,19 @@ full size:
    * - Unit
      - Cells
    * - chd_blend
-     - 242,402
+     - 256,767
    * - chd_rast
-     - 236,694
+     - 236,530
    * - chd_zs
      - 178,112
    * - chd_wb_store
-     - 160,658
+     - 172,736
    * - chd_clip
-     - 115,311
+     - 115,796
    * - chd_setup
-     - 111,496
+     - 111,123
    * - chd_wb_beat
-     - 108,559
+     - 108,671
    * - chd_order
      - 106,784
 
