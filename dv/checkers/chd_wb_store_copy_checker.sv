@@ -15,7 +15,9 @@ module chd_wb_store_copy_checker #(
     input logic [3:0] allocated,
     input logic [3:0] full,
     input logic [3:0] done_now,
-    input logic [3:0] done_held
+    input logic [3:0] done_held,
+    input logic cur_valid,
+    input logic cur_idle
 );
   /* verilator lint_on UNUSEDPARAM */
 
@@ -39,6 +41,10 @@ module chd_wb_store_copy_checker #(
   // buffer finishes another
   a_done_once :
   assert property (@(posedge clk) disable iff (!rst_n) (done_now & done_held) == 0);
+  // the quiet output's copy of the job register's valid
+  a_cur_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cur_idle == !cur_valid);
+
   c_done_both :
   cover property (@(posedge clk) disable iff (!rst_n) $countones(done_now) > 1);
 

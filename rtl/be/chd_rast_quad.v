@@ -515,6 +515,40 @@ module chd_rast_quad (
       .out  (lane_tail_s9)
   );
 
+  // whether the last stage holds a beat, carried in flip-flops beside the
+  // tail, because the stall of every stage follows it and the tail RAM's read
+  // data and the coverage compare would otherwise sit in front of that fanout
+  wire [LANES-1:0] lane_covered_s4;
+  wire covered_s9;
+  wire prim_s9;
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane_covered
+      assign lane_covered_s4[l] = (coverage_s4[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W] !=
+          {QUAD_COVERAGE_W{1'b0}});
+    end
+  endgenerate
+
+  chd_rast_delay #(
+      .WIDTH(1),
+      .DEPTH(TAIL_STAGES)
+  ) u_covered (
+      .clk(clk),
+      .en (en),
+      .in (|lane_covered_s4),
+      .out(covered_s9)
+  );
+
+  chd_rast_delay #(
+      .WIDTH(1),
+      .DEPTH(LAST_STAGE)
+  ) u_prim (
+      .clk(clk),
+      .en (en),
+      .in (in_prim),
+      .out(prim_s9)
+  );
+
   // the kind and the primitive's own fields skip the stages, in a register
   // file of 16 entries rather than in nine stages of flip-flops
   chd_rast_delay_ram #(
@@ -561,7 +595,7 @@ module chd_rast_quad (
     end
   endgenerate
 
-  wire beat_s9 = (kind_s9 != TTOK_PRIM) | (lane_valid_s9 != {LANES{1'b0}});
+  wire beat_s9 = ~prim_s9 | covered_s9;
 
   assign out_valid = valid_s[LAST_STAGE] & beat_s9;
   assign out_kind = kind_s9;

@@ -134,6 +134,7 @@ module chd_wb_store_copy (
   // is taken once its last row has started, so rows follow back to back.
   // An idle reader starts a job's first row from the job register itself.
   reg cur_valid;
+  reg cur_idle;
   reg [1:0] cur_rows_m1;
   reg [JOB_W-1:0] cur_job;
   reg [1:0] cur_number;
@@ -198,6 +199,7 @@ module chd_wb_store_copy (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_valid  <= 1'b0;
+      cur_idle   <= 1'b1;
       row_active <= 1'b0;
       phase      <= 1'b0;
       port_done  <= {PORTS{1'b0}};
@@ -206,9 +208,11 @@ module chd_wb_store_copy (
     end else begin
       if (more_rows) begin
         cur_valid  <= 1'b1;
+        cur_idle   <= 1'b0;
         cur_number <= row_number + 2'd1;
       end else if (job_take) begin
         cur_valid  <= job_valid & (cur_valid | ~row_start);
+        cur_idle   <= ~(job_valid & (cur_valid | ~row_start));
         cur_number <= 2'd0;
       end
       if (row_start) begin
@@ -446,6 +450,8 @@ module chd_wb_store_copy (
         buffer_block[done_pick];
   end
 
-  assign copy_quiet = ~cur_valid & ~|allocated & ~|tag_valid & ~|done_held;
+  // cur_idle mirrors cur_valid for the quiet output alone, because cur_valid
+  // drives every staging enable through a long buffer tree
+  assign copy_quiet = cur_idle & ~|allocated & ~|tag_valid & ~|done_held;
 
 endmodule
