@@ -50,7 +50,7 @@ them. The column at 935d31d gives the unit's cells in the previous full
      - 3,712
      - none
      - fetch.beats.entries 1,040, regs.fault_log 768, fetch.beats.pop_data 260
-     - -18.5
+     - +277.9
      - 2.4, 0.19
    * - chd_clip
      - 115,311
@@ -77,7 +77,7 @@ them. The column at 935d31d gives the unit's cells in the previous full
      - 4,000
      - none
      - desc 748, u_input.out_data 674, u_input.skid_data 674
-     - +327.5
+     - +509.2
      - 1.5, 0.20
    * - chd_mask
      - 59,624
@@ -117,13 +117,13 @@ them. The column at 935d31d gives the unit's cells in the previous full
      - 4.6, 0.22
    * - chd_rast
      - 236,694
-     - 7ce94d0, 236,530
-     - 36,686
-     - 27,769
+     - 26a4a4e, 239,304
+     - 36,986
+     - 27,783
      - 54 fakeregfile_32x46, 1 fakeregfile_64x64
      - u_out.u_slice.out_data 1,824, u_out.u_slice.skid_data 1,824, u_quad.u_offsets.out_so 1,245
-     - -26.5
-     - 18.3, 1.18
+     - +48.8
+     - 25.9, 1.19
    * - chd_zs
      - 178,112
      - 7ce94d0, 178,112
@@ -181,13 +181,13 @@ them. The column at 935d31d gives the unit's cells in the previous full
      - 0.4, 0.17
    * - chd_wb_store
      - 160,658
-     - fc36cb6, 172,736
-     - 24,949
-     - 33,066
+     - 26a4a4e, 178,300
+     - 25,122
+     - 33,067
      - none
      - u_copy.g_staging[0].u_color.g_flop.entries 4,096, u_copy.g_staging[1].u_color.g_flop.entries 4,096, u_copy.g_staging[2].u_color.g_flop.entries 4,096
      - in chd_wb
-     - 4.9, 0.57
+     - 9.6, 0.57
    * - chd_wb_beat
      - 108,559
      - fc36cb6, 108,671
@@ -218,41 +218,38 @@ them. The column at 935d31d gives the unit's cells in the previous full
      - 1.2, 0.22
    * - total
      - 1,618,592
-     - 1,644,946
-     - 304,102
-     - 245,464
+     - 1,653,284
+     - 304,576
+     - 245,479
      -
      -
      -
-     - 118.4 min
+     - 130.6 min
 
-The linked chd_top has 278,880 endpoints, of which 59 fail by up to -26.5 ps
-(``make timing``, 305 s and 8.5 GB), with a total negative slack of -712.9 ps. Nine lie in
-chd_rast's quad stage and run from the read data of its tail RAM through the
-stall term to the stage registers, where synthesis drives 53 loads of 228 fF
-from one BUFx2 (764 ps of the path). That path had +30.8 ps in the previous
-netlist, and the RTL of rast has changed since only by logic proven
-equivalent (chd_skid with ``GATE_READY`` 0 in place of chd_rast_slice, and the
-round stage shared with chd_fp_mul), so it is the buffering that differs. The
-other 50 run from ``cur_valid`` of wb_store's copy reader, which also drives
-about 130 staging enables through a chain of 13 buffers, into the quiet term
-of the back end and on to the register write enables of chd_cmd (worst
--18.5 ps). The copy reader now starts a job's first row from the job
-register, which put the quiet term behind that chain. A register on rast's
-stall term and a busy flag of its own for the copy reader's quiet output
-would take both off. The 32 endpoints of blend's reorder window that failed
-before are gone, because the window registers the head entry's word as it
-chooses the head, and chd_blend now has +164.0 ps. The closest units that
-meet the clock are chd_setup (+43.1 ps, in u_dzy) and chd_zs (+70.5 ps, from
-``rst_n``). The failure is listed in ``dv/known_issues.txt`` (target:clock).
+The linked chd_top has 278,895 endpoints, and none fails (``make timing``,
+455 s and 8.5 GB). The closest are in chd_setup (+43.1 ps, in u_dzy), chd_rast
+(+48.8 ps, from its primitive RAM) and chd_zs (+70.5 ps, from ``rst_n``). Three
+paths were closed in the RTL since the previous run. blend's reorder window
+registers the head entry's word as it chooses the head, so the read address
+of the bank's 32 tile RAM macros comes from a register (-25.2 ps before,
++164.0 ps now). rast's quad stage carries the flag that its last stage holds
+a beat in flip-flops beside the tail RAM, because the stall of every stage
+follows that flag, and before it the RAM's read data and the coverage compare
+sat in front of a fanout that synthesis drove with one BUFx2 (-26.5 ps). wb's
+copy reader has an idle flag of its own for the quiet output of the back end,
+because the job register's valid also drives about 130 staging enables
+through a chain of 13 buffers, and the quiet term reaches chd_cmd's register
+write enables (-18.5 ps).
 
 The area budget of the default build is 1.2 million cells outside the macros,
-with no unit above 250,000. The total above, 1,644,946, misses it, and
+with no unit above 250,000. The total above, 1,653,284, misses it, and
 chd_blend is over 250,000 with 256,767, because its tile RAMs split by set
 added a load register of 1,048 bits and a second write multiplexer of data
 and mask per bank (``dv/known_issues.txt``, target:area). chd_wb_store grew
-by 12,078 cells when its copy reader began to start a job's first row from
-the job register. chd_wb_store holds its
+by 17,642 cells, 12,078 of them when its copy reader began to start a job's
+first row from the job register, and chd_rast by 2,610, with 2,774 cells more
+than its netlist of 7ce94d0 for the beat flag of its quad stage, which adds 14
+flip-flops. chd_wb_store holds its
 eight staging RAMs of four words (24,576 bits) in flip-flops by the wrapper's ``ALLOW_MACROS`` parameter, because as
 fakeregfile macros they would use four of 32 rows and put the late read
 address on 140 macros. As macros they made chd_wb_store 15,282 cells.
@@ -450,11 +447,11 @@ full size:
    * - chd_blend
      - 256,767
    * - chd_rast
-     - 236,530
+     - 239,304
    * - chd_zs
      - 178,112
    * - chd_wb_store
-     - 172,736
+     - 178,300
    * - chd_clip
      - 115,796
    * - chd_setup
