@@ -414,8 +414,9 @@ jobs. The netlists of chd_walk and chd_wb_check were made at 935d31d, and
 their netlists of the present RTL are the same cells, differing only in
 source-line attributes (chd_walk's RTL since changed only in chd_skid, by a
 parameter whose default leaves its logic as it was). chd_fe_faults and chd_cmd
-were laid out with the port delays measured from the ideal clock edge and
-were not run again. Clock tree
+were laid out with the port delays measured from the ideal clock edge. A
+layout of chd_fe_faults with the reference was stopped in detailed routing
+to free the machine, and neither has been run again. Clock tree
 synthesis of chd_fe_faults then found 3,832 endpoints with hold violations
 of up to -140.6 ps, the worst at the fault queue entries written from the
 inputs, and an earlier layout of chd_bin that way added 5,263 hold buffers
