@@ -619,5 +619,6 @@ int main(int argc, char** argv) {
   }
   std::printf("%ld samples checked over %ld cycles\n", samples_checked, cycle);
   bench.check(samples_checked > 0, "nothing was checked");
+  dut.final();
   return bench.finish();
 }
