@@ -411,7 +411,9 @@ far slower than on a quiet machine. Since then fault_top_fuzz_6 to _20 and the
 second fuzz test of the two other builds run only in ``make test-full``,
 which takes 4,062 processor seconds of that run out of every landing, and the
 same load would give about 110 minutes. The present list has not been timed
-on two cores. The lists that ``make test-full`` adds to ``make test``
+on two cores. The ``.ci/run`` of 889e0c9 took 32 minutes on seven of eight
+cores, with a synthesis and a linked timing beside it for its first half
+(test stage 1,433 s, mutants 427 s). The lists that ``make test-full`` adds to ``make test``
 (``dv/tests/tests_full.txt`` and ``dv/tests/tests_long.txt``) passed at
 8927934 on two cores, 35 of 35, and have not been run whole since.
 
@@ -702,16 +704,24 @@ What is not run
 ---------------
 
 ``make test-full`` and ``make test-long`` are not part of ``.ci/run``, and
-the lists they add were last run whole at 8927934. ``make pnr`` has laid out
-chd_fe_faults, chd_wb_check and chd_cmd alone, and no layout of chd_top or of
-a reduced build has been run. ``make gls`` has checked the reset from X on
-chd_top linked from the unit netlists of the default build and on every unit
-netlist of a reduced build, and ``make gls-test`` has run one test
-(tile_corner) on the linked chd_top of both builds (Synthesis, timing, layout
-and netlist simulation, sections Layout and Netlist simulation). A synthesis of the whole design was stopped by the
-machine's memory limit after 1 hour 37 minutes (16.6 GB), so the units are
-synthesized one by one (``make synth``, or ``make synth-<unit>`` for one
-unit) and linked and timed before placement (``make timing``). Synthesis,
-timing, layout and netlist simulation, section Synthesis and timing, gives
-their slack and the paths that miss the 575 MHz clock. ``dv/known_issues.txt`` lists every failing test, missed target and
-known weakness.
+the lists they add were last run whole at 8927934. Their rate tests
+(``top_rate_rgba8_2`` and ``_3``, ``top_rate_rgb565_2`` and ``_3``,
+``top_rate_rgba16f_layers4_2`` and ``_3``, ``top_middle_rate_rgba8``,
+``top_load_rate_rgba8_512`` and ``top_q1_rate``) ran at d735218, before the
+beat flag of rast's quad stage and the idle flag of wb's copy reader, which
+change no cycle (each is checked against the signal it stands for by an
+assertion). ``make pnr`` has laid out chd_walk, chd_wb_check, chd_fe_faults,
+chd_cmd and chd_bin alone, and no layout of chd_top or of a reduced build has
+been run. ``make gls`` has checked the reset from X on chd_top linked from the
+unit netlists of the default build of 2440660 and on every unit netlist of a
+reduced build of 64abf27, and ``make gls-test`` has run one test (tile_corner)
+on the linked chd_top of both, and not on the present netlists. The fault
+scene that ``make gls-test`` now runs beside it (fault_fine_read) has not run
+on a netlist (Synthesis, timing, layout and netlist simulation, sections
+Layout and Netlist simulation). A synthesis of the whole design was stopped
+by the machine's memory limit after 1 hour 37 minutes (16.6 GB), so the units
+are synthesized one by one (``make synth``, or ``make synth-<unit>`` for one
+unit) and linked and timed before placement (``make timing``), which meets the
+575 MHz clock at every endpoint. The reduced build has been synthesized again
+only in part, and its linked timing has not been run. ``dv/known_issues.txt``
+lists every failing test, missed target and known weakness.
