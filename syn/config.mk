@@ -46,6 +46,10 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
 
+# hold is repaired to a margin, because hold met on the estimated wires of
+# global routing was lost on the routed ones
+export HOLD_SLACK_MARGIN = 20
+
 # reset recovery and removal are left out until the reset tree is built
 export PRE_SYNTH_TCL = $(CHD_ROOT)/syn/pre_place.tcl
 export PRE_FLOORPLAN_TCL = $(CHD_ROOT)/syn/pre_place.tcl

@@ -5,16 +5,18 @@ set_clock_uncertainty 20 [get_clocks clk]
 
 # Every port but the clock meets a register of the neighbouring block on the
 # same clock, rst_n included, because the reset is released synchronously to
-# clk outside the block. The late delays give the neighbour 30% of the period
-# for its clock-to-output, logic and wire, and leave the block 70%.
-set input_max [expr {0.30 * $clk_period}]
-set output_max [expr {0.30 * $clk_period}]
+# clk outside the block. A path across a boundary is laid out in two halves, so
+# each side gets half of the period and the two budgets add up to one period.
+set input_max [expr {0.50 * $clk_period}]
+set output_max [expr {0.50 * $clk_period}]
 
-# The early input delay, 5% of the period, stands for a neighbour flip-flop
-# with only a wire after it. The early output delay of zero asks an output to
-# hold past the edge for a neighbour flip-flop right at the port.
-set input_min [expr {0.05 * $clk_period}]
-set output_min 0
+# The early input delay is the clock-to-output of the fastest neighbour
+# flip-flop with only a wire after it: DFFHQNx1_ASAP7_75t_R at the fast corner,
+# 32.2 ps at its smallest slew and load. The early output delay asks the same
+# of this block, so its outputs hold that long after the edge for the input
+# of the neighbour.
+set input_min 32
+set output_min [expr {-$input_min}]
 
 # The neighbour's flip-flops hang on the same balanced clock tree, so the port
 # delays are taken from the clock at one of the block's own flip-flops. Before
