@@ -16,7 +16,6 @@ fp/chd_fp_recip.v
 fp/chd_fp_recip_seed.v
 fp/chd_hp_add.v
 fp/chd_hp_from_fp32.v
-fp/chd_hp_from_unorm.v
 fp/chd_hp_minmax.v
 fp/chd_hp_mul.v
 fp/chd_hp_to_fp32.v

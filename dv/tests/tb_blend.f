@@ -4,7 +4,6 @@
 ../../rtl/fp/chd_hp_mul.v
 ../../rtl/fp/chd_hp_add.v
 ../../rtl/fp/chd_hp_minmax.v
-../../rtl/fp/chd_hp_from_unorm.v
 ../../rtl/fp/chd_hp_to_unorm.v
 ../../rtl/be/chd_blend_sample.v
 ../../rtl/be/chd_blend_bank.v
