@@ -48,9 +48,12 @@ Clock and reset
 The block has one clock ``clk`` and one active-low asynchronous reset
 ``rst_n``. The reset clears all control state: the registers return to their
 reset values, every state word holds its reset value, both pass buffers are
-free, every queue is empty, the fault log is empty and no fault is active. While ``rst_n`` is low every valid and ready
-output is low, ``irq`` is low, and no port accepts a transfer. Reset may be
-asserted at any time, including in the middle of AXI bursts. The memory and
+free, every queue is empty, the fault log is empty and no fault is active.
+While ``rst_n`` is low every valid and ready output is low, ``irq`` is low,
+and no port accepts a transfer. ``rst_n`` may be asserted at any time,
+including in the middle of AXI bursts, and must be released synchronously to
+``clk``, for example through ``chd_reset_sync``, which asserts its output at
+once and releases it on the second rising edge of ``clk``. The memory and
 the shader are expected to be reset with the block, so no response to a
 request issued before the reset arrives after it. On the first rising edge
 with ``rst_n`` high the block accepts transfers normally: the AXI4-Lite slave
@@ -145,10 +148,11 @@ different IDs. Responses of one ID return in request order.
      - tile loads and stores
 
 A read of an address that has a write of the same master outstanding is not
-issued until that write's response has arrived. Traffic of the two masters
-never overlaps in memory while software keeps the pass regions and the
-surfaces apart, and the order between the masters is then free. A response
-with ``SLVERR`` or ``DECERR`` is a bus fault.
+issued until that write's response has arrived. A tile store burst is not
+issued over a byte that a tile load still has to read. Traffic of the two
+masters never overlaps in memory while software keeps the pass regions and
+the surfaces apart, and the order between the masters is then free. A
+response with ``SLVERR`` or ``DECERR`` is a bus fault.
 
 Two passes can write one address of a surface: the resolve stores of
 back-to-back frames on one target, or the sample stores of two passes. A
@@ -165,16 +169,18 @@ carries no vertex. ``vs_tlast`` marks the last beat of a draw. The beats of a
 draw are exactly the count given in its DRAW packet, restart beats included,
 and the stream must present the draws in ring order. A draw whose
 ``vs_tlast`` is seen on any other beat than its counted last beat is a
-framing fault. After a framing fault the rest of that draw is discarded
-through its ``vs_tlast``. The stream is only read while a draw is open in
-clip, so a stream that runs ahead of the ring is held back by
-``vs_tready``.
+framing fault. After a framing fault the rest of that draw, the failing
+beat included, is discarded through its ``vs_tlast``. The stream is only read
+while a draw is open in clip, so a stream that runs ahead of the ring is held
+back by ``vs_tready``.
 
 Shader interface
 ~~~~~~~~~~~~~~~~
 
 The block sends each quad that needs shading as one request on a lane.
-Requests and responses are independent valid/ready channels per lane. The
+On each lane requests follow the tiles in rendering order and, within a tile,
+ascending primitive ID. The order between lanes is free. Requests and
+responses are independent valid/ready channels per lane. The
 shader must answer every request exactly once, on any lane, in any order,
 with the request's tag. A tag is outstanding from the cycle after its request
 is accepted until its first accepted response. A response whose tag is not
