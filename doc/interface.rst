@@ -237,7 +237,8 @@ Register map
 
 Registers are 32 bits wide at the byte offsets below. Writes with a partial
 ``wstrb`` update the selected bytes. Reads of unmapped offsets return zero
-and writes to them are ignored, both with ``OKAY``. Registers marked RW are
+with ``OKAY``. Writes to unmapped offsets and to RO registers are ignored and
+answered with ``OKAY``. Registers marked RW are
 written only while the block is idle (status ``idle`` set) except CONTROL,
 IRQ_STATUS, IRQ_ENABLE, RING_TAIL and FAULT_POP. A write to a locked register
 is ignored and answered with ``SLVERR``.
@@ -265,7 +266,8 @@ is ignored and answered with ``SLVERR``.
      - CONTROL
      - RW
      - 0
-     - [0] enable: fetch from the ring; [1] fault clear, write 1, reads 0
+     - [0] enable: fetch from the ring; [1] fault clear, write 1, reads 0.
+       A fault clear written before STATUS ``fault`` is set is ignored.
    * - 0x00C
      - STATUS
      - RO
@@ -345,7 +347,7 @@ is ignored and answered with ``SLVERR``.
      - WATCHDOG
      - RW
      - 0x10000
-     - cycles without progress before a watchdog fault, 0 disables
+     - watchdog period in clocks, 0 disables
    * - 0x060
      - FAULT_STATUS
      - RO
@@ -441,10 +443,21 @@ a complete build. ``draining`` is set while clip discards stream beats,
 which is after a framing fault and from the start of an abort until the fault
 clear. Discarding beats does not set ``busy``.
 
+Watchdog. Progress is a transfer between units. The decoding of a ring dword
+and every clock in which the clipper works on a polygon also count as
+progress, so a long NOP or a clipped primitive does not expire the count.
+While the block is busy and no fault is active, a watchdog fault is raised
+when WATCHDOG clocks pass without progress. The units can still pass work to
+each other after the ports have stopped, and each such transfer restarts the
+count. When none follows the last transfer at a port, the fault is logged,
+and the abort has begun, within WATCHDOG + 15 clocks of that transfer.
+
 Interrupts. ``frame done`` is set when the last pass of a frame has every
 tile stored and its write responses received. ``fault`` is set when an abort
-has finished and the block is idle. ``ring empty`` is set when fetching has
-consumed the ring up to RING_TAIL and every unit is idle.
+has finished and the block is idle. ``ring empty`` is set once each time
+RING_HEAD reaches RING_TAIL and every unit is idle. A write of IRQ_STATUS
+clears the events raised before it takes effect, which is between its
+handshake and its response.
 
 Command ring
 ------------
