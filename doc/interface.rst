@@ -495,9 +495,11 @@ opcode.
      - none
 
 Any other opcode, or a reserved header field that is not zero, is an illegal
-opcode fault. A SET_STATE whose words run past word 21, a DRAW with an
-illegal topology or beat count, and a state word with a value outside its
-range below are state-range faults. Topologies: 0 triangle list, 1 triangle
+opcode fault. A SET_STATE with a count of 0 or whose words run past word
+21, a DRAW with an illegal topology or beat count, and a state word with a
+value outside its range below are state-range faults. A bad SET_STATE count
+and a bad topology are raised at the header, and a bad beat count at the
+DRAW's payload dword. Topologies: 0 triangle list, 1 triangle
 strip, 2 triangle fan, 3 point list, 4 line list, 5 line strip.
 
 State words
@@ -536,8 +538,8 @@ the next frame.
      - BLEND
      - [0] enable, [3:1] color equation, [6:4] alpha equation, [10:7] source
        color factor, [14:11] destination color factor, [18:15] source alpha
-       factor, [22:19] destination alpha factor, [26:23] write mask R, G, B,
-       A; equations 0 to 4, factors 0 to 14
+       factor, [22:19] destination alpha factor, [23] write R, [24] G,
+       [25] B, [26] A; equations 0 to 4, factors 0 to 14
    * - 5, 6
      - BLEND_CONST_RG, _BA
      - FP16 constant color, R in [15:0] of word 5, G [31:16], B and A in
