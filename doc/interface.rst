@@ -1274,15 +1274,15 @@ Faults and abort
    * - 1
      - illegal opcode
      - 0xFFFF
-     - ring address of the header
+     - byte address (RING_BASE plus offset) of the header
    * - 2
      - packet past RING_TAIL
      - 0xFFFF
-     - ring address of the header
+     - byte address (RING_BASE plus offset) of the header
    * - 3
      - state out of range
      - 0xFFFF
-     - ring address of the offending dword
+     - byte address (RING_BASE plus offset) of the offending dword
    * - 4
      - stream framing
      - 0xFFFF
@@ -1330,8 +1330,8 @@ held.
 Order of faults
 ~~~~~~~~~~~~~~~
 
-The faults of one source are logged in the order they are raised. The
-sources are:
+Except for shader faults, the faults of one source are logged in the order
+they are raised. The sources are:
 
 .. list-table::
    :header-rows: 1
@@ -1362,6 +1362,9 @@ sources are:
      - 8 on a write
    * - wb load
      - 8 on a read
+
+Shader faults of different responses can be logged in either order, because
+order judges the responses from a queue per lane and tag bank.
 
 Setup, mask writes and mask reads each report at most one fault a clock. The
 bin window and the pass bases are written only while the block is idle, and a
