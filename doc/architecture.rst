@@ -125,6 +125,8 @@ Units
        window checks
      - one beat per clock
 
+The rates are peaks, with every port ready.
+
 Front end
 ---------
 
