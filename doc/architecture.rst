@@ -1060,8 +1060,9 @@ the interrupt and goes idle. Software restarts the block by clearing the
 fault and writing the ring pointers, and the first draw after a restart opens
 a new frame. An abort never writes outside a window.
 
-The block must be idle within 2,000 cycles of the fault. The started tile
-sets the length of the abort, because every other unit only drops its work.
+The started tile sets the length of the abort, because every other unit
+only drops its work, and so decides whether the block is idle within the
+2,000 cycles of Interface, Abort.
 The longest store is an RGBA16F tile at 4x with depth store: 256 resolve
 beats and 512 depth-sample beats (32x32 pixels of four 4-byte samples), 768
 beats in all. How soon it can go out depends on how the tile's quads retire.
@@ -1108,11 +1109,10 @@ the last block of row 0. Those rows are then stored after the retire:
      - 1,920
 
 The second path leaves 80 cycles for the pipeline and the latency of the
-last write response, so the 2,000-cycle bound holds only for a memory that
-answers a write within about 80 cycles at 75% write acceptance. The
-specification names no slowest memory. ``store_prep_random_4`` of ``make
-test-full`` runs at 70% write acceptance and a write latency of 143 cycles,
-and its abort ends 1,646 cycles after the fault.
+last write response, which is why Interface, Abort gives the bound only for a
+memory of 60-cycle latency at 75% acceptance. ``store_prep_random_4`` of
+``make test-full`` runs at 70% write acceptance and a write latency of 143
+cycles, and its abort ends 1,646 cycles after the fault.
 
 The interrupt is a level output of the enabled status bits: frame done,
 fault and ring empty.

@@ -1442,23 +1442,37 @@ it. The address of a render-target window fault is the first byte of the
 first failing row, taking the surfaces in the order scratch color load,
 scratch depth load, color or scratch color store, depth store. Code 11 is
 logged once per abort, with the tag of the first quad retired without a
-response. During the abort every unit stops starting work and
-discards its queued work, issued bursts complete and every outstanding AXI
-response is received, and both pass buffers are freed. A render-target tile
-whose resolve store has started is completed, so no render-target tile is
-half-written. A resolve store has started once the address of its tile's
-first burst has been accepted (AW). A started tile is copied to the end as
-its blocks retire, and every one of its bursts, color and depth, is issued.
-Other tiles are dropped unwritten, including blocks of them already held in
-the store buffer. Stores to scratch surfaces stop at a burst boundary: no
-store burst of a tile that has not started is issued once the abort has
-begun, and every burst whose address was accepted receives all its beats. A quad whose shader response has not arrived 256
-cycles into the abort is retired with no coverage, and its tag stays out of
-use until its response arrives or the block is reset. Such a late response is
-accepted without a fault and only frees the tag. When the abort has finished,
-STATUS has ``fault`` set, IRQ_STATUS ``fault`` is set and the block is idle,
-within 2,000 cycles of the fault. No write falls outside the windows during
-an abort. The fault clears CONTROL.enable when it starts the abort.
+response.
+
+No later than 20 clocks after the transfer that raises the first fault (the
+error response, the shader response or the failing stream beat), the abort has
+begun and no unit starts work any more. For a framing fault that waits for the
+work ahead of it, the 20 clocks count from the clock in which clip and setup
+have finished that work and received its record write responses.
+
+During the abort every unit discards its queued work, issued bursts complete
+and every outstanding AXI response is received, and both pass buffers are
+freed. A render-target tile whose resolve store has started is completed, so
+no render-target tile is half-written. A resolve store has started once the
+address of its tile's first burst has been accepted (AW). A started tile is
+copied to the end as its blocks retire, and every one of its bursts, color and
+depth, is issued. Other tiles are dropped unwritten, including blocks of them
+already held in the store buffer. Stores to scratch surfaces stop at a burst
+boundary: no store burst of a tile that has not started is issued once the
+abort has begun, and every burst whose address was accepted receives all its
+beats. A quad whose shader response has not arrived 256 cycles into the abort
+is retired with no coverage, and its tag stays out of use until its response
+arrives or the block is reset. Such a late response is accepted without a
+fault and only frees the tag.
+
+When the abort has finished, STATUS has ``fault`` set, IRQ_STATUS ``fault`` is
+set and the block is idle. This is within 2,000 cycles of the fault when the
+memory returns read data 60 cycles after the read address and a write response
+60 cycles after the burst's last data beat, and takes addresses and write data
+and presents responses in 75% of clocks at random, or is faster. With a slower
+memory the abort still ends, later, because a started tile must be finished.
+No write falls outside the windows during an abort. The fault clears
+CONTROL.enable when it starts the abort.
 
 A fault raised during an abort, or while STATUS ``fault`` is set, is logged
 or counted as lost and has no other effect. Only bus errors on bursts issued
