@@ -48,9 +48,12 @@ Clock and reset
 The block has one clock ``clk`` and one active-low asynchronous reset
 ``rst_n``. The reset clears all control state: the registers return to their
 reset values, every state word holds its reset value, both pass buffers are
-free, every queue is empty, the fault log is empty and no fault is active. While ``rst_n`` is low every valid and ready
-output is low, ``irq`` is low, and no port accepts a transfer. Reset may be
-asserted at any time, including in the middle of AXI bursts. The memory and
+free, every queue is empty, the fault log is empty and no fault is active.
+While ``rst_n`` is low every valid and ready output is low, ``irq`` is low,
+and no port accepts a transfer. ``rst_n`` may be asserted at any time,
+including in the middle of AXI bursts, and must be released synchronously to
+``clk``, for example through ``chd_reset_sync``, which asserts its output at
+once and releases it on the second rising edge of ``clk``. The memory and
 the shader are expected to be reset with the block, so no response to a
 request issued before the reset arrives after it. On the first rising edge
 with ``rst_n`` high the block accepts transfers normally: the AXI4-Lite slave
@@ -145,10 +148,11 @@ different IDs. Responses of one ID return in request order.
      - tile loads and stores
 
 A read of an address that has a write of the same master outstanding is not
-issued until that write's response has arrived. Traffic of the two masters
-never overlaps in memory while software keeps the pass regions and the
-surfaces apart, and the order between the masters is then free. A response
-with ``SLVERR`` or ``DECERR`` is a bus fault.
+issued until that write's response has arrived. A tile store burst is not
+issued over a byte that a tile load still has to read. Traffic of the two
+masters never overlaps in memory while software keeps the pass regions and
+the surfaces apart, and the order between the masters is then free. A
+response with ``SLVERR`` or ``DECERR`` is a bus fault.
 
 Two passes can write one address of a surface: the resolve stores of
 back-to-back frames on one target, or the sample stores of two passes. A
@@ -165,16 +169,18 @@ carries no vertex. ``vs_tlast`` marks the last beat of a draw. The beats of a
 draw are exactly the count given in its DRAW packet, restart beats included,
 and the stream must present the draws in ring order. A draw whose
 ``vs_tlast`` is seen on any other beat than its counted last beat is a
-framing fault. After a framing fault the rest of that draw is discarded
-through its ``vs_tlast``. The stream is only read while a draw is open in
-clip, so a stream that runs ahead of the ring is held back by
-``vs_tready``.
+framing fault. After a framing fault the rest of that draw, the failing
+beat included, is discarded through its ``vs_tlast``. The stream is only read
+while a draw is open in clip, so a stream that runs ahead of the ring is held
+back by ``vs_tready``.
 
 Shader interface
 ~~~~~~~~~~~~~~~~
 
 The block sends each quad that needs shading as one request on a lane.
-Requests and responses are independent valid/ready channels per lane. The
+On each lane requests follow the tiles in rendering order and, within a tile,
+ascending primitive ID. The order between lanes is free. Requests and
+responses are independent valid/ready channels per lane. The
 shader must answer every request exactly once, on any lane, in any order,
 with the request's tag. A tag is outstanding from the cycle after its request
 is accepted until its first accepted response. A response whose tag is not
@@ -231,7 +237,8 @@ Register map
 
 Registers are 32 bits wide at the byte offsets below. Writes with a partial
 ``wstrb`` update the selected bytes. Reads of unmapped offsets return zero
-and writes to them are ignored, both with ``OKAY``. Registers marked RW are
+with ``OKAY``. Writes to unmapped offsets and to RO registers are ignored and
+answered with ``OKAY``. Registers marked RW are
 written only while the block is idle (status ``idle`` set) except CONTROL,
 IRQ_STATUS, IRQ_ENABLE, RING_TAIL and FAULT_POP. A write to a locked register
 is ignored and answered with ``SLVERR``.
@@ -259,7 +266,8 @@ is ignored and answered with ``SLVERR``.
      - CONTROL
      - RW
      - 0
-     - [0] enable: fetch from the ring; [1] fault clear, write 1, reads 0
+     - [0] enable: fetch from the ring; [1] fault clear, write 1, reads 0.
+       A fault clear written before STATUS ``fault`` is set is ignored.
    * - 0x00C
      - STATUS
      - RO
@@ -339,7 +347,7 @@ is ignored and answered with ``SLVERR``.
      - WATCHDOG
      - RW
      - 0x10000
-     - cycles without progress before a watchdog fault, 0 disables
+     - watchdog period in clocks, 0 disables
    * - 0x060
      - FAULT_STATUS
      - RO
@@ -435,10 +443,21 @@ a complete build. ``draining`` is set while clip discards stream beats,
 which is after a framing fault and from the start of an abort until the fault
 clear. Discarding beats does not set ``busy``.
 
+Watchdog. Progress is a transfer between units. The decoding of a ring dword
+and every clock in which the clipper works on a polygon also count as
+progress, so a long NOP or a clipped primitive does not expire the count.
+While the block is busy and no fault is active, a watchdog fault is raised
+when WATCHDOG clocks pass without progress. The units can still pass work to
+each other after the ports have stopped, and each such transfer restarts the
+count. When none follows the last transfer at a port, the fault is logged,
+and the abort has begun, within WATCHDOG + 15 clocks of that transfer.
+
 Interrupts. ``frame done`` is set when the last pass of a frame has every
 tile stored and its write responses received. ``fault`` is set when an abort
-has finished and the block is idle. ``ring empty`` is set when fetching has
-consumed the ring up to RING_TAIL and every unit is idle.
+has finished and the block is idle. ``ring empty`` is set once each time
+RING_HEAD reaches RING_TAIL and every unit is idle. A write of IRQ_STATUS
+clears the events raised before it takes effect, which is between its
+handshake and its response.
 
 Command ring
 ------------
@@ -476,9 +495,11 @@ opcode.
      - none
 
 Any other opcode, or a reserved header field that is not zero, is an illegal
-opcode fault. A SET_STATE whose words run past word 21, a DRAW with an
-illegal topology or beat count, and a state word with a value outside its
-range below are state-range faults. Topologies: 0 triangle list, 1 triangle
+opcode fault. A SET_STATE with a count of 0 or whose words run past word
+21, a DRAW with an illegal topology or beat count, and a state word with a
+value outside its range below are state-range faults. A bad SET_STATE count
+and a bad topology are raised at the header, and a bad beat count at the
+DRAW's payload dword. Topologies: 0 triangle list, 1 triangle
 strip, 2 triangle fan, 3 point list, 4 line list, 5 line strip.
 
 State words
@@ -517,8 +538,8 @@ the next frame.
      - BLEND
      - [0] enable, [3:1] color equation, [6:4] alpha equation, [10:7] source
        color factor, [14:11] destination color factor, [18:15] source alpha
-       factor, [22:19] destination alpha factor, [26:23] write mask R, G, B,
-       A; equations 0 to 4, factors 0 to 14
+       factor, [22:19] destination alpha factor, [23] write R, [24] G,
+       [25] B, [26] A; equations 0 to 4, factors 0 to 14
    * - 5, 6
      - BLEND_CONST_RG, _BA
      - FP16 constant color, R in [15:0] of word 5, G [31:16], B and A in
@@ -1253,15 +1274,15 @@ Faults and abort
    * - 1
      - illegal opcode
      - 0xFFFF
-     - ring address of the header
+     - byte address (RING_BASE plus offset) of the header
    * - 2
      - packet past RING_TAIL
      - 0xFFFF
-     - ring address of the header
+     - byte address (RING_BASE plus offset) of the header
    * - 3
      - state out of range
      - 0xFFFF
-     - ring address of the offending dword
+     - byte address (RING_BASE plus offset) of the offending dword
    * - 4
      - stream framing
      - 0xFFFF
@@ -1309,8 +1330,8 @@ held.
 Order of faults
 ~~~~~~~~~~~~~~~
 
-The faults of one source are logged in the order they are raised. The
-sources are:
+Except for shader faults, the faults of one source are logged in the order
+they are raised. The sources are:
 
 .. list-table::
    :header-rows: 1
@@ -1341,6 +1362,9 @@ sources are:
      - 8 on a write
    * - wb load
      - 8 on a read
+
+Shader faults of different responses can be logged in either order, because
+order judges the responses from a queue per lane and tag bank.
 
 Setup, mask writes and mask reads each report at most one fault a clock. The
 bin window and the pass bases are written only while the block is idle, and a
@@ -1418,23 +1442,37 @@ it. The address of a render-target window fault is the first byte of the
 first failing row, taking the surfaces in the order scratch color load,
 scratch depth load, color or scratch color store, depth store. Code 11 is
 logged once per abort, with the tag of the first quad retired without a
-response. During the abort every unit stops starting work and
-discards its queued work, issued bursts complete and every outstanding AXI
-response is received, and both pass buffers are freed. A render-target tile
-whose resolve store has started is completed, so no render-target tile is
-half-written. A resolve store has started once the address of its tile's
-first burst has been accepted (AW). A started tile is copied to the end as
-its blocks retire, and every one of its bursts, color and depth, is issued.
-Other tiles are dropped unwritten, including blocks of them already held in
-the store buffer. Stores to scratch surfaces stop at a burst boundary: no
-store burst of a tile that has not started is issued once the abort has
-begun, and every burst whose address was accepted receives all its beats. A quad whose shader response has not arrived 256
-cycles into the abort is retired with no coverage, and its tag stays out of
-use until its response arrives or the block is reset. Such a late response is
-accepted without a fault and only frees the tag. When the abort has finished,
-STATUS has ``fault`` set, IRQ_STATUS ``fault`` is set and the block is idle,
-within 2,000 cycles of the fault. No write falls outside the windows during
-an abort. The fault clears CONTROL.enable when it starts the abort.
+response.
+
+No later than 20 clocks after the transfer that raises the first fault (the
+error response, the shader response or the failing stream beat), the abort has
+begun and no unit starts work any more. For a framing fault that waits for the
+work ahead of it, the 20 clocks count from the clock in which clip and setup
+have finished that work and received its record write responses.
+
+During the abort every unit discards its queued work, issued bursts complete
+and every outstanding AXI response is received, and both pass buffers are
+freed. A render-target tile whose resolve store has started is completed, so
+no render-target tile is half-written. A resolve store has started once the
+address of its tile's first burst has been accepted (AW). A started tile is
+copied to the end as its blocks retire, and every one of its bursts, color and
+depth, is issued. Other tiles are dropped unwritten, including blocks of them
+already held in the store buffer. Stores to scratch surfaces stop at a burst
+boundary: no store burst of a tile that has not started is issued once the
+abort has begun, and every burst whose address was accepted receives all its
+beats. A quad whose shader response has not arrived 256 cycles into the abort
+is retired with no coverage, and its tag stays out of use until its response
+arrives or the block is reset. Such a late response is accepted without a
+fault and only frees the tag.
+
+When the abort has finished, STATUS has ``fault`` set, IRQ_STATUS ``fault`` is
+set and the block is idle. This is within 2,000 cycles of the fault when the
+memory returns read data 60 cycles after the read address and a write response
+60 cycles after the burst's last data beat, and takes addresses and write data
+and presents responses in 75% of clocks at random, or is faster. With a slower
+memory the abort still ends, later, because a started tile must be finished.
+No write falls outside the windows during an abort. The fault clears
+CONTROL.enable when it starts the abort.
 
 A fault raised during an abort, or while STATUS ``fault`` is set, is logged
 or counted as lost and has no other effect. Only bus errors on bursts issued
