@@ -1487,8 +1487,10 @@ Restart
 ~~~~~~~
 
 Software must stop and drain its vertex source before it clears the fault.
-It then writes RING_HEAD and RING_TAIL and sets CONTROL.enable. The state
-after the clear is that after reset except for the items below, so the
+It then writes RING_TAIL, and RING_HEAD where the ring is to be read from
+another offset, and sets CONTROL.enable. Fetching always starts from the
+value RING_HEAD holds, and ring data fetched before the fault is dropped. The
+state after the clear is that after reset except for the items below, so the
 restarted work is a function of the registers and the ring alone.
 
 .. list-table::
@@ -1517,7 +1519,8 @@ restarted work is a function of the registers and the ring alone.
        number 0 and pass buffer 0
    * - shader tags
      - a tag whose quad was retired without a response stays out of use
-       until the response arrives
+       until the response arrives. Such a tag is not outstanding work, so its
+       response neither makes the block busy nor locks the registers
 
 After a packet or framing fault the counters hold exactly the work ahead of
 the fault in ring order. After any other fault they depend on how far the
