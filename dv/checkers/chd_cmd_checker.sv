@@ -29,7 +29,18 @@ module chd_cmd_checker #(
     input logic        fetch_fault_valid,
     input logic        fetch_queue_ready,
     input logic        fetch_pending,
-    input logic        decode_pending
+    input logic        decode_pending,
+    input logic        regs_enable,
+    input logic [23:0] ring_head,
+    input logic [23:0] fetch_offset,
+    input logic        fetch_stopped,
+    input logic [ 2:0] burst_level,
+    input logic [ 2:0] beat_level,
+    input logic [23:0] read_offset,
+    input logic        dword_valid_s0,
+    input logic [ 1:0] decode_packet,
+    input logic        decode_head_valid,
+    input logic        decode_halted
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -99,6 +110,14 @@ module chd_cmd_checker #(
   fetch_fault_kept :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_fault_valid |-> fetch_queue_ready);
 
+  // with fetching on and nothing of the ring in hand, fetch and decode stand
+  // at RING_HEAD, whatever stopped them before
+  ring_at_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_enable && !cmd_abort && burst_level == 3'd0 && !cmd_arvalid && beat_level == 3'd0 &&
+      !dword_valid_s0 && decode_packet == 2'd0 && !decode_head_valid && !decode_halted |->
+      fetch_offset == ring_head && read_offset == ring_head && !fetch_stopped);
+
   cover_abort :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(cmd_abort));
 
@@ -139,5 +158,16 @@ bind chd_cmd chd_cmd_checker #(
     .fetch_fault_valid(fetch_fault_valid),
     .fetch_queue_ready(regs.fetch_queue_ready),
     .fetch_pending(regs.fetch_pending),
-    .decode_pending(regs.decode_pending)
+    .decode_pending(regs.decode_pending),
+    .regs_enable(regs_enable),
+    .ring_head(regs_ring_head),
+    .fetch_offset(fetch.fetch_offset),
+    .fetch_stopped(fetch.fetch_stopped),
+    .burst_level(fetch.burst_level),
+    .beat_level(fetch.beat_level),
+    .read_offset(decode.read_offset),
+    .dword_valid_s0(decode.dword_valid_s0),
+    .decode_packet(decode.packet),
+    .decode_head_valid(decode_head_valid),
+    .decode_halted(decode.halted)
 );

@@ -154,7 +154,6 @@ module chd_cmd (
   wire [          24:0] regs_ring_size;
   wire [          23:0] regs_ring_head;
   wire [          23:0] regs_ring_tail;
-  wire                  regs_head_write;
   wire                  decode_head_valid;
   wire [          23:0] decode_head;
   wire                  decode_fault_valid;
@@ -230,7 +229,6 @@ module chd_cmd (
       .regs_ring_size        (regs_ring_size),
       .regs_ring_head        (regs_ring_head),
       .regs_ring_tail        (regs_ring_tail),
-      .regs_head_write       (regs_head_write),
       .cmd_abort             (cmd_abort),
       .irq                   (irq),
       .cmd_pass_base0        (cmd_pass_base0),
@@ -293,7 +291,6 @@ module chd_cmd (
       .ring_base         (regs_ring_base),
       .ring_size         (regs_ring_size),
       .ring_tail         (regs_ring_tail),
-      .head_write        (regs_head_write),
       .ring_head         (regs_ring_head),
       .beat_valid        (beat_valid),
       .beat_ready        (beat_ready),

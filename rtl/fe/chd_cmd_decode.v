@@ -7,7 +7,6 @@ module chd_cmd_decode (
     ring_base,
     ring_size,
     ring_tail,
-    head_write,
     ring_head,
     beat_valid,
     beat_ready,
@@ -47,7 +46,6 @@ module chd_cmd_decode (
   input wire [31:0] ring_base;
   input wire [24:0] ring_size;
   input wire [23:0] ring_tail;
-  input wire head_write;
   input wire [23:0] ring_head;
 
   // beats from the fetch buffer
@@ -109,18 +107,24 @@ module chd_cmd_decode (
   wire        running = decode_enable & ~cmd_abort & ~halted;
   wire        stage_free;
   reg         replay_pending;
-  wire        take = dword_ready & running & stage_free & ~head_write & ~replay_pending;
+  wire        take = dword_ready & running & stage_free & ~replay_pending;
   wire [24:0] offset_plus = {1'b0, read_offset} + 25'd4;
   wire [23:0] offset_next = (offset_plus == ring_size) ? 24'd0 : offset_plus[23:0];
 
+  // The read and fetch positions follow RING_HEAD on every clock with fetching
+  // off, so that fetching after an abort or after a packet cut short by
+  // clearing CONTROL.enable starts from it. The dword in stage b and its
+  // RING_HEAD update go first.
+  wire        follow_head = ~decode_enable & ~dword_valid_s0 & ~decode_head_valid;
+
   assign beat_ready = take & (index == 3'd7);
-  assign restart = head_write | beat_exhausted;
-  assign restart_offset = head_write ? ring_head : read_offset;
+  assign restart = follow_head | beat_exhausted;
+  assign restart_offset = follow_head ? ring_head : read_offset;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_offset <= 24'd0;
-    end else if (head_write) begin
+    end else if (follow_head) begin
       read_offset <= ring_head;
     end else if (take) begin
       read_offset <= offset_next;
@@ -263,7 +267,7 @@ module chd_cmd_decode (
 
   wire token_ready;
   wire token_out_valid;
-  wire stage_active = dword_valid_s0 & ~cmd_abort & ~head_write & ~halted;
+  wire stage_active = dword_valid_s0 & ~cmd_abort & ~halted;
   wire consume = stage_active & (fault_now | ~emit | token_ready);
   wire token_push = stage_active & ~fault_now & emit & token_ready;
   wire [31:0] emit_value = (emit_kind == CTOK_END_FRAME) ? 32'd0 :
@@ -276,7 +280,7 @@ module chd_cmd_decode (
   // that hold them see this as SET_STATE tokens of every word, sent ahead of
   // the first packet after the abort.
   reg [4:0] replay_index;
-  wire replay_active = replay_pending & running & dword_ready & ~head_write;
+  wire replay_active = replay_pending & running & dword_ready;
   wire replay_push = replay_active & token_ready;
   wire [31:0] replay_value = (replay_index == SW_POINT_SIZE) ? POINT_SIZE_RESET : 32'd0;
   wire [CTOK_W-1:0] token_in = replay_push ? {replay_value, replay_index, CTOK_STATE} :
@@ -369,7 +373,7 @@ module chd_cmd_decode (
         halted <= 1'b1;
       end
 
-      if (cmd_abort || head_write) begin
+      if (cmd_abort || follow_head) begin
         dword_valid_s0 <= 1'b0;
         packet         <= PACKET_HEADER;
       end else begin

@@ -51,7 +51,6 @@ module chd_cmd_regs (
     regs_ring_size,
     regs_ring_head,
     regs_ring_tail,
-    regs_head_write,
     cmd_abort,
     irq,
     cmd_pass_base0,
@@ -136,7 +135,6 @@ module chd_cmd_regs (
   output reg [24:0] regs_ring_size;
   output reg [23:0] regs_ring_head;
   output reg [23:0] regs_ring_tail;
-  output reg regs_head_write;
 
   // abort, interrupt and register values
   output reg cmd_abort;
@@ -444,7 +442,6 @@ module chd_cmd_regs (
       regs_ring_size    <= 25'd0;
       regs_ring_head    <= 24'd0;
       regs_ring_tail    <= 24'd0;
-      regs_head_write   <= 1'b0;
       cmd_pass_base0    <= 32'd0;
       cmd_pass_base1    <= 32'd0;
       cmd_bin_win_base  <= 32'd0;
@@ -455,7 +452,6 @@ module chd_cmd_regs (
       watchdog_limit    <= WATCHDOG_RESET;
       irq_enable        <= 32'd0;
     end else begin
-      regs_head_write <= 1'b0;
       if (any_fault && abort_state == RUN) begin
         regs_enable <= 1'b0;
       end else if (write_control && wstrb[0]) begin
@@ -473,8 +469,7 @@ module chd_cmd_regs (
             regs_ring_size <= {size_merged, 5'd0};
           end
           REG_RING_HEAD: begin
-            regs_ring_head  <= {head_merged, 2'b00};
-            regs_head_write <= 1'b1;
+            regs_ring_head <= {head_merged, 2'b00};
           end
           REG_RING_TAIL: begin
             regs_ring_tail <= {tail_merged, 2'b00};
