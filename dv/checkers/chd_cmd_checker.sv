@@ -40,7 +40,9 @@ module chd_cmd_checker #(
     input logic        dword_valid_s0,
     input logic [ 1:0] decode_packet,
     input logic        decode_head_valid,
-    input logic        decode_halted
+    input logic        decode_halted,
+    input logic [31:0] status_value,
+    input logic [ 2:0] irq_status
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -118,6 +120,21 @@ module chd_cmd_checker #(
       !dword_valid_s0 && decode_packet == 2'd0 && !decode_head_valid && !decode_halted |->
       fetch_offset == ring_head && read_offset == ring_head && !fetch_stopped);
 
+  // status bits
+  status_fault_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_value[STAT_FAULT] |-> status_value[STAT_IDLE] && !status_value[STAT_BUSY] &&
+      status_value[STAT_DRAINING]);
+  status_clear_draining :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(status_value[STAT_FAULT]) |-> !status_value[STAT_DRAINING]);
+  irq_fault_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(irq_status[IRQ_FAULT]) |-> status_value[STAT_FAULT] && status_value[STAT_IDLE]);
+  irq_ring_empty_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(irq_status[IRQ_RING_EMPTY]) |-> status_value[STAT_IDLE]);
+
   cover_abort :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(cmd_abort));
 
@@ -169,5 +186,7 @@ bind chd_cmd chd_cmd_checker #(
     .dword_valid_s0(decode.dword_valid_s0),
     .decode_packet(decode.packet),
     .decode_head_valid(decode_head_valid),
-    .decode_halted(decode.halted)
+    .decode_halted(decode.halted),
+    .status_value(regs.status_value),
+    .irq_status(regs.irq_status)
 );

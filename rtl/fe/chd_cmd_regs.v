@@ -225,6 +225,7 @@ module chd_cmd_regs (
   wire [31:0] byte_mask = {{8{wstrb[3]}}, {8{wstrb[2]}}, {8{wstrb[1]}}, {8{wstrb[0]}}};
 
   reg status_idle;
+  reg status_fault;
   reg [31:0] watchdog_limit;
   reg [31:0] irq_enable;
   reg [1:0] abort_state;
@@ -499,12 +500,26 @@ module chd_cmd_regs (
   // clip discards vertex beats, since the discard is not work
   assign idle_now = (abort_state == FAULTED) |
       (units_quiet & cmd_quiet & (abort_state == RUN) & (~regs_enable | ring_empty));
+
+  // Every STATUS bit shows the clock before (clip registers its draining
+  // flag), and the fault and ring-empty interrupts are set from that clock,
+  // so IRQ_STATUS and STATUS never disagree.
+  reg [31:0] status_value;
+
+  always @(*) begin
+    status_value                = 32'd0;
+    status_value[STAT_BUSY]     = ~status_idle;
+    status_value[STAT_IDLE]     = status_idle;
+    status_value[STAT_FAULT]    = status_fault;
+    status_value[STAT_DRAINING] = clip_draining;
+  end
+
   wire irq_clear_write = write_fire & (write_offset == REG_IRQ_STATUS);
   wire [2:0] irq_clear = irq_clear_write ? (wdata[2:0] & byte_mask[2:0]) : 3'd0;
   wire [2:0] irq_set;
   assign irq_set[IRQ_FRAME_DONE] = bin_frame_done;
-  assign irq_set[IRQ_FAULT] = (abort_state == ABORTING) & units_quiet & cmd_quiet;
-  assign irq_set[IRQ_RING_EMPTY] = ring_consumed & status_idle & (abort_state == RUN) &
+  assign irq_set[IRQ_FAULT] = (abort_state == FAULTED) & ~status_fault;
+  assign irq_set[IRQ_RING_EMPTY] = ring_consumed & idle_now & (abort_state == RUN) &
       regs_enable & ring_empty;
 
   reg [31:0] frame_count;
@@ -516,12 +531,11 @@ module chd_cmd_regs (
   reg [31:0] count_face;
   reg [31:0] count_off_target;
   reg [31:0] count_passes;
-  reg        status_draining;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_idle      <= 1'b1;
-      status_draining  <= 1'b0;
+      status_fault     <= 1'b0;
       irq_status       <= 3'd0;
       irq              <= 1'b0;
       ring_consumed    <= 1'b0;
@@ -536,7 +550,7 @@ module chd_cmd_regs (
       count_passes     <= 32'd0;
     end else begin
       status_idle <= idle_now;
-      status_draining <= clip_draining;
+      status_fault <= (abort_state == FAULTED);
       irq_status <= (irq_status & ~irq_clear) | irq_set;
       irq <= |(((irq_status & ~irq_clear) | irq_set) & irq_enable[2:0]);
       if (decode_head_valid) begin
@@ -583,13 +597,7 @@ module chd_cmd_regs (
       REG_ID: read_value = CHD_ID_VALUE;
       REG_BUILD: read_value = BUILD_VALUE;
       REG_CONTROL: read_value = {31'd0, regs_enable};
-      REG_STATUS: begin
-        read_value = 32'd0;
-        read_value[STAT_BUSY] = ~status_idle;
-        read_value[STAT_IDLE] = status_idle;
-        read_value[STAT_FAULT] = (abort_state == FAULTED);
-        read_value[STAT_DRAINING] = status_draining;
-      end
+      REG_STATUS: read_value = status_value;
       REG_IRQ_STATUS: read_value = {29'd0, irq_status};
       REG_IRQ_ENABLE: read_value = irq_enable;
       REG_RING_BASE: read_value = regs_ring_base;
