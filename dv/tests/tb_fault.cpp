@@ -4478,6 +4478,178 @@ int test_cmd_queue(FaultBench& b) {
   return b.env.finish();
 }
 
+#if CHD_FAULT_TOP
+// the block must be the build the bench was told of, or nothing else compares
+bool build_matches(FaultBench& b) {
+  int log2p = 0;
+  while ((512 << log2p) < b.build.pass_prims) ++log2p;
+  const uint32_t want = (uint32_t)b.build.tile_size | ((uint32_t)log2p << 8) | ((uint32_t)b.build.samples << 12) |
+                        ((uint32_t)b.build.quads_per_clock << 16);
+  const uint32_t seen = b.rd(reg::kBuild);
+  if (seen == want) return true;
+  b.env.error(strf("BUILD 0x%08x, but the bench runs the model of 0x%08x; its plusargs name another build", seen, want));
+  return false;
+}
+
+// the ring at RING_HEAD 0 starts with a bad packet or a badly framed draw;
+// after the fault clear software writes a new frame at RING_HEAD, moves
+// RING_TAIL past it and sets CONTROL.enable, leaving RING_HEAD as the block
+// kept it. The frame must be fetched from RING_HEAD and render as the model
+// has it.
+void restart_at_head(FaultBench& b, const std::string& fault, bool fresh) {
+  Rng& rng = b.env.rng;
+  const std::string what = "restart at RING_HEAD after " + fault;
+  if (fresh) {
+    b.stream->flush(true);
+    b.env.reset(6);
+    for (int k = 0; k < 2; ++k) {
+      b.written[k].clear();
+      b.write_error[k] = 0;
+    }
+  }
+  b.setup.ring_size = 0x10000;
+  b.setup.ring_head = 0;
+  b.program();
+  b.wr(reg::kControl, 0);
+  b.snapshot_counters();
+  b.begin_segment(0, 0, nullptr);
+
+  // faulting ring
+  TargetSetup t = target_for(b, 0);
+  b.add_target_windows(t);
+  Scene s;
+  if (fault == "opcode") {
+    s.packet({0x000000feu});
+  } else if (fault == "state") {
+    s.packet({0x01u | (1u << 16), 3u});
+  } else {
+    const int count = (int)rng.range(6, 12);
+    const int last = (int)rng.range(1, count - 2);
+    std::vector<md::Beat> beats;
+    for (int k = 0; k < count; ++k) {
+      md::Beat tri[3];
+      if (k % 3 == 0) random_triangle(rng, t.width, t.height, 40.0, tri, 4.0);
+      md::Beat v = tri[k % 3];
+      v.last = k == last;
+      beats.push_back(v);
+    }
+    s.packet({0x02u, (uint32_t)count});
+    s.beats.insert(s.beats.end(), beats.begin(), beats.end());
+    // enough draws behind it that cmd stops decoding short of RING_TAIL
+    for (int i = 0; i < (int)b.env.args.num("draws", 24); ++i) triangles(s, rng, t, 1, 40.0);
+  }
+  triangles(s, rng, t, 4, 40.0);
+  s.end_frame();
+  b.probe->arm();
+  b.submit_segment(s);
+  b.wr(reg::kControl, 1);
+  if (!b.model_faulted()) {
+    b.env.error(what + ": the test ring does not fault in the model");
+    return;
+  }
+  Expect e = b.model_expect();
+  e.what = what;
+  Record r;
+  b.await_fault({e}, 100000, &r);
+  if (b.env.stopped()) return;
+
+  // RING_HEAD rests on the faulting packet, or after a framing fault past
+  // every packet cmd decoded
+  const uint32_t fault_head = b.rd(reg::kRingHead);
+  if (fault == "framing") {
+    if (fault_head < 8 || fault_head > b.ring_tail || !b.boundaries.count(fault_head))
+      b.env.error(strf("%s: RING_HEAD 0x%x after the fault, expected a packet boundary from 0x8 to RING_TAIL 0x%x",
+                       what.c_str(), fault_head, b.ring_tail));
+  } else if (fault_head != b.model_fault().packet_offset) {
+    b.env.error(strf("%s: RING_HEAD 0x%x after the fault, expected 0x%x, the faulting packet", what.c_str(), fault_head,
+                     b.model_fault().packet_offset));
+  }
+  b.env.info(strf("%s: RING_HEAD 0x%x after the fault, RING_TAIL 0x%x", what.c_str(), fault_head, b.ring_tail));
+  b.recover(true);
+  const uint32_t head = b.rd(reg::kRingHead);
+  if (head != fault_head)
+    b.env.error(strf("%s: RING_HEAD 0x%x after the fault clear, 0x%x before it", what.c_str(), head, fault_head));
+
+  // new frame at RING_HEAD
+  TargetSetup t2 = target_for(b, 1);
+  b.add_target_windows(t2);
+  const std::vector<uint32_t> w = t2.words();
+  Scene f;
+  f.set_state(12, std::vector<uint32_t>(w.begin() + 12, w.end()));
+  f.set_state(0, std::vector<uint32_t>(w.begin(), w.begin() + 12));
+  std::vector<md::Beat> list;
+  for (int i = 0; i < 3; ++i) {
+    md::Beat tri[3];
+    random_triangle(rng, t2.width, t2.height, 40.0, tri, 4.0);
+    list.insert(list.end(), tri, tri + 3);
+  }
+  list.push_back(pixel_vertex(2, 2, 0.5, t2));
+  list.push_back(pixel_vertex(t2.width - 2, 3, 0.5, t2));
+  list.push_back(pixel_vertex(3, t2.height - 2, 0.5, t2));
+  f.draw(kTriList, list);
+  f.end_frame();
+
+  std::vector<std::pair<uint64_t, int>> ring_reads;
+  b.fe_axi->on_read = [&ring_reads](uint64_t addr, uint32_t id, int len, uint32_t resp) {
+    (void)resp;
+    if ((id >> 2) == 0) ring_reads.push_back({addr, len});
+  };
+  const uint64_t beats_before = b.stream->accepted();
+  const size_t shades_before = b.shader->log.size();
+  b.ring_tail = head;
+  b.snapshot_counters();
+  b.begin_segment(0, 0, nullptr);
+  b.submit_segment(f);
+  b.wr(reg::kControl, 1);
+  const uint64_t enabled = b.env.cycle;
+
+  // first ring read, which must cover RING_HEAD
+  const uint64_t limit = 20000;
+  while (!b.env.stopped() && b.env.cycle - enabled < limit && ring_reads.empty()) b.env.ticks(1);
+  b.fe_axi->on_read = nullptr;
+  if (b.env.stopped()) return;
+  if (ring_reads.empty()) {
+    const uint32_t status = b.rd(reg::kStatus), control = b.rd(reg::kControl);
+    const uint32_t now_head = b.rd(reg::kRingHead), tail = b.rd(reg::kRingTail);
+    b.env.error(strf("%s: no ring read after restart in %llu cycles from CONTROL.enable (%d reads outstanding); "
+                     "RING_HEAD 0x%x RING_TAIL 0x%x STATUS 0x%x CONTROL 0x%x; last front-end master transfer %llu "
+                     "cycles ago, last back-end %llu, %llu stream beats and %zu shader requests taken since",
+                     what.c_str(), (unsigned long long)limit, b.fe_axi->outstanding_reads(), now_head, tail, status,
+                     control, (unsigned long long)(b.env.cycle - b.fe_axi->last_activity),
+                     (unsigned long long)(b.env.cycle - b.be_axi->last_activity),
+                     (unsigned long long)(b.stream->accepted() - beats_before), b.shader->log.size() - shades_before));
+    return;
+  }
+  const uint64_t at = kRingBase + head;
+  const uint64_t lo = ring_reads.front().first, hi = lo + 32u * (uint64_t)ring_reads.front().second;
+  if (at < lo || at >= hi)
+    b.env.error(strf("%s: first ring read after restart covers 0x%llx to 0x%llx, but RING_HEAD is at 0x%llx", what.c_str(),
+                     (unsigned long long)lo, (unsigned long long)hi, (unsigned long long)at));
+  if (!b.wait_done(80000, what)) return;
+  b.check_segment(what);
+  const uint32_t irq = b.rd(reg::kIrqStatus);
+  if (!(irq & reg::kIrqFrameDone)) b.env.error(strf("%s: IRQ_STATUS 0x%x without frame done", what.c_str(), irq));
+  b.env.info(strf("%s: frame fetched from 0x%x and matches the model", what.c_str(), head));
+}
+
+int test_restart_head(FaultBench& b) {
+  if (!build_matches(b)) return b.env.finish();
+  std::vector<std::string> faults{"opcode", "state", "framing"};
+  if (b.env.args.has("fault")) faults = {b.env.args.str("fault")};
+  bool fresh = false;
+  for (const std::string& f : faults) {
+    if (b.env.stopped()) break;
+    if (f != "opcode" && f != "state" && f != "framing") {
+      b.env.error("unknown +fault=" + f);
+      break;
+    }
+    restart_at_head(b, f, fresh);
+    fresh = true;
+  }
+  return b.env.finish();
+}
+#endif
+
 #if !CHD_FAULT_TOP
 // report queues held full: the held error responses of one front-end source
 // are released in the clock that the back end starts a report every clock, so
@@ -4892,6 +5064,7 @@ int main(int argc, char** argv) {
   if (env.test == "setup_queue") return test_setup_queue(bench);
   if (env.test == "cmd_queue") return test_cmd_queue(bench);
 #if CHD_FAULT_TOP
+  if (env.test == "restart_head") return test_restart_head(bench);
   if (env.test == "store_abort") return test_store_abort(bench);
   if (env.test == "empty_load_abort") return test_empty_load_abort(bench);
   if (env.test == "load_offer_abort") return test_load_offer_abort(bench);
