@@ -4648,6 +4648,102 @@ int test_restart_head(FaultBench& b) {
   }
   return b.env.finish();
 }
+
+// draws of 3 to 9 beats whose TLAST comes early, one a round with a fault
+// clear and restart between; STATUS is read back to back through each abort
+// and every read with fault set must also show idle and draining, and
+// neither busy nor error
+int test_status_abort(FaultBench& b) {
+  if (!build_matches(b)) return b.env.finish();
+  Rng& rng = b.env.rng;
+  const int rounds = (int)b.env.args.num("rounds", 10);
+  const uint32_t want = reg::kStatusFault | reg::kStatusIdle | reg::kStatusDraining;
+  int reads = 0, checked = 0, bad = 0;
+  for (int round = 0; round < rounds && !b.env.stopped(); ++round) {
+    const int count = 3 + round % 7;
+    const int last = (int)rng.range(0, count - 2);
+    const std::string what = strf("round %d, TLAST on beat %d of %d", round, last + 1, count);
+    if (round) {
+      b.setup.ring_head = (uint32_t)rng.range(0, b.setup.ring_size / 4 - 1) * 4;
+      b.program();
+    }
+    b.snapshot_counters();
+    b.begin_segment(0, 0, nullptr);
+    TargetSetup t = target_for(b, round);
+    b.add_target_windows(t);
+    Scene s;
+    s.set_state(0, t.words());
+    std::vector<md::Beat> beats;
+    for (int k = 0; k < count; ++k) {
+      md::Beat tri[3];
+      if (k % 3 == 0) random_triangle(rng, t.width, t.height, 40.0, tri, 4.0);
+      md::Beat v = tri[k % 3];
+      v.last = k == last;
+      beats.push_back(v);
+    }
+    s.packet({0x02u, (uint32_t)count});
+    s.beats.insert(s.beats.end(), beats.begin(), beats.end());
+    triangles(s, rng, t, 3, 40.0);
+    s.end_frame();
+
+    b.regs->p_valid = 1.0;
+    b.regs->p_ready = 1.0;
+    b.probe->irq_rise = 0;
+    b.submit_segment(s);
+    if (!b.model_faulted() || b.model_fault().code != 4) {
+      b.env.error(what + ": the test ring does not make the model raise a framing fault");
+      break;
+    }
+
+    // back-to-back reads until well past the end of the abort
+    const uint64_t start = b.env.cycle;
+    int after = 0, round_checked = 0;
+    bool seen_fault = false;
+    while (!b.env.stopped() && after < 48) {
+      const uint32_t status = b.rd(reg::kStatus);
+      ++reads;
+      if (status & reg::kStatusFault) {
+        ++checked;
+        ++round_checked;
+        if (status != want) {
+          if (bad++ < 8)
+            b.env.error(strf("%s: STATUS 0x%x with fault set, expected 0x%x (fault, idle, draining)", what.c_str(),
+                             status, want));
+        }
+        seen_fault = true;
+      } else if (seen_fault && bad++ < 8) {
+        b.env.error(strf("%s: STATUS 0x%x lost fault before the clear", what.c_str(), status));
+      }
+      if (seen_fault && b.probe->irq_rise) ++after;
+      if (b.env.cycle - start > 20000) {
+        b.env.error(strf("%s: %s in 20,000 cycles (STATUS 0x%x)", what.c_str(),
+                         seen_fault ? "no fault interrupt" : "no fault seen in STATUS", status));
+        break;
+      }
+    }
+    b.regs->p_valid = 0.8;
+    b.regs->p_ready = 0.8;
+    if (b.env.stopped() || !seen_fault) break;
+
+    const Record r = b.read_record();
+    Expect e = b.model_expect();
+    if (r.held() != 1 || !b.matches(r, e))
+      b.env.error(strf("%s: FAULT_STATUS 0x%x, oldest record %s; expected one record of %s", what.c_str(), r.status,
+                       r.text().c_str(), b.expect_text(e).c_str()));
+    b.env.info(strf("%s: %d STATUS reads with fault set", what.c_str(), round_checked));
+    b.recover(true);
+  }
+  b.env.figure("status_reads", strf("%d", reads));
+  b.env.figure("status_reads_with_fault", strf("%d", checked));
+  b.env.info(strf("%d STATUS reads, %d with fault set checked, %d wrong", reads, checked, bad));
+  if (checked < rounds) b.env.error(strf("only %d STATUS reads with fault set over %d rounds", checked, rounds));
+  if (!b.env.stopped()) {
+    TargetSetup t = target_for(b, 95);
+    b.add_target_windows(t);
+    b.restart(clean_frame(b, t, 2), "framing faults read through STATUS");
+  }
+  return b.env.finish();
+}
 #endif
 
 #if !CHD_FAULT_TOP
@@ -5065,6 +5161,7 @@ int main(int argc, char** argv) {
   if (env.test == "cmd_queue") return test_cmd_queue(bench);
 #if CHD_FAULT_TOP
   if (env.test == "restart_head") return test_restart_head(bench);
+  if (env.test == "status_abort") return test_status_abort(bench);
   if (env.test == "store_abort") return test_store_abort(bench);
   if (env.test == "empty_load_abort") return test_empty_load_abort(bench);
   if (env.test == "load_offer_abort") return test_load_offer_abort(bench);
