@@ -281,21 +281,24 @@ $(foreach unit,$(SYNTH_UNITS) $(SYNTH_PARTS),$(eval $(call synth_unit,$(unit),$(
 $(eval $(call synth_unit,chd_top,$(SYNTH_UNITS)))
 endif
 
-# timing: the unit netlists linked into one chd_top and timed at the slow
-# corner, data pins only. A unit without a netlist is linked as an empty module
-# of its ports, so the rest can be timed. Such a unit, and a netlist older than
-# its RTL, is named in the report and fails the target. With CHD_TOP one unit
-# and its parts are timed alone under the port constraints, as make pnr lays
-# them out.
+# timing: the unit netlists linked into one chd_top and timed, setup at the
+# slow corner and hold at the fast one, data pins only. A unit without a
+# netlist is linked as an empty module of its ports, so the rest can be timed.
+# Such a unit, a netlist older than its RTL, and negative setup or hold slack
+# fail the target. With CHD_TOP one unit and its parts, or chd_top's own logic,
+# are timed alone under the port constraints, as make pnr lays them out.
 TIMING_TOP = $(or $(CHD_TOP),chd_top)
 TIMING_UNITS = $(if $(CHD_TOP),$(CHD_TOP) $(SYNTH_PARTS_$(CHD_TOP)),$(SYNTH_UNITS) $(SYNTH_PARTS) chd_top)
 TIMING_DIR := $(BUILD)/timing$(BUILD_SUFFIX)$(if $(CHD_TOP),-$(CHD_TOP))
 TIMING_MISSING = $(foreach unit,$(TIMING_UNITS),$(if $(wildcard $(call synth_netlist,$(unit))),,$(unit)))
 TIMING_STUBS = $(foreach unit,$(TIMING_MISSING),$(TIMING_DIR)/stubs/$(unit).v)
+TIMING_BOXES = $(if $(CHD_TOP),$(SYNTH_BOXES_$(CHD_TOP)))
+TIMING_OWN = $(TIMING_DIR)/own/$(TIMING_TOP).v
+TIMING_NETLISTS = $(if $(strip $(TIMING_BOXES)),$(TIMING_OWN),$(wildcard $(foreach unit,$(TIMING_UNITS),$(call synth_netlist,$(unit)))))
 
 timing:
 	@mkdir -p $(TIMING_DIR)/stubs
-	@rm -f $(TIMING_DIR)/timing_endpoints.txt $(TIMING_DIR)/timing_paths.txt $(TIMING_DIR)/stubs/*.v
+	@rm -f $(addprefix $(TIMING_DIR)/,timing_endpoints.txt timing_paths.txt timing_hold_paths.txt stubs/*.v)
 	@for unit in $(filter-out $(TIMING_MISSING),$(TIMING_UNITS)); do \
 	  $(MAKE) --no-print-directory -q synth-$$unit > /dev/null 2>&1 || echo $$unit; \
 	done > $(TIMING_DIR)/stale.txt
@@ -306,8 +309,15 @@ timing:
 	    write_verilog -noattr -blackboxes $(TIMING_DIR)/stubs/$$unit.v" > /dev/null \
 	  || { echo "FAILED timing: no port list of $$unit, log $(TIMING_DIR)/stubs/$$unit.log"; exit 1; }; \
 	done
+	@if [ -n "$(strip $(TIMING_BOXES))" ]; then \
+	  rm -rf $(dir $(TIMING_OWN)); mkdir -p $(dir $(TIMING_OWN)); \
+	  OWN_TOP=$(TIMING_TOP) OWN_BOXES="$(strip $(TIMING_BOXES))" OWN_NETLIST=$(call synth_netlist,$(TIMING_TOP)) \
+	  OWN_RTLIL=$(dir $(call synth_netlist,$(TIMING_TOP)))1_1_yosys_canonicalize.rtlil OWN_OUTPUT=$(TIMING_OWN) \
+	  $(YOSYS) -q -l $(TIMING_OWN:.v=.log) -c syn/own_logic.tcl > /dev/null 2>&1 \
+	  || { grep ERROR $(TIMING_OWN:.v=.log); echo "FAILED timing: own logic of $(TIMING_TOP), log $(TIMING_OWN:.v=.log)"; exit 1; }; \
+	fi
 	@( ulimit -v $(SYNTH_MEMORY_KB); /usr/bin/time -f '%e %M' -o $(TIMING_DIR)/usage.txt \
-	  env CHD_NETLISTS="$(abspath $(wildcard $(foreach unit,$(TIMING_UNITS),$(call synth_netlist,$(unit)))))" \
+	  env CHD_NETLISTS="$(abspath $(TIMING_NETLISTS))" \
 	  CHD_STUBS="$(abspath $(TIMING_STUBS))" CHD_REPORTS=$(abspath $(TIMING_DIR)) \
 	  $(call synth_flow,$(TIMING_TOP),$(TIMING_DIR)) run \
 	  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing ) > $(TIMING_DIR)/timing.log 2>&1 || \

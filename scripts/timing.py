@@ -1,14 +1,17 @@
 #!/usr/bin/env python3
-"""Setup slack of the linked design from syn/timing.tcl, the synthesis figures of each unit, or
-the RTL files each unit netlist depends on."""
+"""Setup and hold slack of the linked design from syn/timing.tcl, the synthesis figures of each
+unit, or the RTL files each unit netlist depends on."""
 import argparse
 import collections
 import os
 import re
 import sys
 
-SUMMARY = ("design", "corner", "period", "endpoints", "worst_slack", "tns")
+SUMMARY = ("design", "corner", "period", "endpoints", "worst_slack", "tns",
+           "hold_corner", "hold_worst_slack", "hold_tns", "hold_listed")
 PATH = re.compile(r"^path (-?\d+(?:\.\d+)?) (\d+|-) (\S+) (\S+)$")
+HOLD = re.compile(r"^hold (-?\d+(?:\.\d+)?) (\d+|-) (\S+) (\S+) (\S+)$")
+FLOP = re.compile(r"^(ASYNC_)?S?DFF")
 STAT_CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
 STAT_CELL = re.compile(r"^\s*(\d+)\s+\S+\s+(\S+)$")
 STAT_AREA = re.compile(r"Chip area for module '\\?(\S+)': (\S+)")
@@ -37,6 +40,16 @@ def where(design, pin):
     return (names[0] if names and names[0] in ("fe", "be") else "top") + " own"
 
 
+def end_kind(pin, cell):
+    if cell == "-":
+        return "port"
+    if cell.startswith("fake"):
+        return "macro"
+    if FLOP.match(cell) and pin.rsplit("/", 1)[-1] == "D":
+        return "flop D"
+    return "other"
+
+
 def read_endpoints(reports):
     endpoints_file = os.path.join(reports, "timing_endpoints.txt")
     paths_file = os.path.join(reports, "timing_paths.txt")
@@ -47,17 +60,22 @@ def read_endpoints(reports):
     summary = {}
     missing = []
     paths = []
+    holds = []
     ended = False
     with open(endpoints_file) as handle:
         for number, line in enumerate(handle, 1):
             line = line.rstrip("\n")
-            match = PATH.match(line)
+            match = PATH.match(line) or HOLD.match(line)
             words = line.split()
             if ended:
                 fail("timing: %s:%d: text after the end line" % (endpoints_file, number))
             elif match:
                 depth = None if match.group(2) == "-" else int(match.group(2))
-                paths.append((float(match.group(1)), depth, match.group(3), match.group(4)))
+                path = (float(match.group(1)), depth, match.group(3), match.group(4))
+                if words[0] == "path":
+                    paths.append(path)
+                else:
+                    holds.append(path + (end_kind(match.group(4), match.group(5)),))
             elif line == "end":
                 ended = True
             elif len(words) == 2 and words[0] == "missing":
@@ -73,16 +91,19 @@ def read_endpoints(reports):
         fail("timing: %s lacks %s" % (endpoints_file, ", ".join(absent)))
     try:
         count = int(summary["endpoints"])
-        for key in ("period", "worst_slack", "tns"):
+        hold_count = int(summary["hold_listed"])
+        for key in ("period", "worst_slack", "tns", "hold_worst_slack", "hold_tns"):
             summary[key] = float(summary[key])
     except ValueError as error:
         fail("timing: %s: %s" % (endpoints_file, error))
-    if count != len(paths) or not paths:
-        fail("timing: %s lists %d endpoints but holds %d" % (endpoints_file, count, len(paths)))
-    if abs(paths[0][0] - summary["worst_slack"]) > 0.05:
-        fail("timing: worst endpoint slack %.1f differs from the worst slack %.1f"
-             % (paths[0][0], summary["worst_slack"]))
-    return summary, missing, paths
+    for kind, listed, found, worst in (("endpoints", count, paths, "worst_slack"),
+                                       ("hold endpoints", hold_count, holds, "hold_worst_slack")):
+        if listed != len(found) or not found:
+            fail("timing: %s lists %d %s but holds %d" % (endpoints_file, listed, kind, len(found)))
+        if abs(found[0][0] - summary[worst]) > 0.05:
+            fail("timing: worst of the %s %.1f differs from the worst slack %.1f"
+                 % (kind, found[0][0], summary[worst]))
+    return summary, missing, paths, holds
 
 
 def print_paths(title, design, paths):
@@ -93,14 +114,28 @@ def print_paths(title, design, paths):
                                                   where(design, start), where(design, end), start, end))
 
 
+def print_holds(title, design, holds):
+    print("\n%s" % title)
+    print("%9s  %5s  %-14s %-14s %-6s  %s" % ("slack", "depth", "start unit", "end unit", "end",
+                                              "startpoint -> endpoint"))
+    for slack, depth, start, end, kind in holds:
+        print("%9.1f  %5s  %-14s %-14s %-6s  %s -> %s" % (slack, "-" if depth is None else depth,
+                                                          where(design, start), where(design, end),
+                                                          kind, start, end))
+
+
 def timing(args):
-    summary, missing, paths = read_endpoints(args.reports)
+    summary, missing, paths, holds = read_endpoints(args.reports)
     design = summary["design"]
     violating = [path for path in paths if path[0] < 0]
+    hold_violating = [path for path in holds if path[0] < 0]
     print("%s at corner %s, clock %.0f ps: worst slack %.1f ps, total negative slack %.1f ps, "
           "%d of %d endpoints violate" % (design, summary["corner"], summary["period"],
                                           summary["worst_slack"], summary["tns"], len(violating),
                                           len(paths)))
+    print("%s at corner %s, hold: worst slack %.1f ps, total negative slack %.1f ps, "
+          "%d endpoints violate" % (design, summary["hold_corner"], summary["hold_worst_slack"],
+                                    summary["hold_tns"], len(hold_violating)))
 
     print_paths("%d worst endpoints" % min(args.worst, len(paths)), design, paths[:args.worst])
     crossing = [path for path in paths if where(design, path[2]) != where(design, path[3])]
@@ -129,6 +164,23 @@ def timing(args):
     for unit, (slack, total, bad, start, end) in sorted(units.items(), key=lambda item: item[1][0]):
         print("%9.1f  %9d  %9d  %-14s %s -> %s" % (slack, bad, total, unit, start, end))
 
+    passing = holds[len(hold_violating):]
+    print_holds("%d worst violating hold endpoints" % min(args.worst, len(hold_violating)), design,
+                hold_violating[:args.worst])
+    print_holds("%d closest passing hold endpoints" % min(args.worst, len(passing)), design,
+                passing[:args.worst])
+    groups = collections.OrderedDict()
+    for path in hold_violating:
+        key = (where(design, path[2]), where(design, path[3]), path[4])
+        groups.setdefault(key, []).append(path)
+    print("\nviolating hold endpoints by unit of the start, unit of the end and kind of end pin")
+    print("%9s  %9s  %-14s %-14s %-6s  %s" % ("slack", "endpoints", "start unit", "end unit", "end",
+                                              "worst path"))
+    for (start_unit, end_unit, kind), members in groups.items():
+        slack, _, start, end, _ = members[0]
+        print("%9.1f  %9d  %-14s %-14s %-6s  %s -> %s" % (slack, len(members), start_unit, end_unit,
+                                                          kind, start, end))
+
     stale = []
     if args.stale:
         with open(args.stale) as handle:
@@ -140,8 +192,13 @@ def timing(args):
     if missing or stale:
         fail("timing: %d units not linked, %d linked from older RTL" % (len(missing), len(stale)))
     if violating:
-        fail("timing: %d endpoints have negative slack, worst %.1f ps"
-             % (len(violating), summary["worst_slack"]))
+        print("FAILED timing: %d endpoints have negative slack, worst %.1f ps"
+              % (len(violating), summary["worst_slack"]))
+    if hold_violating:
+        print("FAILED timing: %d endpoints have negative hold slack at corner %s, worst %.1f ps"
+              % (len(hold_violating), summary["hold_corner"], summary["hold_worst_slack"]))
+    if violating or hold_violating:
+        sys.exit(1)
     print("\ntiming met")
 
 

@@ -15,14 +15,40 @@ link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
 set corner WC
+set hold_corner BC
 set reports $::env(CHD_REPORTS)
 set endpoint_limit 2000000
 set depth_limit 200
+set hold_passing 20
 
-# summary and every endpoint, one line each, for scripts/timing.py; the slack
-# queries go first because they free the path ends of an earlier search
+# the logic depth of a path is its count of cells between start and end
+proc path_line {path count} {
+  set slack [format %.1f [sta::time_sta_ui [$path slack]]]
+  set start [get_full_name [[[$path path] start_path] pin]]
+  set end [get_full_name [$path pin]]
+  set depth -
+  if { $count < $::depth_limit } {
+    set depth [expr {[llength [[$path path] pins]] / 2 - 1}]
+  }
+  return "$slack $depth [string map {" " _} $start] [string map {" " _} $end]"
+}
+
+proc end_cell {path} {
+  set pin [$path pin]
+  if { [$pin is_top_level_port] } {
+    return -
+  }
+  return [get_property [$pin instance] ref_name]
+}
+
+# summaries, then every setup endpoint and every failing hold endpoint with
+# the closest passing ones, one line each, for scripts/timing.py. The slack
+# queries go first and each search is written out before the next, because a
+# search frees the path ends of the one before it.
 set worst [format %.1f [sta::worst_slack -max -corner $corner]]
 set tns [format %.1f [sta::total_negative_slack -max -corner $corner]]
+set hold_worst [format %.1f [sta::worst_slack -min -corner $hold_corner]]
+set hold_tns [format %.1f [sta::total_negative_slack -min -corner $hold_corner]]
 set period [get_property [get_clocks clk] period]
 set paths [find_timing_paths -path_delay max -corner $corner -sort_by_slack \
   -group_path_count $endpoint_limit -endpoint_path_count 1]
@@ -37,23 +63,36 @@ foreach stub $::env(CHD_STUBS) {
 puts $out "endpoints [llength $paths]"
 puts $out "worst_slack $worst"
 puts $out "tns $tns"
-
-# the logic depth of a path is its count of cells between start and end
 set count 0
 foreach path $paths {
-  set slack [format %.1f [sta::time_sta_ui [$path slack]]]
-  set start [get_full_name [[[$path path] start_path] pin]]
-  set end [get_full_name [$path pin]]
-  set depth -
-  if { $count < $depth_limit } {
-    set depth [expr {[llength [[$path path] pins]] / 2 - 1}]
-  }
+  puts $out "path [path_line $path $count]"
   incr count
-  puts $out "path $slack $depth [string map {" " _} $start] [string map {" " _} $end]"
 }
+
+puts $out "hold_corner $hold_corner"
+puts $out "hold_worst_slack $hold_worst"
+puts $out "hold_tns $hold_tns"
+set count 0
+set paths [find_timing_paths -path_delay min -corner $hold_corner -sort_by_slack \
+  -group_path_count $endpoint_limit -endpoint_path_count 1 -slack_max 0]
+foreach path $paths {
+  if { [$path slack] < 0 } {
+    puts $out "hold [path_line $path $count] [end_cell $path]"
+    incr count
+  }
+}
+set paths [find_timing_paths -path_delay min -corner $hold_corner -sort_by_slack \
+  -group_path_count $hold_passing -endpoint_path_count 1 -slack_min 0]
+foreach path [lrange $paths 0 [expr {$hold_passing - 1}]] {
+  puts $out "hold [path_line $path $count] [end_cell $path]"
+  incr count
+}
+puts $out "hold_listed $count"
 puts $out "end"
 close $out
 
 # the worst paths in full, for reading
 report_checks -path_delay max -corner $corner -group_path_count 20 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $reports/timing_paths.txt
+report_checks -path_delay min -corner $hold_corner -group_path_count 20 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 > $reports/timing_hold_paths.txt
