@@ -15,11 +15,45 @@ under a virtual memory limit of 11 GB, and chd_top is synthesized with the
 units as black boxes, so its row holds the logic of chd_top, chd_fe and chd_be
 outside the units (the AXI arbiters, the fault queues and the joins). chd_wb
 is split the same way into its parts. ``make timing`` reads every netlist into
-OpenROAD, links them into one chd_top and times it at the slow corner under
-``syn/constraint.sdc``, data pins only, since the reset is not buffered before
-placement. A unit input is therefore timed from the register that drives it in
-the neighbouring unit. A unit without a netlist is linked as an empty module of
-its ports, and the target then fails.
+OpenROAD, links them into one chd_top and times it under
+``syn/constraint.sdc``, setup at the slow corner (WC) and hold at the fast
+corner (BC), data pins only, since the reset is not buffered before placement.
+A unit input is therefore timed from the register that drives it in the
+neighbouring unit. A unit without a netlist is linked as an empty module of
+its ports, and the target then fails. With ``CHD_TOP=<unit>`` one unit and
+its parts are timed alone under the port constraints, as ``make pnr`` lays
+them out, and ``CHD_TOP=chd_top`` times chd_top's own logic with the pins of
+the units turned into ports.
+
+The report begins with one line for setup and one for hold, each giving the
+worst slack, the total negative slack and the number of failing endpoints.
+The setup part lists the worst endpoints, the worst of those reached from
+another unit or a port, the failing endpoints inside their own unit by
+startpoint and end register, and the worst slack by unit. The hold part lists
+the failing endpoints and the 20 closest passing ones, each with the unit of
+its start and of its end (a port counts as a unit of its own) and the kind of
+its end pin: a flip-flop's D, a macro pin, an output port or another pin. The
+failing ones are then counted by those three. The depth column counts the
+cells of a path, the launching flip-flop included. Every setup endpoint and
+every failing hold endpoint is written to ``timing_endpoints.txt`` in the
+timing folder, and the 20 worst paths of each check are given in full in
+``timing_paths.txt`` and ``timing_hold_paths.txt``. The target fails on
+negative setup or hold slack.
+
+Hold is timed on the ideal clock and without wires, so it shows what the
+netlist asks of the layout's hold repair, not the hold of a layout. The clock
+uncertainty of 20 ps applies to hold as well. A unit timed alone must
+therefore hold each output 52 ps after the edge, and an output driven
+straight from a flip-flop fails hold until the layout adds a buffer. A macro
+pin fails in the same way, alone and in the linked chd_top, when its library
+hold time (50 ps at the input pins of every fakeram7 and fakeregfile macro)
+and the uncertainty exceed the clock-to-output of the flip-flop that drives
+it. BC takes the fast libraries of ``CORNERS`` in ``syn/config.mk``, and each
+macro has one library, read at both corners. OpenROAD warns (STA-1111) that
+the fast library of the simple cells gives its XOR, XNOR and half-adder cells
+an unconditional arc that the slow library lacks. That arc is dropped, and
+the conditional arcs, which both libraries have, are timed from the fast
+library at BC.
 
 Every netlist below was made by ``make synth-<unit>``, two at a time with one
 core each, on a machine running layouts and test runs beside them. The
@@ -534,26 +568,34 @@ The constraints of chd_top's ports are applied to the ports of each unit.
      - 1,739 ps (575 MHz), 20 ps uncertainty
      -
    * - input delay, late
-     - 522 ps (30% of the period)
-     - the neighbour's clock-to-output, logic and wire
+     - 869.5 ps (50% of the period)
+     - each side of a boundary gets half of the period, here for the
+       neighbour's clock-to-output, logic and wire
    * - reference of the port delays
      - the clock pin of one flip-flop of the unit
      - the neighbour's flip-flops are on the same balanced clock tree
    * - input delay, early
-     - 87 ps (5% of the period)
-     - a neighbour flip-flop with only a wire after it
+     - 32 ps
+     - a neighbour flip-flop with only a wire after it, from the
+       clock-to-output of ``DFFHQNx1_ASAP7_75t_R`` at BC at its smallest slew
+       and load (32.2 ps)
    * - output delay, late
-     - 522 ps
-     - the neighbour's logic and setup time
+     - 869.5 ps (50% of the period)
+     - the neighbour's logic and setup time in its half of the period
    * - output delay, early
-     - 0 ps
-     - a neighbour flip-flop right at the port
+     - -32 ps
+     - the output holds 32 ps after the edge, as the neighbour's early input
+       delay assumes
    * - drive and load
      - ``BUFx2_ASAP7_75t_R`` on every input but rst_n, 2 fF on every output
      -
    * - rst_n
      - the input delays above, a 20 ps transition
      - released synchronously to clk outside the block
+
+The two late delays add up to the period, so a path from an input through
+logic to an output of the same unit cannot meet setup when the unit is timed
+alone or laid out, and such a path needs a register on one side.
 
 Before global placement rst_n is one unbuffered net to every flip-flop, so it
 is given a 20 ps edge instead of a driving cell, and recovery and removal are
