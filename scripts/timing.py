@@ -52,8 +52,8 @@ def end_kind(pin, cell):
 
 def read_endpoints(reports):
     endpoints_file = os.path.join(reports, "timing_endpoints.txt")
-    paths_file = os.path.join(reports, "timing_paths.txt")
-    for name in (endpoints_file, paths_file):
+    paths_files = [os.path.join(reports, name) for name in ("timing_paths.txt", "timing_hold_paths.txt")]
+    for name in [endpoints_file] + paths_files:
         if not os.path.isfile(name) or os.path.getsize(name) == 0:
             fail("timing: report %s is missing or empty" % name)
 
