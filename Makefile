@@ -285,8 +285,8 @@ endif
 # slow corner and hold at the fast one, data pins only. A unit without a
 # netlist is linked as an empty module of its ports, so the rest can be timed.
 # Such a unit, a netlist older than its RTL, and negative setup or hold slack
-# fail the target. With CHD_TOP one unit and its parts, or chd_top's own logic,
-# are timed alone under the port constraints, as make pnr lays them out.
+# fail the target. With CHD_TOP one unit, linked with its parts, is timed alone
+# under the port constraints, and chd_top as the own logic that make pnr lays out.
 TIMING_TOP = $(or $(CHD_TOP),chd_top)
 TIMING_UNITS = $(if $(CHD_TOP),$(CHD_TOP) $(SYNTH_PARTS_$(CHD_TOP)),$(SYNTH_UNITS) $(SYNTH_PARTS) chd_top)
 TIMING_DIR := $(BUILD)/timing$(BUILD_SUFFIX)$(if $(CHD_TOP),-$(CHD_TOP))

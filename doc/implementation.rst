@@ -20,10 +20,10 @@ OpenROAD, links them into one chd_top and times it under
 corner (BC), data pins only, since the reset is not buffered before placement.
 A unit input is therefore timed from the register that drives it in the
 neighbouring unit. A unit without a netlist is linked as an empty module of
-its ports, and the target then fails. With ``CHD_TOP=<unit>`` one unit and
-its parts are timed alone under the port constraints, as ``make pnr`` lays
-them out, and ``CHD_TOP=chd_top`` times chd_top's own logic with the pins of
-the units turned into ports.
+its ports, and the target then fails. With ``CHD_TOP=<unit>`` one unit,
+linked with its parts, is timed alone under the port constraints, and
+``CHD_TOP=chd_top`` times chd_top's own logic with the pins of the units
+turned into ports, as ``make pnr`` lays it out.
 
 The report begins with one line for setup and one for hold, each giving the
 worst slack, the total negative slack and the number of failing endpoints.
