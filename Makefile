@@ -284,8 +284,13 @@ endif
 # timing: the unit netlists linked into one chd_top and timed, setup at the
 # slow corner and hold at the fast one, data pins only. A unit without a
 # netlist is linked as an empty module of its ports, so the rest can be timed.
-# Such a unit, a netlist older than its RTL, and negative setup or hold slack
-# fail the target. With CHD_TOP one unit, linked with its parts, is timed alone
+# Such a unit, a netlist older than its RTL, negative setup slack and negative
+# hold slack fail the target. Hold at a macro input or an output port is left
+# to layout repair when its slack is no worse than a flip-flop wired straight
+# to the pin would give (the 32 ps clock-to-output of the SDC's early input
+# delay, less the pin's hold time or early output delay and the clock
+# uncertainty). Only hold buffers close those, and make pnr's repair adds them
+# in each layout. With CHD_TOP one unit, linked with its parts, is timed alone
 # under the port constraints, and chd_top as the own logic that make pnr lays out.
 TIMING_TOP = $(or $(CHD_TOP),chd_top)
 TIMING_UNITS = $(if $(CHD_TOP),$(CHD_TOP) $(SYNTH_PARTS_$(CHD_TOP)),$(SYNTH_UNITS) $(SYNTH_PARTS) chd_top)

@@ -27,28 +27,64 @@ turned into ports, as ``make pnr`` lays it out.
 
 The report begins with one line for setup and one for hold, each giving the
 worst slack, the total negative slack and the number of failing endpoints.
-The setup part lists the worst endpoints, the worst of those reached from
-another unit or a port, the failing endpoints inside their own unit by
-startpoint and end register, and the worst slack by unit. The hold part lists
-the failing endpoints and the 20 closest passing ones, each with the unit of
+Two more lines divide the failing hold endpoints into those left to layout
+repair and those beyond it, as described below, with their counts by kind of
+end pin and their worst slack. The setup part lists the worst endpoints, the
+worst of those reached from another unit or a port, the failing endpoints
+inside their own unit by startpoint and end register, and the worst slack by
+unit. The hold part lists the failing endpoints beyond layout repair, those
+left to it and the 20 closest passing ones, each with its bound, the unit of
 its start and of its end (a port counts as a unit of its own) and the kind of
 its end pin: a flip-flop's D, a macro pin, an output port or another pin. The
-failing ones are then counted by those three. The depth column counts the
-cells of a path, the launching flip-flop included. Every setup endpoint and
-every failing hold endpoint is written to ``timing_endpoints.txt`` in the
-timing folder, and the 20 worst paths of each check are given in full in
-``timing_paths.txt`` and ``timing_hold_paths.txt``. The target fails on
-negative setup or hold slack.
+failing ones are then counted by those three, with the number left to layout
+repair. The depth column counts the cells of a path, the launching flip-flop
+included. Every setup endpoint and every failing hold endpoint is written to
+``timing_endpoints.txt`` in the timing folder, a hold endpoint with the hold
+requirement of its end pin and the clock uncertainty, and the 20 worst paths
+of each check are given in full in ``timing_paths.txt`` and
+``timing_hold_paths.txt``.
 
 Hold is timed on the ideal clock and without wires, so it shows what the
 netlist asks of the layout's hold repair, not the hold of a layout. The clock
-uncertainty of 20 ps applies to hold as well. A unit timed alone must
-therefore hold each output 52 ps after the edge, and an output driven
-straight from a flip-flop fails hold until the layout adds a buffer. A macro
-pin fails in the same way, alone and in the linked chd_top, when its library
-hold time (50 ps at the input pins of every fakeram7 and fakeregfile macro)
-and the uncertainty exceed the clock-to-output of the flip-flop that drives
-it. BC takes the fast libraries of ``CORNERS`` in ``syn/config.mk``, and each
+uncertainty of 20 ps applies to hold as well as to setup. In a unit's own
+layout a registered output must therefore hold 52 ps after the edge (the
+early output delay of -32 ps and the uncertainty), while the neighbour's
+inputs are credited with only 32 ps and checked against the uncertainty
+again, so the uncertainty is counted on both sides of a boundary. The flow's
+hold repair adds buffers on the outputs to cover it. A macro pin misses hold
+in the same way, alone and in the linked chd_top, because its library hold
+time (50 ps at the input pins of every fakeram7 and fakeregfile macro) and the
+uncertainty exceed the clock-to-output of the flip-flop that drives it.
+
+Only hold buffers close such a miss. ``make pnr`` repairs hold in each layout
+and fails on any negative hold slack after routing, at both corners, on the
+extracted parasitics. A failing hold endpoint of ``make timing`` is therefore
+left to layout repair when its end pin is a macro input pin or an output port
+and its slack is no worse than its bound, which is the slack a flip-flop wired
+straight to the pin would give. The bound is the clock-to-output of the
+fastest flip-flop at BC, less the hold requirement of the pin and the clock
+uncertainty. The clock-to-output is taken as the early input delay of
+``syn/constraint.sdc`` (32 ps, for the 32.2 ps of ``DFFHQNx1_ASAP7_75t_R``),
+and the requirement and the uncertainty are read from the path of each
+endpoint. Endpoints left to layout repair are counted and reported, and they
+do not fail the target. The target fails on negative setup slack and on every
+other failing hold endpoint, which is a flip-flop's D or another pin, or a
+macro pin or output port that misses by more than its bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - End pin
+     - Hold requirement
+     - Bound (ps)
+   * - macro input pin
+     - the library hold time, 50 ps
+     - -38
+   * - output port
+     - 32 ps, from the early output delay of -32 ps
+     - -20
+
+BC takes the fast libraries of ``CORNERS`` in ``syn/config.mk``, and each
 macro has one library, read at both corners. OpenROAD warns (STA-1111) that
 the fast library of the simple cells gives its XOR, XNOR and half-adder cells
 an unconditional arc that the slow library lacks. That arc is dropped, and

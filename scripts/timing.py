@@ -8,9 +8,9 @@ import re
 import sys
 
 SUMMARY = ("design", "corner", "period", "endpoints", "worst_slack", "tns",
-           "hold_corner", "hold_worst_slack", "hold_tns", "hold_listed")
+           "hold_corner", "hold_launch", "hold_worst_slack", "hold_tns", "hold_listed")
 PATH = re.compile(r"^path (-?\d+(?:\.\d+)?) (\d+|-) (\S+) (\S+)$")
-HOLD = re.compile(r"^hold (-?\d+(?:\.\d+)?) (\d+|-) (\S+) (\S+) (\S+)$")
+HOLD = re.compile(r"^hold (-?\d+(?:\.\d+)?) (\d+|-) (\S+) (\S+) (\S+) (-?\d+\.\d+) (-?\d+\.\d+)$")
 FLOP = re.compile(r"^(ASYNC_)?S?DFF")
 STAT_CELLS = re.compile(r"^\s*(\d+)\s+\S+\s+cells$")
 STAT_CELL = re.compile(r"^\s*(\d+)\s+\S+\s+(\S+)$")
@@ -75,7 +75,8 @@ def read_endpoints(reports):
                 if words[0] == "path":
                     paths.append(path)
                 else:
-                    holds.append(path + (end_kind(match.group(4), match.group(5)),))
+                    holds.append(path + (end_kind(match.group(4), match.group(5)),
+                                         float(match.group(6)), float(match.group(7))))
             elif line == "end":
                 ended = True
             elif len(words) == 2 and words[0] == "missing":
@@ -92,7 +93,7 @@ def read_endpoints(reports):
     try:
         count = int(summary["endpoints"])
         hold_count = int(summary["hold_listed"])
-        for key in ("period", "worst_slack", "tns", "hold_worst_slack", "hold_tns"):
+        for key in ("period", "worst_slack", "tns", "hold_launch", "hold_worst_slack", "hold_tns"):
             summary[key] = float(summary[key])
     except ValueError as error:
         fail("timing: %s: %s" % (endpoints_file, error))
@@ -114,21 +115,43 @@ def print_paths(title, design, paths):
                                                   where(design, start), where(design, end), start, end))
 
 
-def print_holds(title, design, holds):
+def hold_bound(path, launch):
+    """Hold slack of the end pin when a flip-flop drives it through a bare wire."""
+    requirement, uncertainty = path[5], path[6]
+    return round(launch - requirement - uncertainty, 1)
+
+
+def left_to_repair(path, launch):
+    """A macro pin or output port that misses hold by no more than its bound, which only a
+    hold buffer can close."""
+    return path[0] < 0 and path[4] in ("macro", "port") and path[0] >= hold_bound(path, launch)
+
+
+def count_kinds(paths, kinds):
+    counts = collections.Counter(path[4] for path in paths)
+    return ", ".join("%s %d" % (name, counts[kind]) for kind, name in kinds)
+
+
+def print_holds(title, design, holds, launch):
     print("\n%s" % title)
-    print("%9s  %5s  %-14s %-14s %-6s  %s" % ("slack", "depth", "start unit", "end unit", "end",
-                                              "startpoint -> endpoint"))
-    for slack, depth, start, end, kind in holds:
-        print("%9.1f  %5s  %-14s %-14s %-6s  %s -> %s" % (slack, "-" if depth is None else depth,
-                                                          where(design, start), where(design, end),
-                                                          kind, start, end))
+    print("%9s  %9s  %5s  %-14s %-14s %-6s  %s" % ("slack", "bound", "depth", "start unit", "end unit",
+                                                   "end", "startpoint -> endpoint"))
+    for path in holds:
+        slack, depth, start, end, kind = path[:5]
+        bound = "%.1f" % hold_bound(path, launch) if kind in ("macro", "port") else "-"
+        print("%9.1f  %9s  %5s  %-14s %-14s %-6s  %s -> %s" % (
+            slack, bound, "-" if depth is None else depth, where(design, start), where(design, end),
+            kind, start, end))
 
 
 def timing(args):
     summary, missing, paths, holds = read_endpoints(args.reports)
     design = summary["design"]
     violating = [path for path in paths if path[0] < 0]
+    launch = summary["hold_launch"]
     hold_violating = [path for path in holds if path[0] < 0]
+    hold_left = [path for path in hold_violating if left_to_repair(path, launch)]
+    hold_failing = [path for path in hold_violating if not left_to_repair(path, launch)]
     print("%s at corner %s, clock %.0f ps: worst slack %.1f ps, total negative slack %.1f ps, "
           "%d of %d endpoints violate" % (design, summary["corner"], summary["period"],
                                           summary["worst_slack"], summary["tns"], len(violating),
@@ -136,6 +159,13 @@ def timing(args):
     print("%s at corner %s, hold: worst slack %.1f ps, total negative slack %.1f ps, "
           "%d endpoints violate" % (design, summary["hold_corner"], summary["hold_worst_slack"],
                                     summary["hold_tns"], len(hold_violating)))
+    print("hold left to layout repair: %d endpoints (%s)%s" % (
+        len(hold_left), count_kinds(hold_left, (("macro", "macro pins"), ("port", "output ports"))),
+        ", worst %.1f ps" % hold_left[0][0] if hold_left else ""))
+    print("hold beyond layout repair: %d endpoints (%s)%s" % (
+        len(hold_failing), count_kinds(hold_failing, (("flop D", "flip-flop D pins"), ("macro", "macro pins"),
+                                                      ("port", "output ports"), ("other", "other pins"))),
+        ", worst %.1f ps" % hold_failing[0][0] if hold_failing else ""))
 
     print_paths("%d worst endpoints" % min(args.worst, len(paths)), design, paths[:args.worst])
     crossing = [path for path in paths if where(design, path[2]) != where(design, path[3])]
@@ -165,21 +195,25 @@ def timing(args):
         print("%9.1f  %9d  %9d  %-14s %s -> %s" % (slack, bad, total, unit, start, end))
 
     passing = holds[len(hold_violating):]
-    print_holds("%d worst violating hold endpoints" % min(args.worst, len(hold_violating)), design,
-                hold_violating[:args.worst])
+    print_holds("%d worst hold endpoints beyond layout repair" % min(args.worst, len(hold_failing)), design,
+                hold_failing[:args.worst], launch)
+    print_holds("%d worst hold endpoints left to layout repair" % min(args.worst, len(hold_left)), design,
+                hold_left[:args.worst], launch)
     print_holds("%d closest passing hold endpoints" % min(args.worst, len(passing)), design,
-                passing[:args.worst])
+                passing[:args.worst], launch)
     groups = collections.OrderedDict()
     for path in hold_violating:
         key = (where(design, path[2]), where(design, path[3]), path[4])
         groups.setdefault(key, []).append(path)
-    print("\nviolating hold endpoints by unit of the start, unit of the end and kind of end pin")
-    print("%9s  %9s  %-14s %-14s %-6s  %s" % ("slack", "endpoints", "start unit", "end unit", "end",
-                                              "worst path"))
+    print("\nviolating hold endpoints by unit of the start, unit of the end and kind of end pin, with "
+          "those left to layout repair")
+    print("%9s  %9s  %9s  %-14s %-14s %-6s  %s" % ("slack", "endpoints", "left", "start unit", "end unit",
+                                                   "end", "worst path"))
     for (start_unit, end_unit, kind), members in groups.items():
-        slack, _, start, end, _ = members[0]
-        print("%9.1f  %9d  %-14s %-14s %-6s  %s -> %s" % (slack, len(members), start_unit, end_unit,
-                                                          kind, start, end))
+        slack, _, start, end = members[0][:4]
+        left = sum(left_to_repair(path, launch) for path in members)
+        print("%9.1f  %9d  %9d  %-14s %-14s %-6s  %s -> %s" % (slack, len(members), left, start_unit,
+                                                             end_unit, kind, start, end))
 
     stale = []
     if args.stale:
@@ -194,12 +228,15 @@ def timing(args):
     if violating:
         print("FAILED timing: %d endpoints have negative slack, worst %.1f ps"
               % (len(violating), summary["worst_slack"]))
-    if hold_violating:
-        print("FAILED timing: %d endpoints have negative hold slack at corner %s, worst %.1f ps"
-              % (len(hold_violating), summary["hold_corner"], summary["hold_worst_slack"]))
-    if violating or hold_violating:
+    if hold_failing:
+        print("FAILED timing: %d endpoints have negative hold slack beyond layout repair at corner %s, "
+              "worst %.1f ps" % (len(hold_failing), summary["hold_corner"], hold_failing[0][0]))
+    if violating or hold_failing:
         sys.exit(1)
-    print("\ntiming met")
+    if hold_left:
+        print("\ntiming met, hold at %d endpoints left to layout repair" % len(hold_left))
+    else:
+        print("\ntiming met")
 
 
 def unit_figures(folder, unit):

@@ -41,6 +41,18 @@ proc end_cell {path} {
   return [get_property [$pin instance] ref_name]
 }
 
+# a hold line also carries the end pin's requirement (the library hold time or
+# the early output delay) and the clock uncertainty. OpenSTA gives no
+# uncertainty on a path end, so it is taken as what the required time holds
+# beyond the clock and the requirement, which is exact on the ideal clock.
+proc hold_line {path count} {
+  set requirement [sta::time_sta_ui [$path margin]]
+  set required [sta::time_sta_ui [$path data_required_time]]
+  set clock [sta::time_sta_ui [$path target_clk_delay]]
+  set uncertainty [expr {$required - $clock - $requirement}]
+  return "[path_line $path $count] [end_cell $path] [format %.1f $requirement] [format %.1f $uncertainty]"
+}
+
 # summaries, then every setup endpoint and every failing hold endpoint with
 # the closest passing ones, one line each, for scripts/timing.py. The slack
 # queries go first and each search is written out before the next, because a
@@ -70,6 +82,9 @@ foreach path $paths {
 }
 
 puts $out "hold_corner $hold_corner"
+# the SDC's early input delay is the clock-to-output of the fastest flip-flop,
+# the earliest a macro pin or output port can be reached from one
+puts $out "hold_launch $::input_min"
 puts $out "hold_worst_slack $hold_worst"
 puts $out "hold_tns $hold_tns"
 set count 0
@@ -77,14 +92,14 @@ set paths [find_timing_paths -path_delay min -corner $hold_corner -sort_by_slack
   -group_path_count $endpoint_limit -endpoint_path_count 1 -slack_max 0]
 foreach path $paths {
   if { [$path slack] < 0 } {
-    puts $out "hold [path_line $path $count] [end_cell $path]"
+    puts $out "hold [hold_line $path $count]"
     incr count
   }
 }
 set paths [find_timing_paths -path_delay min -corner $hold_corner -sort_by_slack \
   -group_path_count $hold_passing -endpoint_path_count 1 -slack_min 0]
 foreach path [lrange $paths 0 [expr {$hold_passing - 1}]] {
-  puts $out "hold [path_line $path $count] [end_cell $path]"
+  puts $out "hold [hold_line $path $count]"
   incr count
 }
 puts $out "hold_listed $count"
