@@ -19,6 +19,7 @@ std::string ShaderModel::outstanding() const {
 
 void ShaderModel::reset() {
   outstanding_.clear();
+  injections.clear();
   for (auto& s : slots_) s = Slot();
   b_.req_ready.set(0);
   b_.rsp_valid.set(0);
@@ -32,7 +33,7 @@ void ShaderModel::check_in_reset() {
 void ShaderModel::drive() {
   uint64_t ready_bits = 0;
   for (int l = 0; l < b_.lanes; ++l) {
-    req_ready_[l] = env_.rng.chance(p_req_ready);
+    req_ready_[l] = !hold_requests && env_.rng.chance(p_req_ready);
     if (req_ready_[l]) ready_bits |= 1ULL << l;
   }
   b_.req_ready.set(ready_bits);
@@ -48,6 +49,16 @@ void ShaderModel::drive() {
   uint64_t valid_bits = 0;
   for (int l = 0; l < b_.lanes; ++l) {
     Slot& s = slots_[l];
+    for (size_t i = 0; i < injections.size() && !s.valid; ++i) {
+      if (injections[i].lane != l || injections[i].cycle > env_.cycle) continue;
+      ShaderInput in{};
+      s.valid = true;
+      s.tag = injections[i].tag;
+      s.own_tag = injections[i].tag;
+      s.mislabel = true;
+      s.out = shader_fn(in);
+      injections.erase(injections.begin() + (long)i);
+    }
     if (!s.valid && mislabel_now > 0) {
       uint32_t bad = (uint32_t)env_.rng.range(0, 511);
       for (int tries = 0; tries < 2048 && outstanding_.count(bad); ++tries) bad = (uint32_t)env_.rng.range(0, 511);

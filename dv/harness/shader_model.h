@@ -55,6 +55,8 @@ class ShaderModel : public Component {
   int latency_max = 256;
   double p_req_ready = 1.0;
   double p_rsp_valid = 1.0;
+  // shreq_ready low on every lane while set
+  bool hold_requests = false;
   // fault injection: after skip responses, answer count responses with a
   // tag that is not outstanding, or never answer count requests
   int mislabel_skip = 0, mislabel_count = 0;
@@ -67,6 +69,24 @@ class ShaderModel : public Component {
   // of their own, so a fault can be placed in a chosen clock
   int mislabel_now = 0;
   std::function<bool(const ShaderRequest&)> mislabel_filter;
+  // a response with a chosen tag, presented on its lane from its cycle on
+  // ahead of any other; like a mislabelled one it answers no quad and goes
+  // into mislabel_events
+  struct Injection {
+    uint64_t cycle;
+    uint32_t tag;
+    int lane;
+  };
+  std::vector<Injection> injections;
+  // a lost quad answered after all, from the next cycle on; false if the
+  // tag is not that of a lost quad
+  bool answer_lost(uint32_t tag) {
+    auto it = outstanding_.find(tag);
+    if (it == outstanding_.end() || !it->second.lost) return false;
+    it->second.lost = false;
+    it->second.ready_at = env_.cycle;
+    return true;
+  }
 
   // latency of a request in cycles; the default draws from [latency_min, latency_max]
   std::function<int(const ShaderRequest&)> latency_fn;
