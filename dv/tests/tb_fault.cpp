@@ -4154,6 +4154,399 @@ int test_be_burst(FaultBench& b) {
 }
 #endif
 
+#if CHD_FAULT_TOP
+// requests as the block first presents them, and the responses and
+// register accesses it takes
+class ShaderWatch : public Component {
+ public:
+  struct Offer {
+    uint64_t cycle;  // from base
+    int lane;
+    uint32_t tag, x, y, prim, pass;
+    bool operator==(const Offer& o) const {
+      return cycle == o.cycle && lane == o.lane && tag == o.tag && x == o.x && y == o.y && prim == o.prim &&
+             pass == o.pass;
+    }
+    std::string text() const {
+      return strf("tag %u on lane %d at %u,%u (prim %u pass %u) from clock %llu", tag, lane, x, y, prim, pass,
+                  (unsigned long long)cycle);
+    }
+  };
+  struct Answer {
+    uint64_t cycle;
+    int lane;
+    uint32_t tag;
+  };
+
+  ShaderWatch(Env& env, Dut* top, int lanes)
+      : Component(env, "shader watch"),
+        lanes_(lanes),
+        req_valid_(top->shreq_valid),
+        req_ready_(top->shreq_ready),
+        req_tag_(top->shreq_tag),
+        req_x_(top->shreq_x),
+        req_y_(top->shreq_y),
+        req_prim_(top->shreq_prim),
+        req_pass_(top->shreq_pass),
+        rsp_valid_(top->shrsp_valid),
+        rsp_ready_(top->shrsp_ready),
+        rsp_tag_(top->shrsp_tag),
+        ar_valid_(top->s_axil_arvalid),
+        ar_ready_(top->s_axil_arready),
+        aw_valid_(top->s_axil_awvalid),
+        aw_ready_(top->s_axil_awready),
+        w_valid_(top->s_axil_wvalid),
+        w_ready_(top->s_axil_wready) {
+    held_.assign(lanes, false);
+  }
+
+  uint64_t base = 0;
+  std::vector<Offer> offers;
+  std::vector<Answer> answers;
+  // register reads by their address handshake, writes by the later of address and data
+  std::vector<uint64_t> reads, writes;
+
+  void restart() {
+    base = env_.cycle;
+    offers.clear();
+    answers.clear();
+    reads.clear();
+    writes.clear();
+  }
+
+  void reset() override {
+    held_.assign(lanes_, false);
+    aw_.clear();
+    w_.clear();
+  }
+
+  void sample() override {
+    const uint64_t valid = req_valid_.get(), ready = req_ready_.get();
+    for (int l = 0; l < lanes_; ++l) {
+      const bool v = (valid >> l) & 1u;
+      if (v && !held_[l]) {
+        offers.push_back({env_.cycle - base, l, (uint32_t)req_tag_.bits(9 * l, 9), (uint32_t)req_x_.bits(11 * l, 11),
+                          (uint32_t)req_y_.bits(11 * l, 11), (uint32_t)req_prim_.bits(11 * l, 11),
+                          (uint32_t)req_pass_.bits(8 * l, 8)});
+      }
+      held_[l] = v && !((ready >> l) & 1u);
+    }
+    const uint64_t taken = rsp_valid_.get() & rsp_ready_.get();
+    for (int l = 0; l < lanes_; ++l)
+      if ((taken >> l) & 1u) answers.push_back({env_.cycle, l, (uint32_t)rsp_tag_.bits(9 * l, 9)});
+
+    if (ar_valid_.high() && ar_ready_.high()) reads.push_back(env_.cycle);
+    if (aw_valid_.high() && aw_ready_.high()) aw_.push_back(env_.cycle);
+    if (w_valid_.high() && w_ready_.high()) w_.push_back(env_.cycle);
+    while (!aw_.empty() && !w_.empty()) {
+      writes.push_back(std::max(aw_.front(), w_.front()));
+      aw_.erase(aw_.begin());
+      w_.erase(w_.begin());
+    }
+  }
+
+ private:
+  int lanes_;
+  Sig req_valid_, req_ready_, req_tag_, req_x_, req_y_, req_prim_, req_pass_;
+  Sig rsp_valid_, rsp_ready_, rsp_tag_;
+  Sig ar_valid_, ar_ready_, aw_valid_, aw_ready_, w_valid_, w_ready_;
+  std::vector<bool> held_;
+  std::vector<uint64_t> aw_, w_;
+};
+
+// a bench started with plusargs of another build would bind the wrong lanes
+bool check_build(FaultBench& b) {
+  int prims_code = 0;
+  for (int p = b.build.pass_prims; p > 512; p /= 2) ++prims_code;
+  const uint32_t want = (uint32_t)b.build.tile_size | ((uint32_t)prims_code << 8) | ((uint32_t)b.build.samples << 12) |
+                        ((uint32_t)b.build.quads_per_clock << 16);
+  const uint32_t got = b.rd(reg::kBuild);
+  if (got == want) return true;
+  b.env.error(strf("BUILD reads 0x%08x but the bench was started for 0x%08x; give the test its build's +tile_size, "
+                   "+pass_prims, +samples and +quads_per_clock",
+                   got, want));
+  return false;
+}
+
+// register accesses back to back, and every quad answered well inside the
+// abort's time limit, so that a shader fault is the abort's only record
+void steady_agents(FaultBench& b) {
+  b.regs->p_valid = 1.0;
+  b.regs->p_ready = 1.0;
+  b.shader->p_rsp_valid = 1.0;
+  b.shader->latency_max = 200;
+}
+
+TargetSetup small_target(FaultBench& b) {
+  TargetSetup t = target_for(b, 0);
+  t.width = 16;
+  t.height = 16;
+  t.format = 0;
+  return t;
+}
+
+Scene one_triangle(const TargetSetup& t, double size) {
+  Scene s;
+  s.set_state(0, t.words());
+  s.draw(kTriList, {pixel_vertex(1, 1, 0.5, t), pixel_vertex(1 + size, 1, 0.5, t), pixel_vertex(1, 1 + size, 0.5, t)});
+  s.end_frame();
+  return s;
+}
+
+// clocks from a shader fault to its record and STATUS.draining, the register
+// reads that see them included
+const uint64_t kAbortStartClocks = 40;
+
+struct AbortStart {
+  uint64_t draining = 0;
+  uint64_t record = 0;
+  bool seen() const { return draining && record; }
+};
+
+void poll_abort_start(FaultBench& b, AbortStart& a, uint64_t until) {
+  while (!b.env.stopped() && b.env.cycle <= until && !a.seen()) {
+    if (!a.draining && (b.rd(reg::kStatus) & reg::kStatusDraining)) a.draining = b.env.cycle;
+    if (!a.record && (b.rd(reg::kFaultStatus) & 0xfu)) a.record = b.env.cycle;
+  }
+}
+
+std::string clocks_after(uint64_t seen, uint64_t from) {
+  return seen ? strf("%llu clocks", (unsigned long long)(seen - from)) : std::string("never");
+}
+
+// a response taken on lane 0 in cycle n with a tag that is not outstanding:
+// the record and the abort at once, then the abort as for any fault. Returns
+// false when no fault came, which leaves nothing further to check
+bool expect_tag_fault(FaultBench& b, ShaderWatch& watch, uint64_t n, uint32_t tag, const std::string& what) {
+  bool taken = false;
+  for (const auto& a : watch.answers) taken = taken || (a.cycle == n && a.lane == 0 && a.tag == tag);
+  if (!taken) {
+    b.env.error(strf("%s: test stimulus: the response with tag %u was not taken on lane 0 in clock %llu", what.c_str(),
+                     tag, (unsigned long long)n));
+    return false;
+  }
+  std::vector<int> passes;
+  for (size_t i = b.shader_log_base; i < b.shader->log.size(); ++i)
+    if (b.shader->log[i].cycle <= n) passes = {(int)b.shader->log[i].pass};
+
+  AbortStart start;
+  poll_abort_start(b, start, n + kAbortStartClocks);
+  if (!start.seen() || start.record > n + kAbortStartClocks || start.draining > n + kAbortStartClocks) {
+    poll_abort_start(b, start, n + 3000);
+    b.env.error(strf("%s: response with tag %u taken in clock %llu while the tag was not outstanding; expected its "
+                     "record (code 9) and the abort (STATUS.draining) within %llu clocks, seen the record after %s and "
+                     "draining after %s",
+                     what.c_str(), tag, (unsigned long long)n, (unsigned long long)kAbortStartClocks,
+                     clocks_after(start.record, n).c_str(), clocks_after(start.draining, n).c_str()));
+    if (!start.record) {
+      b.env.info(strf("%s: no fault by clock %llu: STATUS 0x%x FAULT_STATUS 0x%x, FRAME_COUNT +%u", what.c_str(),
+                      (unsigned long long)b.env.cycle, b.rd(reg::kStatus), b.rd(reg::kFaultStatus),
+                      b.rd(reg::kFrameCount) - b.frame_base));
+      return false;
+    }
+  }
+  b.env.figure("record_after_response", clocks_after(start.record, n));
+  b.env.figure("draining_after_response", clocks_after(start.draining, n));
+
+  Expect e;
+  e.code = 9;
+  e.addrs = {tag};
+  e.prims = {kNoPrim};
+  e.passes = passes;
+  e.earliest = n;
+  e.exact = true;
+  e.what = what;
+  Record r;
+  if (!b.await_fault({e}, 4000, &r)) return !b.env.stopped();
+  if (r.held() != 1 || r.lost() != 0)
+    b.env.error(strf("%s: FAULT_STATUS 0x%x, expected the one record and none lost", what.c_str(), r.status));
+  return true;
+}
+
+// the tile cannot have started its store, since one of its quads was still
+// at the shader when the abort began
+void check_unwritten(FaultBench& b, const std::vector<uint8_t>& old, const std::string& what) {
+  const md::Frame& f = b.model->frames()[(size_t)b.seg_frame];
+  if (surface_bytes(b.mem, f.color) != old) b.env.error(what + ": the aborted frame wrote its colour surface");
+}
+
+// a request's tag taken back as a response in the very clock the request is
+// accepted; the tag becomes outstanding only after that clock
+int test_tag_at_request(FaultBench& b) {
+  if (!check_build(b)) return b.env.finish();
+  steady_agents(b);
+  ShaderWatch* watch = new ShaderWatch(b.env, b.top, b.build.quads_per_clock);
+  const TargetSetup t = small_target(b);
+  b.add_target_windows(t);
+  const auto next = b.model_next();
+  b.snapshot_counters();
+  b.begin_segment(next.first, next.second, &b.model->state());
+  b.mem.fill_random(t.color_base, (size_t)t.pitch() * (size_t)t.height, b.env.rng);
+  b.shader->hold_requests = true;
+  b.shader->p_req_ready = 1.0;
+  b.submit_segment(one_triangle(t, 14));
+  const std::vector<uint8_t> old = surface_bytes(b.mem, b.model->frames()[(size_t)b.seg_frame].color);
+  if (!b.env.run_until([&] { return (b.top->shreq_valid & 1u) != 0; }, 200000, "the first shader request"))
+    return b.env.finish();
+  b.env.ticks(16);
+
+  // ready rises in clock n with the response of the same tag beside it
+  const uint32_t tag = (uint32_t)Sig(b.top->shreq_tag).bits(0, 9);
+  const uint64_t n = b.env.cycle;
+  const std::string what = strf("response with tag %u in the clock its request is accepted", tag);
+  b.shader->injections.push_back({n, tag, 0});
+  b.shader->hold_requests = false;
+  b.shader->latency_fn = [&b, tag, n](const ShaderRequest& r) {
+    return r.tag == tag && r.cycle == n ? 150 : (int)b.env.rng.range(b.shader->latency_min, b.shader->latency_max);
+  };
+  b.probe->arm();
+  b.probe->disarm();
+  b.env.tick();
+  bool accepted = false;
+  for (size_t i = b.shader_log_base; i < b.shader->log.size(); ++i)
+    accepted = accepted || (b.shader->log[i].cycle == n && b.shader->log[i].tag == tag && b.shader->log[i].lane == 0);
+  if (!accepted) {
+    b.env.error(strf("test stimulus: the request with tag %u held on lane 0 was not accepted in clock %llu", tag,
+                     (unsigned long long)n));
+    return b.env.finish();
+  }
+  b.env.info(strf("request and response with tag %u accepted together on lane 0 in clock %llu", tag,
+                  (unsigned long long)n));
+
+  const bool faulted = expect_tag_fault(b, *watch, n, tag, what);
+
+  // the tag is outstanding until its own answer and is not offered before it
+  b.env.run_until([&] {
+    for (const auto& a : watch->answers)
+      if (a.cycle > n && a.tag == tag) return true;
+    return false;
+  }, 4000, "the answer of the held request");
+  uint64_t answered = 0;
+  for (const auto& a : watch->answers)
+    if (!answered && a.cycle > n && a.tag == tag) answered = a.cycle;
+  for (const auto& o : watch->offers) {
+    const uint64_t at = watch->base + o.cycle;
+    if (o.tag == tag && at > n && (!answered || at < answered))
+      b.env.error(strf("%s: tag %u offered again on lane %d in clock %llu, %llu clocks later, while its request was "
+                       "unanswered (answered in clock %llu)",
+                       what.c_str(), tag, o.lane, (unsigned long long)at, (unsigned long long)(at - n),
+                       (unsigned long long)answered));
+  }
+  b.shader->latency_fn = nullptr;
+  if (!faulted || b.env.stopped()) {
+    const md::Frame& f = b.model->frames()[(size_t)b.seg_frame];
+    if (!b.env.stopped() && b.rd(reg::kFrameCount) != b.frame_base)
+      b.env.info(strf("%s: the frame completed, its colour surface %s the model", what.c_str(),
+                      b.check_surface(f.color, f.rt.pixel_bytes(), "colour", b.seg_frame) ? "matching" : "not matching"));
+    return b.env.finish();
+  }
+  check_unwritten(b, old, what);
+  b.recover(true);
+  TargetSetup t2 = target_for(b, 1);
+  b.add_target_windows(t2);
+  b.restart(clean_frame(b, t2, 2), what);
+  return b.env.finish();
+}
+
+// a reset and the generator state of an earlier run, so that the run
+// repeats it clock for clock
+void repeat_run(FaultBench& b, ShaderWatch& watch, uint64_t seed) {
+  b.stream->flush(true);
+  b.env.reset(6);
+  for (int k = 0; k < 2; ++k) {
+    b.written[k].clear();
+    b.write_error[k] = 0;
+  }
+  b.env.rng.seed(seed);
+  watch.restart();
+  b.program();
+  b.snapshot_counters();
+  b.begin_segment(0, 0, nullptr);
+}
+
+// a response whose tag the block is about to offer, taken in the clock
+// before the request appears. A first run records when each request is
+// offered; the second repeats it and answers the chosen request's tag early
+int test_tag_before_request(FaultBench& b) {
+  if (!check_build(b)) return b.env.finish();
+  steady_agents(b);
+  ShaderWatch* watch = new ShaderWatch(b.env, b.top, b.build.quads_per_clock);
+  const TargetSetup t = small_target(b);
+  b.add_target_windows(t);
+  const Scene s = one_triangle(t, 14);
+  const uint64_t seed = b.env.rng.next();
+
+  repeat_run(b, *watch, seed);
+  b.submit_segment(s);
+  if (!b.wait_done(400000, "first run")) return b.env.finish();
+  b.check_segment("first run");
+  const std::vector<ShaderWatch::Offer> first = watch->offers;
+  if (b.shader->log.size() <= b.shader_log_base || first.empty()) {
+    b.env.error("test scene: no quad reached the shader");
+    return b.env.finish();
+  }
+
+  // a request offered before any response can be due, so that lane 0 is
+  // free. The first is left out, so that the fault comes after a pass has
+  // had quads taken for shading, which its record names
+  const uint64_t accepted = b.shader->log[b.shader_log_base].cycle - watch->base;
+  const size_t wanted = (size_t)b.env.args.num("request", 4);
+  size_t pick = first.size();
+  for (size_t i = 1; i < first.size() && i <= wanted; ++i) {
+    bool reused = false;
+    for (size_t k = 0; k < i; ++k) reused = reused || first[k].tag == first[i].tag;
+    if (!reused && first[i].cycle < accepted + (uint64_t)b.shader->latency_min) pick = i;
+  }
+  if (pick == first.size()) {
+    b.env.error("test scene: no request after the first is offered before the first response is due");
+    return b.env.finish();
+  }
+  const ShaderWatch::Offer target = first[pick];
+  const uint32_t tag = target.tag;
+  const uint64_t early = target.cycle - 1;
+  b.env.info(strf("first run: request %zu offered %s", pick, target.text().c_str()));
+
+  repeat_run(b, *watch, seed);
+  const uint64_t n = watch->base + early;
+  b.shader->injections.push_back({n, tag, 0});
+  b.probe->arm();
+  b.probe->disarm();
+  b.submit_segment(s);
+  if (!b.env.run_until([&] { return b.env.cycle > n; }, 400000, "the clock of the early response"))
+    return b.env.finish();
+  b.probe->clear_before = n;
+
+  // everything up to the response as in the first run
+  std::vector<ShaderWatch::Offer> before, again;
+  for (const auto& o : first)
+    if (o.cycle <= early) before.push_back(o);
+  for (const auto& o : watch->offers)
+    if (o.cycle <= early) again.push_back(o);
+  if (before != again) {
+    size_t i = 0;
+    while (i < before.size() && i < again.size() && before[i] == again[i]) ++i;
+    b.env.error(strf("the second run departs from the first before the injected response: request %zu offered %s, "
+                     "first run %s",
+                     i, i < again.size() ? again[i].text().c_str() : "nothing",
+                     i < before.size() ? before[i].text().c_str() : "nothing"));
+    return b.env.finish();
+  }
+  const std::string what = strf("response with tag %u one clock before its request", tag);
+  b.env.info(strf("%s: response in clock %llu, %zu requests offered before it as in the first run", what.c_str(),
+                  (unsigned long long)n, again.size()));
+  b.env.run_until([&] { return b.env.cycle > n + 1; }, 10, "the clock after the response");
+  for (const auto& o : watch->offers)
+    if (o.cycle == early + 1 && o.tag == tag) b.env.info(strf("%s: request offered %s", what.c_str(), o.text().c_str()));
+
+  if (!expect_tag_fault(b, *watch, n, tag, what) || b.env.stopped()) return b.env.finish();
+  b.recover(true);
+  TargetSetup t2 = target_for(b, 1);
+  b.add_target_windows(t2);
+  b.restart(clean_frame(b, t2, 2), what);
+  return b.env.finish();
+}
+#endif
+
 // ------------------------------------------------- report queues and fills
 
 // a small triangle inside tile (tx, ty)
@@ -4896,6 +5289,8 @@ int main(int argc, char** argv) {
   if (env.test == "empty_load_abort") return test_empty_load_abort(bench);
   if (env.test == "load_offer_abort") return test_load_offer_abort(bench);
   if (env.test == "wb_pair") return test_wb_pair(bench);
+  if (env.test == "tag_at_request") return test_tag_at_request(bench);
+  if (env.test == "tag_before_request") return test_tag_before_request(bench);
   if (env.test == "be_burst") return test_be_burst(bench);
 #endif
 #if !CHD_FAULT_TOP
