@@ -4545,6 +4545,136 @@ int test_tag_before_request(FaultBench& b) {
   b.restart(clean_frame(b, t2, 2), what);
   return b.env.finish();
 }
+
+// quads retired at the shader time limit after a watchdog abort, answered
+// one at a time once the fault is cleared, while software reads STATUS and
+// writes registers that are written only while the block is idle
+int test_late_responses(FaultBench& b) {
+  if (!check_build(b)) return b.env.finish();
+  steady_agents(b);
+  ShaderWatch* watch = new ShaderWatch(b.env, b.top, b.build.quads_per_clock);
+  const TargetSetup t = small_target(b);
+  b.add_target_windows(t);
+  b.setup.watchdog = (uint32_t)b.env.args.num("period", 400);
+  const auto next = b.model_next();
+  b.program();
+  b.snapshot_counters();
+  b.begin_segment(next.first, next.second, &b.model->state());
+  b.shader->lose_count = 1 << 20;
+  b.probe->arm();
+  b.submit_segment(one_triangle(t, 8));
+
+  // the watchdog's record, then one for the time limit naming a lost quad
+  Expect e;
+  e.code = 10;
+  e.addrs = {0};
+  e.prims = {kNoPrim};
+  e.passes = {b.model_next().first};
+  e.what = strf("watchdog %u with every quad at the shader", b.setup.watchdog);
+  Record r;
+  if (!b.await_fault({e}, 40000, &r) || b.env.stopped()) return b.env.finish();
+  b.shader->lose_count = 0;
+  const std::vector<uint32_t> owed = b.shader->lost_tags;
+  if (owed.empty()) {
+    b.env.error("test scene: no quad reached the shader");
+    return b.env.finish();
+  }
+  if (r.held() != 2 || r.lost() != 0) {
+    b.env.error(strf("%s: FAULT_STATUS 0x%x, expected two records (watchdog and shader time limit) and none lost",
+                     e.what.c_str(), r.status));
+  } else {
+    b.wr(reg::kFaultPop, 0);
+    const Record limit = b.read_record();
+    const uint32_t pass = b.shader->log[b.shader_log_base].pass;
+    if (limit.code != 11 || std::find(owed.begin(), owed.end(), limit.addr) == owed.end() || limit.prim != kNoPrim ||
+        limit.pass != pass || limit.context != b.setup.context)
+      b.env.error(strf("%s: second record %s, expected code 11 (shader time) pass %u context 0x%x prim 0xffff with "
+                       "the tag of a quad at the shader",
+                       e.what.c_str(), limit.text().c_str(), pass, b.setup.context));
+  }
+  b.recover(true);
+
+  // each owed response alone, the register accesses started 0 to 3 clocks
+  // after it with a STATUS read, a CONTEXT write or a RING_HEAD write first
+  enum Access { kStatusRead, kContextWrite, kHeadWrite, kReadBack };
+  const std::vector<Access> orders[3] = {
+      {kStatusRead, kContextWrite, kStatusRead, kHeadWrite, kStatusRead, kReadBack},
+      {kContextWrite, kStatusRead, kHeadWrite, kStatusRead, kReadBack, kStatusRead},
+      {kHeadWrite, kStatusRead, kContextWrite, kStatusRead, kReadBack, kStatusRead}};
+  const uint32_t want = reg::kStatusIdle;
+  int reads = 0, writes = 0, busy = 0, ignored = 0;
+  int refused[2] = {0, 0};
+  uint32_t first_busy = 0;
+  const uint64_t from = b.env.cycle;
+  for (size_t i = 0; i < owed.size() && !b.env.stopped(); ++i) {
+    if (!b.shader->answer_lost(owed[i])) b.env.error(strf("tag %u is not owed by the shader", owed[i]));
+    b.env.ticks((i / 3) % 4);
+    const uint32_t context = 0x5a5a0000u | (uint32_t)i;
+    const uint32_t head = (uint32_t)((0x40u * (i + 1)) % b.setup.ring_size);
+    std::vector<int> status_reads;
+    int context_write = 0, head_write = 0;
+    int context_read = 0, head_read = 0;
+    for (Access a : orders[i % 3]) {
+      if (a == kStatusRead) {
+        status_reads.push_back(b.regs->read(reg::kStatus));
+      } else if (a == kContextWrite) {
+        context_write = b.regs->write(reg::kContext, context);
+      } else if (a == kHeadWrite) {
+        head_write = b.regs->write(reg::kRingHead, head);
+      } else {
+        context_read = b.regs->read(reg::kContext);
+        head_read = b.regs->read(reg::kRingHead);
+      }
+    }
+    const int last = std::max(status_reads.back(), head_read);
+    if (!b.env.run_until([&] { return b.regs->done(last); }, 2000, "the register accesses")) break;
+    for (int h : status_reads) {
+      ++reads;
+      if (b.regs->data(h) != want && !busy++) first_busy = b.regs->data(h);
+    }
+    writes += 2;
+    refused[0] += b.regs->resp(context_write) != 0 ? 1 : 0;
+    refused[1] += b.regs->resp(head_write) != 0 ? 1 : 0;
+    if (b.regs->data(context_read) != context) ++ignored;
+    if (b.regs->data(head_read) != head) ++ignored;
+    b.env.ticks(60);
+  }
+
+  // the window after each late response that the accesses met
+  int answered = 0, near_reads = 0, near_writes = 0;
+  for (const auto& a : watch->answers) {
+    if (a.cycle < from) continue;
+    ++answered;
+    for (uint64_t c : watch->reads) near_reads += c >= a.cycle && c <= a.cycle + 2 ? 1 : 0;
+    for (uint64_t c : watch->writes) near_writes += c >= a.cycle && c <= a.cycle + 2 ? 1 : 0;
+  }
+  b.env.figure("late_responses", strf("%d of %zu owed", answered, owed.size()));
+  b.env.figure("status_reads_checked", strf("%d, %d within 2 clocks of a response", reads, near_reads));
+  b.env.figure("register_writes_checked", strf("%d, %d within 2 clocks of a response", writes, near_writes));
+  if (answered != (int)owed.size())
+    b.env.error(strf("%d of the %zu owed responses were taken", answered, owed.size()));
+  if (!reads || !writes || !near_reads || !near_writes)
+    b.env.error("test stimulus: the register accesses did not meet the late responses");
+  if (busy)
+    b.env.error(strf("STATUS 0x%x on %d of %d reads while late responses arrived after the fault clear, expected "
+                     "0x%x (idle)",
+                     first_busy, busy, reads, want));
+  if (refused[0] || refused[1] || ignored)
+    b.env.error(strf("of %d writes each of CONTEXT and RING_HEAD with the block idle while late responses arrived, "
+                     "%d and %d answered with an error, and %d values not read back",
+                     writes / 2, refused[0], refused[1], ignored));
+  const uint32_t status = b.rd(reg::kStatus), faults = b.rd(reg::kFaultStatus), irq = b.rd(reg::kIrqStatus);
+  if (status != want || faults != 0 || (irq & reg::kIrqFault))
+    b.env.error(strf("after the late responses STATUS 0x%x FAULT_STATUS 0x%x IRQ_STATUS 0x%x, expected 0x%x, 0 and "
+                     "no fault",
+                     status, faults, irq, want));
+
+  b.setup.watchdog = 0;
+  TargetSetup t2 = target_for(b, 1);
+  b.add_target_windows(t2);
+  b.restart(clean_frame(b, t2, 2), "after the late responses");
+  return b.env.finish();
+}
 #endif
 
 // ------------------------------------------------- report queues and fills
@@ -5291,6 +5421,7 @@ int main(int argc, char** argv) {
   if (env.test == "wb_pair") return test_wb_pair(bench);
   if (env.test == "tag_at_request") return test_tag_at_request(bench);
   if (env.test == "tag_before_request") return test_tag_before_request(bench);
+  if (env.test == "late_responses") return test_late_responses(bench);
   if (env.test == "be_burst") return test_be_burst(bench);
 #endif
 #if !CHD_FAULT_TOP
