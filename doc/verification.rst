@@ -182,6 +182,26 @@ Test plan
        back end's report queues fill and hold their sources, every fault held
        or counted lost and each source's records its oldest faults in order
      - ``fault_top_be_burst``
+   * - a shader response whose tag is not outstanding, taken in the clock
+       in which the request with that tag is accepted, or one clock before
+       the block first offers the tag. The second case runs the frame twice
+       from a reset and fails when the second run offers any request
+       differently before the response. The record and ``STATUS.draining``
+       are required within 40 clocks, the tag must not be offered again
+       before its own answer, and the abort and a restarted frame are
+       checked against the model
+     - ``fault_top_tag_at_request``, ``fault_top_tag_before_request`` and
+       their ``fault_top_t16_p512_s1_q1_`` versions
+   * - the responses of quads retired at the shader time limit after a
+       watchdog abort, taken one at a time after the fault clear, while
+       STATUS is read and CONTEXT and RING_HEAD are written and read back
+       from 0 to 3 clocks after each response. STATUS must read idle, every
+       write must be answered OKAY and take effect, no fault may follow, and
+       a restarted frame is compared with the model. The test prints the
+       reads and writes checked and fails when none fell within two clocks
+       of a response
+     - ``fault_top_late_responses``,
+       ``fault_top_t16_p512_s1_q1_late_responses``
    * - tile stores against the burst rules of the specification: every
        write burst's shape, strobes and 4 KB split, one write ID, tiles in
        copy order with each block's bursts in row order, no load before the
@@ -411,7 +431,7 @@ Builds and test lists
 ---------------------
 
 Every landing runs the tests of ``dv/tests/tests.txt`` (``make test``). Its
-chd_top and chd_fe benches are built with three parameter sets, which take
+chd_top and chd_fe benches are built with four parameter sets, which take
 every value of every parameter between them:
 
 .. list-table::
@@ -429,6 +449,10 @@ every value of every parameter between them:
    * - one sample
      - ``SAMPLES=1``, ``QUADS_PER_CLOCK=1``, ``PASS_PRIMS=1024``
      - ``fault_top_s1_q1``
+   * - smallest
+     - ``TILE_SIZE=16``, ``PASS_PRIMS=512``, ``SAMPLES=1``,
+       ``QUADS_PER_CLOCK=1``
+     - ``fault_top_t16_p512_s1_q1``
 
 The benches on one build share its Verilated model, and a new testbench on
 one of these builds is linked against the model already built. ``make
