@@ -510,11 +510,16 @@ returned flags per tag, updated over two stages with forwarding. The tail,
 next and position tables are RAMs. The tail is read in the first issue stage
 and used in the second. The next pointer and position of a tag are read in
 the clock in which the tag is loaded into the retire slot, and again in every
-clock that it waits there, so they are ready when it retires. A tag is
-outstanding from the
-clock after its issue until its first response. A response with a tag that is
-not outstanding is a fault and is dropped, and a tag returns to the pool when
-its quad has retired and its response has arrived.
+clock that it waits there, so they are ready when it retires.
+
+A 512-bit vector holds the tags outstanding at the shader. A tag's bit is
+set in the clock after its request is taken and cleared in the clock after
+its first response is taken. Each response is judged in the clock the port
+takes it, against the vector and the takes of the clock before, which the
+vector does not show yet. The verdict travels with the response through the
+lane skid and the bank queue. The list accepts a response judged outstanding
+and drops any other one, which the bank reports as a fault. A tag returns to
+the pool when its quad has retired and the list has taken its response.
 
 Each bank holds one quad about to retire in a retire slot. The quad in the
 slot reads the lists and the two arrays when the bank's retire output is free
@@ -1048,8 +1053,8 @@ behind it. During the abort the data is taken and dropped.
 order waits for the responses of the quads it has issued for at most the
 shader time limit of 256 cycles after abort. After that, each quad without a
 response is retired with no coverage, so the lists drain. Its tag stays out
-of use until its response arrives, which is then dropped without a fault, or
-until reset.
+of use until its response arrives, which then only frees the tag, or until
+reset.
 
 From abort until software clears the fault, clip accepts and discards every
 vertex beat. Software must stop and drain the vertex source before it clears

@@ -179,7 +179,8 @@ shader must answer every request exactly once, on any lane, in any order,
 with the request's tag. A tag is outstanding from the cycle after its request
 is accepted until its first accepted response. A response whose tag is not
 outstanding (never issued, already answered, or freed) is a fault and is
-dropped. A tag is reused only after its quad has retired and its response
+dropped. Of two responses with one outstanding tag accepted in the same
+cycle, the one on lane 0 is the first. A tag is reused only after its quad has retired and its response
 has arrived. The shader is reset with the block, so no response to a
 request made before a reset arrives after it.
 

@@ -154,9 +154,11 @@ the path is removed.
      - head flag of the quad
      - retire in stage 1 whose successor is the quad
      - lost wake-up, the position hangs
-   * - response, stage 0
+   * - response, stage 0 (the response port in the RTL)
      - tag outstanding
-     - accepted response in stage 1 with the same tag
+     - accepted response in stage 1 with the same tag (in the RTL, the
+       response taken in the clock before, and one on lane 0 in the same
+       clock)
      - duplicate response accepted
    * - free pick
      - tag free
@@ -206,8 +208,10 @@ What the order model leaves out
   and context arrays are checked only through the outstanding flag in the
   clock in which retire reads them.
 * The request and response queues and the fault queue of the bank are not
-  modeled. They only delay requests and responses, and the model lets a
-  response reach stage 0 in any clock after the issue stage 1 of its quad.
+  modeled. They only delay requests and responses, because a response is
+  judged when the port takes it and its verdict travels with it. The model
+  lets a response reach stage 0 in any clock after the issue stage 1 of its
+  quad.
 * Reset is not modeled. A tag held after the time limit is released only by
   its response in the model.
 * Tags are modeled at 3, where two quads of one position meet a third quad
@@ -338,10 +342,13 @@ Order:
 #. When an issue and the retire of the last quad of the list meet at one
    position in one clock, the issued quad becomes the head, and the list
    never appears empty.
-#. A tag is outstanding from the clock after its issue until its first
-   accepted response. A response with a tag that was never issued, was
-   freed, has already been answered or is being issued in that clock is a
-   fault and is dropped.
+#. A tag is outstanding from the clock after its request is taken until its
+   first accepted response, and a response is judged in the clock it is
+   taken. A response with a tag that was never issued, was freed, has
+   already been answered or whose request has not been taken is a fault and
+   is dropped. The model takes the request at issue stage 1 and judges a
+   response as it enters stage 0, as the RTL would with no request or
+   response queue.
 #. A tag returns to the pool when its quad has retired and its response has
    arrived, whichever is later.
 #. A quad enters the ready set exactly once, by its own response if it is

@@ -202,6 +202,10 @@ Test plan
        of a response
      - ``fault_top_late_responses``,
        ``fault_top_t16_p512_s1_q1_late_responses``
+   * - at the order unit, responses taken before their request or in its
+       clock, about 3 in 100 clocks, each with its code 9 record and its quad
+       left to retire with its own answer
+     - ``order_early``, ``order_q1_t16_early``
    * - tile stores against the burst rules of the specification: every
        write burst's shape, strobes and 4 KB split, one write ID, tiles in
        copy order with each block's bursts in row order, no load before the
@@ -547,7 +551,7 @@ shows that the harness reaches the named cases within its depth from reset.
 The times in the table are processor seconds and, in parentheses, wall-clock
 seconds of one ``taskset -c 4,5 make -j2 formal`` run on two cores of the
 shared 8-core machine while other jobs ran on the rest. The whole target
-took 115 s of wall-clock time and 172 processor seconds.
+took 114 s of wall-clock time and 139 processor seconds.
 
 .. list-table::
    :header-rows: 1
@@ -567,24 +571,24 @@ took 115 s of wall-clock time and 172 processor seconds.
        carries every slot and the next beat follows in the next clock, a
        marker passes as one empty last beat, and an entry never reuses a tag
        in flight
-     - k-induction of length 8, proved (1, 1, 2, 4, 5 and 23 s, the last
-       in 26 s)
+     - k-induction of length 8, proved (1, 1, 2, 3, 4 and 22 s, the last
+       in 30 s)
    * - ``order`` ``prove``
      - ``chd_order_list``, its three ``chd_ram_1r1w`` tables and
        ``chd_order_pick`` at 8 tags and 2 positions
      - a quad retires only when it is listed and answered and no older quad
        at its position is listed, a new tag is never listed or awaiting a
-       response, a real response is accepted exactly when its tag is
-       outstanding, an answered oldest quad is always queued, and while
+       response, a real response is accepted exactly when the response port
+       judged its tag outstanding, an answered oldest quad is always queued, and while
        retire is enabled at most one clock passes without a retire when an
        answered oldest quad waits
-     - k-induction of length 4, proved (38 s, in 39 s)
+     - k-induction of length 4, proved (25 s, in 40 s)
    * - ``order`` ``cover``
      - the same
      - an older quad retires after a younger one at its position was
        answered, and an issue links onto a quad that retires in the same
        clock
-     - cover to depth 20, both reached (5 s, in 7 s)
+     - cover to depth 20, both reached (4 s, in 7 s)
    * - ``pass`` ``prove``
      - ``chd_bin`` with its coverage pipeline cut out
      - the buffer states are free, binning, ready and rendering in turn, a
@@ -593,12 +597,12 @@ took 115 s of wall-clock time and 172 processor seconds.
        buffer is reported once, the free buffer in turn is granted at once,
        and the oldest binned pass is offered within one clock unless a fault
        report is pending
-     - k-induction of length 16, proved (3 s, in 4 s)
+     - k-induction of length 16, proved (2 s, in 5 s)
    * - ``pass`` ``cover``
      - the same
      - a hand-over while the other buffer bins, an abort with one buffer
        rendering and one ready, and a release and a grant in one clock
-     - cover to depth 16, all reached (2 s, in 3 s)
+     - cover to depth 16, all reached (1 s, in 3 s)
    * - ``wcb`` ``prove``
      - ``chd_mask_wcb`` at 512 primitives per pass and 32-pixel tiles, with
        its data array replaced by a model of one bit column
@@ -606,18 +610,20 @@ took 115 s of wall-clock time and 172 processor seconds.
        written into a live entry of its own segment, that entry keeps it
        until its eviction reads it and the read carries it, and no other
        entry of the segment holds it
-     - k-induction of length 4, proved (57 s, in 58 s)
+     - k-induction of length 4, proved (44 s, in 54 s)
    * - ``wcb`` ``cover``
      - the same
      - the bit is read out by an eviction, also after an abort and with a
        flush waiting
-     - cover to depth 10, both reached (20 s, in 22 s)
+     - cover to depth 10, both reached (15 s, in 25 s)
 
 The environments are the following:
 
 * iterator: any words, markers, output stalls and flushes.
 * order: any issue the allocator allows, any response tag in any clock, and
-  the time limit and retire enable at any time.
+  the time limit and retire enable at any time. A response comes judged
+  outstanding only for a quad that still waits for it, and only once, as
+  the response port judges it.
 * pass: setup reports the end of a pass's records, and mask its flush, once
   each for the buffer being binned. The back end releases the oldest buffer
   it renders. cmd ends an abort only once bin is quiet. Abort, abort drain
@@ -639,14 +645,17 @@ The order task proves one list. The unit has two, one per color bank, each
 with one issue, one response and one retire per clock as in the harness. The
 retire progress bound holds for a list as a whole. A bound for each position
 is not proved, because the successor of a retiring quad takes the retire slot
-ahead of the ready queues. The pass task covers bin's buffer states and
+ahead of the ready queues. The response port's judge, in ``chd_order``, is
+not part of the proof. The order checker checks it in simulation against the
+rule of Interface, Shader interface (``a_response_judged``,
+``a_response_verdict``). The pass task covers bin's buffer states and
 treats walk's pass table and the release from wb as its environment.
 
 Every property is also written as concurrent SVA in the checker bound to the
 unit and runs in the Verilator tests: ``a_bit_once``, ``a_word_done``,
 ``a_full_beat`` and ``a_no_bubble`` in ``chd_walk_iter_checker``,
 ``a_retire_in_order``, ``a_retire_ready``, ``a_claim_free``,
-``a_accept_outstanding`` and ``a_retire_progress`` in
+``a_accept_expected``, ``a_expected_pending`` and ``a_retire_progress`` in
 ``chd_order_list_checker``, ``a_state_step``, ``a_free_reported``,
 ``a_grant_free``, ``a_grant_progress``, ``a_offer_ready``, ``a_offer_progress``
 and ``a_pass_order`` in ``chd_bin_checker``, and ``a_unique_key``,

@@ -19,7 +19,9 @@ module chd_order_checker #(
     input logic [QUADS_PER_CLOCK*11-1:0] shreq_x,
     input logic [QUADS_PER_CLOCK*11-1:0] shreq_y,
     input logic [QUADS_PER_CLOCK*16-1:0] shreq_coverage,
+    input logic [QUADS_PER_CLOCK-1:0] shrsp_valid,
     input logic [QUADS_PER_CLOCK-1:0] shrsp_ready,
+    input logic [QUADS_PER_CLOCK*9-1:0] shrsp_tag,
     input logic [QUADS_PER_CLOCK-1:0] ord_ret_valid,
     input logic [QUADS_PER_CLOCK-1:0] zs_ret_ready,
     input logic [QUADS_PER_CLOCK-1:0] ord_ret_set,
@@ -41,7 +43,8 @@ module chd_order_checker #(
     input logic [1:0] fault_push_ready,
     input logic [1:0] retire_s1_valid,
     input logic [1:0] retire_out_valid,
-    input logic [1:0] retire_out_ready
+    input logic [1:0] retire_out_ready,
+    input logic [QUADS_PER_CLOCK-1:0] response_expected
 );
   /* verilator lint_on UNUSEDPARAM */
 
@@ -126,6 +129,63 @@ module chd_order_checker #(
   a_fault_code :
   assert property (@(posedge clk) disable iff (!rst_n)
     ord_fault_valid |-> ord_fault_code == 8'd9 || ord_fault_code == 8'd11);
+
+  // tags at the shader as the interface defines them: outstanding from the
+  // clock after the request is taken until the first taken response, with
+  // lane 0 first when two responses with one tag are taken in a clock
+  logic [511:0] outstanding;
+  logic [511:0] outstanding_after;
+  logic [LANES-1:0] verdict;
+
+  always_comb begin
+    outstanding_after = outstanding;
+    for (int l = 0; l < LANES; l++) begin
+      verdict[l] = outstanding_after[shrsp_tag[l*9+:9]];
+      if (shrsp_valid[l] && shrsp_ready[l]) outstanding_after[shrsp_tag[l*9+:9]] = 1'b0;
+    end
+    for (int l = 0; l < LANES; l++) begin
+      if (shreq_valid[l] && shreq_ready[l]) outstanding_after[shreq_tag[l*9+:9]] = 1'b1;
+    end
+  end
+
+  // every response takes the verdict of the clock it was taken in, and a
+  // refused one is pushed as a fault in the clock after its bank pops it
+  bit verdicts[LANES][2][$];
+  logic [1:0] fault_due;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      fault_due   <= '0;
+      for (int l = 0; l < LANES; l++) begin
+        verdicts[l][0].delete();
+        verdicts[l][1].delete();
+      end
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        if (shreq_valid[l] && shreq_ready[l]) begin
+          a_request_free : assert (!outstanding[shreq_tag[l*9+:9]]);
+        end
+        if (shrsp_valid[l] && shrsp_ready[l]) begin
+          a_response_judged : assert (response_expected[l] == verdict[l]);
+        end
+      end
+      for (int b = 0; b < 2; b++) begin
+        a_response_verdict : assert (fault_push[b] == fault_due[b]);
+        fault_due[b] <= 1'b0;
+        for (int l = 0; l < LANES; l++) begin
+          if (queue_pop[b*LANES+l]) begin
+            a_response_known : assert (verdicts[l][b].size() != 0);
+            if (verdicts[l][b].size() != 0) fault_due[b] <= !verdicts[l][b].pop_front();
+          end
+        end
+      end
+      for (int l = 0; l < LANES; l++) begin
+        if (shrsp_valid[l] && shrsp_ready[l]) verdicts[l][shrsp_tag[l*9]].push_back(verdict[l]);
+      end
+      outstanding <= outstanding_after;
+    end
+  end
 
   // quiet means nothing leaves
   a_quiet_idle :

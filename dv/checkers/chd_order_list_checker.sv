@@ -14,6 +14,7 @@ module chd_order_list_checker #(
     input logic issue_valid,
     input logic rsp_valid,
     input logic [TAG_BITS_USED-1:0] rsp_tag,
+    input logic rsp_expected,
     input logic retire_enable,
     input logic alloc_valid,
     input logic claim,
@@ -106,28 +107,16 @@ module chd_order_list_checker #(
     end
   end
 
-  // a real response is accepted exactly when its tag is outstanding, from the issue's
-  // second stage to its first accepted real response
-  logic [(1<<TAG_BITS_USED)-1:0] outstanding;
-  logic expect_accept;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding <= '0;
-    end else begin
-      if (rsp_s1_valid && rsp_s1_accept && !rsp_s1_timeout) outstanding[rsp_s1_tag] <= 1'b0;
-      if (issue_s1_valid) outstanding[issue_s1_tag] <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    expect_accept <= outstanding[rsp_tag] &&
-        !(rsp_s1_valid && rsp_s1_accept && !rsp_s1_timeout && rsp_s1_tag == rsp_tag);
-  end
-
-  a_accept_outstanding :
+  // a response judged expected at the port belongs to a quad that still waits
+  // for it, so the lists never take an answer twice or for a tag not issued
+  a_expected_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rsp_s1_valid && !rsp_s1_timeout |-> rsp_s1_accept == expect_accept);
+    rsp_valid && rsp_expected |-> pending[rsp_tag] &&
+        !(rsp_s1_valid && rsp_s1_accept && !rsp_s1_timeout && rsp_s1_tag == rsp_tag));
+
+  a_accept_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    response_valid && rsp_valid |-> response_accept == rsp_expected);
 
   // an answered oldest quad never waits more than one clock of enabled retire in which
   // nothing retires

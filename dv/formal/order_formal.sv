@@ -8,6 +8,7 @@ module order_formal #(
     input wire [POS_BITS-1:0] issue_pos,
     input wire                rsp_valid,
     input wire [TAG_BITS-1:0] rsp_tag,
+    input wire                rsp_expected,
     input wire                time_limit,
     input wire                retire_enable
 );
@@ -48,6 +49,7 @@ module order_formal #(
       .issue_pos(issue_pos),
       .rsp_valid(rsp_valid),
       .rsp_tag(rsp_tag),
+      .rsp_expected(rsp_expected),
       .time_limit(time_limit),
       .rsp_s1_valid(rsp_s1_valid),
       .rsp_s1_tag(rsp_s1_tag),
@@ -97,10 +99,18 @@ module order_formal #(
     end
   end
 
-  // responses the shader may still give: from the issue's second stage to the
-  // first real response accepted
+  // quads still waiting for their response: from the clock after the issue's
+  // second stage to the first real response accepted. The port judges a
+  // response before it reaches the list and passes as expected only a
+  // response for such a quad, and at most once.
   reg [TAG_COUNT-1:0] outstanding;
-  reg expect_accept;
+  reg expected_s1;
+  wire waiting = outstanding[rsp_tag] &&
+      !(rsp_s1_valid && rsp_s1_accept && !rsp_s1_timeout && rsp_s1_tag == rsp_tag);
+
+  always @(*) begin
+    if (rst_n && rsp_valid && rsp_expected) assume (waiting);
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -109,8 +119,7 @@ module order_formal #(
       if (rsp_s1_valid && rsp_s1_accept && !rsp_s1_timeout) outstanding[rsp_s1_tag] <= 1'b0;
       if (dut.issue_s1_valid) outstanding[dut.issue_s1_tag] <= 1'b1;
     end
-    expect_accept <= outstanding[rsp_tag] &&
-        !(rsp_s1_valid && rsp_s1_accept && !rsp_s1_timeout && rsp_s1_tag == rsp_tag);
+    expected_s1 <= rsp_expected;
   end
 
   genvar g;
@@ -138,8 +147,8 @@ module order_formal #(
       // a new tag is never one still in a list or one the shader may still answer
       if (issue_valid) assert (!live[alloc_tag] && !dut.pending[alloc_tag]);
 
-      // a real response is accepted exactly when its tag is outstanding
-      if (rsp_s1_valid && !rsp_s1_timeout) assert (rsp_s1_accept == expect_accept);
+      // a real response is accepted exactly when the port expected it
+      if (rsp_s1_valid && !rsp_s1_timeout) assert (rsp_s1_accept == expected_s1);
 
       // a quad leaves only once answered, and never ahead of an older quad at its position
       if (retire_valid) begin

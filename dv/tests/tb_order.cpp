@@ -103,6 +103,7 @@ class OrderBench {
   bool reverse_pairs = false;
   bool full_beats = false;
   int double_percent = 0;
+  int early_percent = 0;
 
   long cycle_count = 0;
   long issued = 0;
@@ -110,6 +111,7 @@ class OrderBench {
   long given_up = 0;
   long dropped = 0;
   long false_responses = 0;
+  long early_responses = 0;
 
   void reset(int cycles) {
     dut_.rst_n = 1;
@@ -381,6 +383,7 @@ class OrderBench {
     for (int l = 0; l < lanes_; ++l) {
       if (bench_.chance(request_ready_percent)) dut_.shreq_ready |= 1u << l;
     }
+    if (early_percent && bench_.chance(early_percent)) answer_early();
 
     // a lane keeps offering its response until it is taken
     Bits valid(lanes_), tags(lanes_ * 9), colors(lanes_ * kColorW), kills(lanes_ * 4),
@@ -406,6 +409,26 @@ class OrderBench {
     unit::put(dut_.shrsp_color, colors);
     unit::put(dut_.shrsp_kill, kills);
     unit::put(dut_.shrsp_depth, depths);
+  }
+
+  // a response with the tag of a waiting request, taken in the clock that the
+  // request is taken or before it, when the tag is not yet outstanding
+  void answer_early() {
+    for (int l = 0; l < lanes_; ++l) {
+      if (!((dut_.shreq_valid >> l) & 1)) continue;
+      int tag = static_cast<int>(unit::get_field(dut_.shreq_tag, lanes_ * 9, l * 9, 9).low64());
+      for (int k = 0; k < lanes_; ++k) {
+        if (held_lane_[k] >= 0 || !((dut_.shrsp_ready >> k) & 1)) continue;
+        if (bench_.chance(50)) {
+          dut_.shreq_ready |= 1u << l;
+        } else {
+          dut_.shreq_ready &= ~(1u << l);
+        }
+        held_lane_[k] = tag + kTags;
+        ++early_responses;
+        return;
+      }
+    }
   }
 
   void pick_answer(int lane) {
@@ -660,6 +683,17 @@ int main(int argc, char** argv) {
     run(20000);
     order.double_percent = 0;
     drain(5000);
+  } else if (test == "early") {
+    // responses that come before their request is taken, or in its clock
+    order.request_ready_percent = 60;
+    order.latency_min = 1;
+    order.latency_max = 100;
+    order.early_percent = 3;
+    run(20000);
+    order.early_percent = 0;
+    drain(5000);
+    bench.check(order.early_responses > 100,
+                "too few early responses: " + std::to_string(order.early_responses));
   } else if (test == "abort") {
     // some responses never come before the time limit, later ones come late
     for (int round = 0; round < 6; ++round) {
@@ -741,10 +775,10 @@ int main(int argc, char** argv) {
   }
 
   order.finish_checks();
-  std::printf("order: %ld quads issued, %ld retired, %ld given up, %ld dropped, %ld false responses "
-              "in %ld cycles\n",
+  std::printf("order: %ld quads issued, %ld retired, %ld given up, %ld dropped, "
+              "%ld false responses, %ld early responses in %ld cycles\n",
               order.issued, order.retired, order.given_up, order.dropped, order.false_responses,
-              order.cycle_count);
+              order.early_responses, order.cycle_count);
   dut.final();
   return bench.finish();
 }

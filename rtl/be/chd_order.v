@@ -89,7 +89,7 @@ module chd_order (
   localparam CONTEXT_W = 1 + 2 * QUAD_COORD_W + QUAD_COVERAGE_W + 1 + QUAD_DEPTHS_W + SR_USED_W +
       BLEND_CONST_W;
   localparam RESULT_W = QUAD_COLOR_W + QUAD_PIXELS + QUAD_SHADER_DEPTH_W;
-  localparam RESPONSE_W = TAG_W + RESULT_W;
+  localparam RESPONSE_W = 1 + TAG_W + RESULT_W;
   localparam REQUEST_W = TAG_W + 2 * SHADER_COORD_W + QUAD_COVERAGE_W + QUAD_BARY_W +
       SHADER_PRIM_W + 8;
   localparam RETIRE_W = CONTEXT_W + RESULT_W;
@@ -301,7 +301,73 @@ module chd_order (
     end
   endgenerate
 
-  // responses: one skid per lane, then a queue per lane and bank
+  // tags at the shader, each outstanding from the clock after its request is
+  // taken until its first taken response. Every response is judged in the
+  // clock it is taken. The vector takes the requests and answers of a clock
+  // one clock later, so the judge forwards them, and of two responses with one
+  // tag in a clock the one on lane 0 is the first.
+  reg [TAGS-1:0] outstanding;
+  reg [LANES-1:0] request_s1_valid;
+  reg [LANES*TAG_W-1:0] request_s1_tag;
+  reg [LANES-1:0] answer_s1_valid;
+  reg [LANES*TAG_W-1:0] answer_s1_tag;
+  wire [LANES-1:0] request_taken = shreq_valid & shreq_ready;
+  wire [LANES-1:0] response_taken = shrsp_valid & shrsp_ready;
+  wire [LANES-1:0] response_expected;
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_judge
+      wire [TAG_W-1:0] tag = shrsp_tag[l*TAG_W+:TAG_W];
+      reg requested;
+      reg answered;
+      integer k;
+
+      always @(*) begin
+        requested = 1'b0;
+        answered  = 1'b0;
+        for (k = 0; k < LANES; k = k + 1) begin
+          if (request_s1_valid[k] && request_s1_tag[k*TAG_W+:TAG_W] == tag) requested = 1'b1;
+          if (answer_s1_valid[k] && answer_s1_tag[k*TAG_W+:TAG_W] == tag) answered = 1'b1;
+          if (k < l && response_taken[k] && shrsp_tag[k*TAG_W+:TAG_W] == tag) answered = 1'b1;
+        end
+      end
+
+      assign response_expected[l] = (outstanding[tag] | requested) & ~answered;
+    end
+  endgenerate
+
+  reg [TAGS-1:0] outstanding_set;
+  reg [TAGS-1:0] outstanding_clear;
+  integer q;
+
+  always @(*) begin
+    outstanding_set   = {TAGS{1'b0}};
+    outstanding_clear = {TAGS{1'b0}};
+    for (q = 0; q < LANES; q = q + 1) begin
+      if (request_s1_valid[q]) outstanding_set[request_s1_tag[q*TAG_W+:TAG_W]] = 1'b1;
+      if (answer_s1_valid[q]) outstanding_clear[answer_s1_tag[q*TAG_W+:TAG_W]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= {TAGS{1'b0}};
+      request_s1_valid <= {LANES{1'b0}};
+      answer_s1_valid <= {LANES{1'b0}};
+    end else begin
+      outstanding <= (outstanding | outstanding_set) & ~outstanding_clear;
+      request_s1_valid <= request_taken;
+      answer_s1_valid <= response_taken & response_expected;
+    end
+  end
+
+  always @(posedge clk) begin
+    request_s1_tag <= shreq_tag;
+    answer_s1_tag  <= shrsp_tag;
+  end
+
+  // responses: one skid per lane, then a queue per lane and bank, each
+  // response with its verdict
   wire [LANES-1:0] rsp_in_valid;
   wire [LANES-1:0] rsp_in_ready;
   wire [LANES*RESPONSE_W-1:0] rsp_in_data;
@@ -322,6 +388,7 @@ module chd_order (
           .in_valid(shrsp_valid[l]),
           .in_ready(shrsp_ready[l]),
           .in_data({
+            response_expected[l],
             shrsp_tag[l*TAG_W+:TAG_W],
             shrsp_color[l*QUAD_COLOR_W+:QUAD_COLOR_W],
             shrsp_kill[l*QUAD_PIXELS+:QUAD_PIXELS],

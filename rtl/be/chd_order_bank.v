@@ -48,7 +48,7 @@ module chd_order_bank (
   localparam CONTEXT_W = 1 + 2 * QUAD_COORD_W + QUAD_COVERAGE_W + 1 + QUAD_DEPTHS_W + SR_USED_W +
       BLEND_CONST_W;
   localparam RESULT_W = QUAD_COLOR_W + QUAD_PIXELS + QUAD_SHADER_DEPTH_W;
-  localparam RESPONSE_W = TAG_W + RESULT_W;
+  localparam RESPONSE_W = 1 + TAG_W + RESULT_W;
   localparam RETIRE_W = CONTEXT_W + RESULT_W;
   localparam FAULT_W = TAG_W;
   localparam [0:0] BANK_BIT = BANK;
@@ -87,6 +87,7 @@ module chd_order_bank (
   output wire [RETIRE_W-1:0] retire_out_data;
   output wire drained;
 
+  wire rsp_expected;
   wire [BANK_TAG_W-1:0] rsp_tag;
   wire rsp_s1_valid;
   wire [BANK_TAG_W-1:0] rsp_s1_tag;
@@ -124,7 +125,8 @@ module chd_order_bank (
   assign picked = queue_data[pick_lane*RESPONSE_W+:RESPONSE_W];
   assign fault_room = (fault_level + rsp_s1_valid) < FAULT_ROOM;
   assign rsp_valid = (|queue_valid) & fault_room;
-  assign rsp_tag = picked[RESPONSE_W-1-:BANK_TAG_W];
+  assign rsp_expected = picked[RESPONSE_W-1];
+  assign rsp_tag = picked[RESPONSE_W-2-:BANK_TAG_W];
 
   genvar l;
   generate
@@ -137,7 +139,7 @@ module chd_order_bank (
     if (rsp_valid) rsp_s1_result <= picked[RESULT_W-1:0];
   end
 
-  // a response for a tag that is not outstanding
+  // a response whose tag was not outstanding when the port took it
   assign fault_push = rsp_s1_valid & ~rsp_s1_accept;
 
   chd_fifo #(
@@ -205,6 +207,7 @@ module chd_order_bank (
       .issue_pos(issue_pos),
       .rsp_valid(rsp_valid),
       .rsp_tag(rsp_tag),
+      .rsp_expected(rsp_expected),
       .time_limit(time_limit),
       .rsp_s1_valid(rsp_s1_valid),
       .rsp_s1_tag(rsp_s1_tag),

@@ -7,6 +7,7 @@ module chd_order_list (
     issue_pos,
     rsp_valid,
     rsp_tag,
+    rsp_expected,
     time_limit,
     rsp_s1_valid,
     rsp_s1_tag,
@@ -53,9 +54,11 @@ module chd_order_list (
   input wire issue_valid;
   input wire [LIST_POS_W-1:0] issue_pos;
 
-  // response stage 0; the time limit fills idle slots with give-ups
+  // response stage 0, judged when the port took it; the time limit fills
+  // idle slots with give-ups
   input wire rsp_valid;
   input wire [BANK_TAG_W-1:0] rsp_tag;
+  input wire rsp_expected;
   input wire time_limit;
   output reg rsp_s1_valid;
   output reg [BANK_TAG_W-1:0] rsp_s1_tag;
@@ -313,9 +316,7 @@ module chd_order_list (
   wire response_valid = rsp_valid | (sweep_step & sweep_missing);
   wire response_timeout = ~rsp_valid;
   wire [BANK_TAG_W-1:0] response_tag = rsp_valid ? rsp_tag : sweep_tag;
-  wire response_expected = pending[response_tag] &
-      ~(response_in_s1_accept & ~rsp_s1_timeout & rsp_s1_tag == response_tag);
-  wire response_accept = response_timeout | response_expected;
+  wire response_accept = response_timeout | rsp_expected;
 
   // is the responding quad the oldest at its position once stage 1 is done.
   // The quad in issue stage 1 is not yet listed, so only a retire in stage 1
