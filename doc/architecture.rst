@@ -1054,7 +1054,9 @@ order waits for the responses of the quads it has issued for at most the
 shader time limit of 256 cycles after abort. After that, each quad without a
 response is retired with no coverage, so the lists drain. Its tag stays out
 of use until its response arrives, which then only frees the tag, or until
-reset.
+reset. During an abort order reports quiet only once every response it has
+taken is through its banks. Outside an abort it waits only for refused
+responses, so a late response of this kind leaves the block idle.
 
 From abort until software clears the fault, clip accepts and discards every
 vertex beat. Software must stop and drain the vertex source before it clears

@@ -206,6 +206,10 @@ Test plan
        clock, about 3 in 100 clocks, each with its code 9 record and its quad
        left to retire with its own answer
      - ``order_early``, ``order_q1_t16_early``
+   * - at the order unit, the late answers of quads given up at the time
+       limit, taken after the abort with order's quiet output high in every
+       clock
+     - ``order_late_quiet``, ``order_q1_t16_late_quiet``
    * - tile stores against the burst rules of the specification: every
        write burst's shape, strobes and 4 KB split, one write ID, tiles in
        copy order with each block's bursts in row order, no load before the

@@ -7,6 +7,7 @@ module chd_order_checker #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic fe_abort,
     input logic zs_ord_valid,
     input logic zs_ord_ready,
     input logic [1:0] zs_ord_kind,
@@ -186,6 +187,14 @@ module chd_order_checker #(
       outstanding <= outstanding_after;
     end
   end
+
+  // outside an abort only new quads or a refused response end quiet, so a
+  // response that only frees the tag of a quad given up at the time limit
+  // never makes the block busy
+  a_quiet_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ord_quiet && !fe_abort && !zs_ord_valid && (shrsp_valid & shrsp_ready & ~verdict) == 0 |=>
+        ord_quiet || fe_abort);
 
   // quiet means nothing leaves
   a_quiet_idle :

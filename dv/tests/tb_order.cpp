@@ -193,6 +193,8 @@ class OrderBench {
 
   void inject_false_response(int tag) { false_tags_.push_back(tag); }
 
+  long lost_count() const { return static_cast<long>(lost_.size()); }
+
   void stop_issue(bool stop) { abort_stop_ = stop; }
 
   // a beat of set 0 with one quad per lane at the given columns of row quad_y,
@@ -694,6 +696,47 @@ int main(int argc, char** argv) {
     drain(5000);
     bench.check(order.early_responses > 100,
                 "too few early responses: " + std::to_string(order.early_responses));
+  } else if (test == "late_quiet") {
+    // once an abort is over, the late answers of quads given up at the time
+    // limit only free their tags and leave order quiet
+    long busy = 0;
+    long late = 0;
+    for (int round = 0; round < 4; ++round) {
+      order.latency_min = 20;
+      order.latency_max = 200;
+      run(2000);
+      order.lose_percent = 5;
+      run(300);
+      order.lose_percent = 0;
+      order.set_abort(true);
+      long waited = 0;
+      while (!(order.lists_empty() && dut.ord_quiet) && waited < 2000) {
+        order.cycle();
+        ++waited;
+      }
+      bench.check(waited < 2000, "abort did not finish");
+      run(50);
+      order.settle_timeouts();
+      order.set_abort(false);
+      order.stop_issue(true);
+      waited = 0;
+      while (!(order.drained() && dut.ord_quiet) && waited < 2000) {
+        order.cycle();
+        ++waited;
+      }
+      bench.check(waited < 2000, "order did not settle after the abort");
+      late += order.lost_count();
+      order.answer_lost();
+      for (long i = 0; !order.drained() || i < 20; ++i) {
+        order.cycle();
+        if (!dut.ord_quiet) ++busy;
+      }
+      order.stop_issue(false);
+    }
+    bench.check(late > 20, "too few late answers: " + std::to_string(late));
+    bench.check(busy == 0, "order left quiet in " + std::to_string(busy) + " clocks of " +
+                               std::to_string(late) + " late answers");
+    drain(5000);
   } else if (test == "abort") {
     // some responses never come before the time limit, later ones come late
     for (int round = 0; round < 6; ++round) {

@@ -95,6 +95,10 @@ module chd_order (
   localparam RETIRE_W = CONTEXT_W + RESULT_W;
   localparam FAULT_W = TAG_W;
 
+  // responses that can sit between the ports and the fault queues
+  localparam REFUSED_MAX = LANES * (2 + BANKS * QUEUE_DEPTH) + BANKS;
+  localparam REFUSED_W = $clog2(REFUSED_MAX + 1);
+
   input wire clk;
   input wire rst_n;
   input wire fe_abort;
@@ -176,6 +180,7 @@ module chd_order (
   wire [BANKS-1:0] issue_valid;
   wire [BANKS*LIST_POS_W-1:0] issue_pos;
   wire [BANKS-1:0] rsp_valid;
+  wire [BANKS-1:0] rsp_s1_valid;
   wire [BANKS-1:0] retire_valid;
   wire [BANKS-1:0] retire_s1_valid;
   wire [BANKS-1:0] retire_s1_nocover;
@@ -447,10 +452,10 @@ module chd_order (
   wire [BANKS-1:0] fault_valid;
   wire [BANKS-1:0] fault_pop;
   wire [BANKS*FAULT_W-1:0] fault_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // room for faults is reserved ahead, so these pushes never wait and only the
-  // checker reads them
   wire [BANKS-1:0] fault_push;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // room for faults is reserved ahead, so the pushes never wait and only the
+  // checker reads this
   wire [BANKS-1:0] fault_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [BANKS-1:0] retire_out_valid;
@@ -478,6 +483,7 @@ module chd_order (
           .issue_pos(issue_pos[b*LIST_POS_W+:LIST_POS_W]),
           .issue_context(bank_context[b*CONTEXT_W+:CONTEXT_W]),
           .rsp_valid(rsp_valid[b]),
+          .rsp_s1_valid(rsp_s1_valid[b]),
           .fault_push(fault_push[b]),
           .fault_push_ready(fault_push_ready[b]),
           .fault_valid(fault_valid[b]),
@@ -605,9 +611,49 @@ module chd_order (
     end
   end
 
-  // quiet and progress
-  assign ord_quiet = (&drained) & ~|shreq_valid & ~|rsp_in_valid & ~|queue_valid &
-      ~|retire_out_valid & ~|fault_valid & ~timeout_valid & ~ord_fault_valid;
+  // refused responses on their way to the fault queues
+  reg [REFUSED_W-1:0] refused_count;
+  reg [REFUSED_W-1:0] refused_next;
+  integer r;
+
+  always @(*) begin
+    refused_next = refused_count;
+    for (r = 0; r < LANES; r = r + 1) begin
+      if (response_taken[r] && !response_expected[r]) refused_next = refused_next + 1'b1;
+    end
+    for (r = 0; r < BANKS; r = r + 1) begin
+      if (fault_push[r]) refused_next = refused_next - 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_count <= {REFUSED_W{1'b0}};
+    end else begin
+      refused_count <= refused_next;
+    end
+  end
+
+  // quiet and progress. Outside an abort a taken response is covered by its
+  // listed quad or only frees the tag of a quad given up at the time limit, so
+  // only refused responses hold quiet, and software can restart the block while
+  // late responses arrive. The abort waits for every taken response. The abort
+  // is registered first to keep quiet a function of registers alone.
+  reg abort_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_s1 <= 1'b0;
+    end else begin
+      abort_s1 <= fe_abort;
+    end
+  end
+
+  wire responses_in_flight = (|rsp_in_valid) | (|queue_valid) | (|rsp_s1_valid);
+
+  assign ord_quiet = (&drained) & ~|shreq_valid & (refused_count == {REFUSED_W{1'b0}}) &
+      ~(abort_s1 & responses_in_flight) & ~|retire_out_valid & ~|fault_valid & ~timeout_valid &
+      ~ord_fault_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -11,6 +11,7 @@ module chd_order_bank (
     issue_pos,
     issue_context,
     rsp_valid,
+    rsp_s1_valid,
     fault_push,
     fault_push_ready,
     fault_valid,
@@ -71,6 +72,7 @@ module chd_order_bank (
 
   // responses and faults
   output wire rsp_valid;
+  output wire rsp_s1_valid;
   output wire fault_push;
   output wire fault_push_ready;
   output wire fault_valid;
@@ -89,7 +91,6 @@ module chd_order_bank (
 
   wire rsp_expected;
   wire [BANK_TAG_W-1:0] rsp_tag;
-  wire rsp_s1_valid;
   wire [BANK_TAG_W-1:0] rsp_s1_tag;
   wire rsp_s1_accept;
   wire rsp_s1_timeout;

@@ -430,6 +430,7 @@ module chd_order_list (
     end
   end
 
-  assign drained = ~issue_s1_valid & ~retire_s1_valid & ~rsp_s1_valid & ~|busy & ~|ready;
+  // responses in stage 1 count toward the quiet of chd_order
+  assign drained = ~issue_s1_valid & ~retire_s1_valid & ~|busy & ~|ready;
 
 endmodule
