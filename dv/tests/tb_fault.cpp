@@ -4311,7 +4311,7 @@ void poll_abort_start(FaultBench& b, AbortStart& a, uint64_t until) {
 }
 
 std::string clocks_after(uint64_t seen, uint64_t from) {
-  return seen ? strf("%llu clocks", (unsigned long long)(seen - from)) : std::string("never");
+  return seen ? strf("after %llu clocks", (unsigned long long)(seen - from)) : std::string("never");
 }
 
 // a response taken on lane 0 in cycle n with a tag that is not outstanding:
@@ -4334,8 +4334,8 @@ bool expect_tag_fault(FaultBench& b, ShaderWatch& watch, uint64_t n, uint32_t ta
   if (!start.seen() || start.record > n + kAbortStartClocks || start.draining > n + kAbortStartClocks) {
     poll_abort_start(b, start, n + 3000);
     b.env.error(strf("%s: response with tag %u taken in clock %llu while the tag was not outstanding; expected its "
-                     "record (code 9) and the abort (STATUS.draining) within %llu clocks, seen the record after %s and "
-                     "draining after %s",
+                     "record (code 9) and the abort (STATUS.draining) within %llu clocks, the record seen %s and "
+                     "draining %s",
                      what.c_str(), tag, (unsigned long long)n, (unsigned long long)kAbortStartClocks,
                      clocks_after(start.record, n).c_str(), clocks_after(start.draining, n).c_str()));
     if (!start.record) {
