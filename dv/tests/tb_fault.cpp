@@ -4270,7 +4270,7 @@ bool check_build(FaultBench& b) {
 
 // register accesses back to back, and every quad answered well inside the
 // abort's time limit, so that a shader fault is the abort's only record
-void steady_agents(FaultBench& b) {
+void steady_traffic(FaultBench& b) {
   b.regs->p_valid = 1.0;
   b.regs->p_ready = 1.0;
   b.shader->p_rsp_valid = 1.0;
@@ -4374,7 +4374,7 @@ void check_unwritten(FaultBench& b, const std::vector<uint8_t>& old, const std::
 // accepted; the tag becomes outstanding only after that clock
 int test_tag_at_request(FaultBench& b) {
   if (!check_build(b)) return b.env.finish();
-  steady_agents(b);
+  steady_traffic(b);
   ShaderWatch* watch = new ShaderWatch(b.env, b.top, b.build.quads_per_clock);
   const TargetSetup t = small_target(b);
   b.add_target_windows(t);
@@ -4469,7 +4469,7 @@ void repeat_run(FaultBench& b, ShaderWatch& watch, uint64_t seed) {
 // offered; the second repeats it and answers the chosen request's tag early
 int test_tag_before_request(FaultBench& b) {
   if (!check_build(b)) return b.env.finish();
-  steady_agents(b);
+  steady_traffic(b);
   ShaderWatch* watch = new ShaderWatch(b.env, b.top, b.build.quads_per_clock);
   const TargetSetup t = small_target(b);
   b.add_target_windows(t);
@@ -4551,7 +4551,7 @@ int test_tag_before_request(FaultBench& b) {
 // writes registers that are written only while the block is idle
 int test_late_responses(FaultBench& b) {
   if (!check_build(b)) return b.env.finish();
-  steady_agents(b);
+  steady_traffic(b);
   ShaderWatch* watch = new ShaderWatch(b.env, b.top, b.build.quads_per_clock);
   const TargetSetup t = small_target(b);
   b.add_target_windows(t);
