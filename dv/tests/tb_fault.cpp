@@ -4270,7 +4270,7 @@ bool check_build(FaultBench& b) {
 
 // register accesses back to back, and every quad answered well inside the
 // abort's time limit, so that a shader fault is the abort's only record
-void steady_agents(FaultBench& b) {
+void steady_traffic(FaultBench& b) {
   b.regs->p_valid = 1.0;
   b.regs->p_ready = 1.0;
   b.shader->p_rsp_valid = 1.0;
@@ -4311,7 +4311,7 @@ void poll_abort_start(FaultBench& b, AbortStart& a, uint64_t until) {
 }
 
 std::string clocks_after(uint64_t seen, uint64_t from) {
-  return seen ? strf("%llu clocks", (unsigned long long)(seen - from)) : std::string("never");
+  return seen ? strf("after %llu clocks", (unsigned long long)(seen - from)) : std::string("never");
 }
 
 // a response taken on lane 0 in cycle n with a tag that is not outstanding:
@@ -4334,8 +4334,8 @@ bool expect_tag_fault(FaultBench& b, ShaderWatch& watch, uint64_t n, uint32_t ta
   if (!start.seen() || start.record > n + kAbortStartClocks || start.draining > n + kAbortStartClocks) {
     poll_abort_start(b, start, n + 3000);
     b.env.error(strf("%s: response with tag %u taken in clock %llu while the tag was not outstanding; expected its "
-                     "record (code 9) and the abort (STATUS.draining) within %llu clocks, seen the record after %s and "
-                     "draining after %s",
+                     "record (code 9) and the abort (STATUS.draining) within %llu clocks, the record seen %s and "
+                     "draining %s",
                      what.c_str(), tag, (unsigned long long)n, (unsigned long long)kAbortStartClocks,
                      clocks_after(start.record, n).c_str(), clocks_after(start.draining, n).c_str()));
     if (!start.record) {
@@ -4374,7 +4374,7 @@ void check_unwritten(FaultBench& b, const std::vector<uint8_t>& old, const std::
 // accepted; the tag becomes outstanding only after that clock
 int test_tag_at_request(FaultBench& b) {
   if (!check_build(b)) return b.env.finish();
-  steady_agents(b);
+  steady_traffic(b);
   ShaderWatch* watch = new ShaderWatch(b.env, b.top, b.build.quads_per_clock);
   const TargetSetup t = small_target(b);
   b.add_target_windows(t);
@@ -4469,7 +4469,7 @@ void repeat_run(FaultBench& b, ShaderWatch& watch, uint64_t seed) {
 // offered; the second repeats it and answers the chosen request's tag early
 int test_tag_before_request(FaultBench& b) {
   if (!check_build(b)) return b.env.finish();
-  steady_agents(b);
+  steady_traffic(b);
   ShaderWatch* watch = new ShaderWatch(b.env, b.top, b.build.quads_per_clock);
   const TargetSetup t = small_target(b);
   b.add_target_windows(t);
@@ -4551,7 +4551,7 @@ int test_tag_before_request(FaultBench& b) {
 // writes registers that are written only while the block is idle
 int test_late_responses(FaultBench& b) {
   if (!check_build(b)) return b.env.finish();
-  steady_agents(b);
+  steady_traffic(b);
   ShaderWatch* watch = new ShaderWatch(b.env, b.top, b.build.quads_per_clock);
   const TargetSetup t = small_target(b);
   b.add_target_windows(t);
