@@ -103,6 +103,7 @@ class OrderBench {
   bool reverse_pairs = false;
   bool full_beats = false;
   int double_percent = 0;
+  int early_percent = 0;
 
   long cycle_count = 0;
   long issued = 0;
@@ -110,6 +111,7 @@ class OrderBench {
   long given_up = 0;
   long dropped = 0;
   long false_responses = 0;
+  long early_responses = 0;
 
   void reset(int cycles) {
     dut_.rst_n = 1;
@@ -190,6 +192,8 @@ class OrderBench {
   }
 
   void inject_false_response(int tag) { false_tags_.push_back(tag); }
+
+  long lost_count() const { return static_cast<long>(lost_.size()); }
 
   void stop_issue(bool stop) { abort_stop_ = stop; }
 
@@ -381,6 +385,7 @@ class OrderBench {
     for (int l = 0; l < lanes_; ++l) {
       if (bench_.chance(request_ready_percent)) dut_.shreq_ready |= 1u << l;
     }
+    if (early_percent && bench_.chance(early_percent)) answer_early();
 
     // a lane keeps offering its response until it is taken
     Bits valid(lanes_), tags(lanes_ * 9), colors(lanes_ * kColorW), kills(lanes_ * 4),
@@ -406,6 +411,26 @@ class OrderBench {
     unit::put(dut_.shrsp_color, colors);
     unit::put(dut_.shrsp_kill, kills);
     unit::put(dut_.shrsp_depth, depths);
+  }
+
+  // a response with the tag of a waiting request, taken in the clock that the
+  // request is taken or before it, when the tag is not yet outstanding
+  void answer_early() {
+    for (int l = 0; l < lanes_; ++l) {
+      if (!((dut_.shreq_valid >> l) & 1)) continue;
+      int tag = static_cast<int>(unit::get_field(dut_.shreq_tag, lanes_ * 9, l * 9, 9).low64());
+      for (int k = 0; k < lanes_; ++k) {
+        if (held_lane_[k] >= 0 || !((dut_.shrsp_ready >> k) & 1)) continue;
+        if (bench_.chance(50)) {
+          dut_.shreq_ready |= 1u << l;
+        } else {
+          dut_.shreq_ready &= ~(1u << l);
+        }
+        held_lane_[k] = tag + kTags;
+        ++early_responses;
+        return;
+      }
+    }
   }
 
   void pick_answer(int lane) {
@@ -660,6 +685,58 @@ int main(int argc, char** argv) {
     run(20000);
     order.double_percent = 0;
     drain(5000);
+  } else if (test == "early") {
+    // responses that come before their request is taken, or in its clock
+    order.request_ready_percent = 60;
+    order.latency_min = 1;
+    order.latency_max = 100;
+    order.early_percent = 3;
+    run(20000);
+    order.early_percent = 0;
+    drain(5000);
+    bench.check(order.early_responses > 100,
+                "too few early responses: " + std::to_string(order.early_responses));
+  } else if (test == "late_quiet") {
+    // once an abort is over, the late answers of quads given up at the time
+    // limit only free their tags and leave order quiet
+    long busy = 0;
+    long late = 0;
+    for (int round = 0; round < 4; ++round) {
+      order.latency_min = 20;
+      order.latency_max = 200;
+      run(2000);
+      order.lose_percent = 5;
+      run(300);
+      order.lose_percent = 0;
+      order.set_abort(true);
+      long waited = 0;
+      while (!(order.lists_empty() && dut.ord_quiet) && waited < 2000) {
+        order.cycle();
+        ++waited;
+      }
+      bench.check(waited < 2000, "abort did not finish");
+      run(50);
+      order.settle_timeouts();
+      order.set_abort(false);
+      order.stop_issue(true);
+      waited = 0;
+      while (!(order.drained() && dut.ord_quiet) && waited < 2000) {
+        order.cycle();
+        ++waited;
+      }
+      bench.check(waited < 2000, "order did not settle after the abort");
+      late += order.lost_count();
+      order.answer_lost();
+      for (long i = 0; !order.drained() || i < 20; ++i) {
+        order.cycle();
+        if (!dut.ord_quiet) ++busy;
+      }
+      order.stop_issue(false);
+    }
+    bench.check(late > 20, "too few late answers: " + std::to_string(late));
+    bench.check(busy == 0, "order left quiet in " + std::to_string(busy) + " clocks of " +
+                               std::to_string(late) + " late answers");
+    drain(5000);
   } else if (test == "abort") {
     // some responses never come before the time limit, later ones come late
     for (int round = 0; round < 6; ++round) {
@@ -741,10 +818,10 @@ int main(int argc, char** argv) {
   }
 
   order.finish_checks();
-  std::printf("order: %ld quads issued, %ld retired, %ld given up, %ld dropped, %ld false responses "
-              "in %ld cycles\n",
+  std::printf("order: %ld quads issued, %ld retired, %ld given up, %ld dropped, "
+              "%ld false responses, %ld early responses in %ld cycles\n",
               order.issued, order.retired, order.given_up, order.dropped, order.false_responses,
-              order.cycle_count);
+              order.early_responses, order.cycle_count);
   dut.final();
   return bench.finish();
 }

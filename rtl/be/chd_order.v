@@ -89,11 +89,15 @@ module chd_order (
   localparam CONTEXT_W = 1 + 2 * QUAD_COORD_W + QUAD_COVERAGE_W + 1 + QUAD_DEPTHS_W + SR_USED_W +
       BLEND_CONST_W;
   localparam RESULT_W = QUAD_COLOR_W + QUAD_PIXELS + QUAD_SHADER_DEPTH_W;
-  localparam RESPONSE_W = TAG_W + RESULT_W;
+  localparam RESPONSE_W = 1 + TAG_W + RESULT_W;
   localparam REQUEST_W = TAG_W + 2 * SHADER_COORD_W + QUAD_COVERAGE_W + QUAD_BARY_W +
       SHADER_PRIM_W + 8;
   localparam RETIRE_W = CONTEXT_W + RESULT_W;
   localparam FAULT_W = TAG_W;
+
+  // responses that can sit between the ports and the fault queues
+  localparam REFUSED_MAX = LANES * (2 + BANKS * QUEUE_DEPTH) + BANKS;
+  localparam REFUSED_W = $clog2(REFUSED_MAX + 1);
 
   input wire clk;
   input wire rst_n;
@@ -176,6 +180,7 @@ module chd_order (
   wire [BANKS-1:0] issue_valid;
   wire [BANKS*LIST_POS_W-1:0] issue_pos;
   wire [BANKS-1:0] rsp_valid;
+  wire [BANKS-1:0] rsp_s1_valid;
   wire [BANKS-1:0] retire_valid;
   wire [BANKS-1:0] retire_s1_valid;
   wire [BANKS-1:0] retire_s1_nocover;
@@ -301,7 +306,73 @@ module chd_order (
     end
   endgenerate
 
-  // responses: one skid per lane, then a queue per lane and bank
+  // tags at the shader, each outstanding from the clock after its request is
+  // taken until its first taken response. Every response is judged in the
+  // clock it is taken. The vector takes the requests and answers of a clock
+  // one clock later, so the judge forwards them, and of two responses with one
+  // tag in a clock the one on lane 0 is the first.
+  reg [TAGS-1:0] outstanding;
+  reg [LANES-1:0] request_s1_valid;
+  reg [LANES*TAG_W-1:0] request_s1_tag;
+  reg [LANES-1:0] answer_s1_valid;
+  reg [LANES*TAG_W-1:0] answer_s1_tag;
+  wire [LANES-1:0] request_taken = shreq_valid & shreq_ready;
+  wire [LANES-1:0] response_taken = shrsp_valid & shrsp_ready;
+  wire [LANES-1:0] response_expected;
+
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_judge
+      wire [TAG_W-1:0] tag = shrsp_tag[l*TAG_W+:TAG_W];
+      reg requested;
+      reg answered;
+      integer k;
+
+      always @(*) begin
+        requested = 1'b0;
+        answered  = 1'b0;
+        for (k = 0; k < LANES; k = k + 1) begin
+          if (request_s1_valid[k] && request_s1_tag[k*TAG_W+:TAG_W] == tag) requested = 1'b1;
+          if (answer_s1_valid[k] && answer_s1_tag[k*TAG_W+:TAG_W] == tag) answered = 1'b1;
+          if (k < l && response_taken[k] && shrsp_tag[k*TAG_W+:TAG_W] == tag) answered = 1'b1;
+        end
+      end
+
+      assign response_expected[l] = (outstanding[tag] | requested) & ~answered;
+    end
+  endgenerate
+
+  reg [TAGS-1:0] outstanding_set;
+  reg [TAGS-1:0] outstanding_clear;
+  integer q;
+
+  always @(*) begin
+    outstanding_set   = {TAGS{1'b0}};
+    outstanding_clear = {TAGS{1'b0}};
+    for (q = 0; q < LANES; q = q + 1) begin
+      if (request_s1_valid[q]) outstanding_set[request_s1_tag[q*TAG_W+:TAG_W]] = 1'b1;
+      if (answer_s1_valid[q]) outstanding_clear[answer_s1_tag[q*TAG_W+:TAG_W]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= {TAGS{1'b0}};
+      request_s1_valid <= {LANES{1'b0}};
+      answer_s1_valid <= {LANES{1'b0}};
+    end else begin
+      outstanding <= (outstanding | outstanding_set) & ~outstanding_clear;
+      request_s1_valid <= request_taken;
+      answer_s1_valid <= response_taken & response_expected;
+    end
+  end
+
+  always @(posedge clk) begin
+    request_s1_tag <= shreq_tag;
+    answer_s1_tag  <= shrsp_tag;
+  end
+
+  // responses: one skid per lane, then a queue per lane and bank, each
+  // response with its verdict
   wire [LANES-1:0] rsp_in_valid;
   wire [LANES-1:0] rsp_in_ready;
   wire [LANES*RESPONSE_W-1:0] rsp_in_data;
@@ -322,6 +393,7 @@ module chd_order (
           .in_valid(shrsp_valid[l]),
           .in_ready(shrsp_ready[l]),
           .in_data({
+            response_expected[l],
             shrsp_tag[l*TAG_W+:TAG_W],
             shrsp_color[l*QUAD_COLOR_W+:QUAD_COLOR_W],
             shrsp_kill[l*QUAD_PIXELS+:QUAD_PIXELS],
@@ -380,10 +452,10 @@ module chd_order (
   wire [BANKS-1:0] fault_valid;
   wire [BANKS-1:0] fault_pop;
   wire [BANKS*FAULT_W-1:0] fault_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // room for faults is reserved ahead, so these pushes never wait and only the
-  // checker reads them
   wire [BANKS-1:0] fault_push;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // room for faults is reserved ahead, so the pushes never wait and only the
+  // checker reads this
   wire [BANKS-1:0] fault_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [BANKS-1:0] retire_out_valid;
@@ -411,6 +483,7 @@ module chd_order (
           .issue_pos(issue_pos[b*LIST_POS_W+:LIST_POS_W]),
           .issue_context(bank_context[b*CONTEXT_W+:CONTEXT_W]),
           .rsp_valid(rsp_valid[b]),
+          .rsp_s1_valid(rsp_s1_valid[b]),
           .fault_push(fault_push[b]),
           .fault_push_ready(fault_push_ready[b]),
           .fault_valid(fault_valid[b]),
@@ -538,9 +611,49 @@ module chd_order (
     end
   end
 
-  // quiet and progress
-  assign ord_quiet = (&drained) & ~|shreq_valid & ~|rsp_in_valid & ~|queue_valid &
-      ~|retire_out_valid & ~|fault_valid & ~timeout_valid & ~ord_fault_valid;
+  // refused responses on their way to the fault queues
+  reg [REFUSED_W-1:0] refused_count;
+  reg [REFUSED_W-1:0] refused_next;
+  integer r;
+
+  always @(*) begin
+    refused_next = refused_count;
+    for (r = 0; r < LANES; r = r + 1) begin
+      if (response_taken[r] && !response_expected[r]) refused_next = refused_next + 1'b1;
+    end
+    for (r = 0; r < BANKS; r = r + 1) begin
+      if (fault_push[r]) refused_next = refused_next - 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_count <= {REFUSED_W{1'b0}};
+    end else begin
+      refused_count <= refused_next;
+    end
+  end
+
+  // quiet and progress. Outside an abort a taken response is covered by its
+  // listed quad or only frees the tag of a quad given up at the time limit, so
+  // only refused responses hold quiet, and software can restart the block while
+  // late responses arrive. The abort waits for every taken response. The abort
+  // is registered first to keep quiet a function of registers alone.
+  reg abort_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_s1 <= 1'b0;
+    end else begin
+      abort_s1 <= fe_abort;
+    end
+  end
+
+  wire responses_in_flight = (|rsp_in_valid) | (|queue_valid) | (|rsp_s1_valid);
+
+  assign ord_quiet = (&drained) & ~|shreq_valid & (refused_count == {REFUSED_W{1'b0}}) &
+      ~(abort_s1 & responses_in_flight) & ~|retire_out_valid & ~|fault_valid & ~timeout_valid &
+      ~ord_fault_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
