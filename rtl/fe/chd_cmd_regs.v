@@ -522,6 +522,42 @@ module chd_cmd_regs (
   assign irq_set[IRQ_RING_EMPTY] = ring_consumed & idle_now & (abort_state == RUN) &
       regs_enable & ring_empty;
 
+  // The event strobes reach the counters a clock late, because straight from
+  // the ports they leave too little of the clock for the carry chain.
+  reg bin_frame_done_q;
+  reg setup_count_prims_q;
+  reg clip_count_nan_q;
+  reg clip_count_culled_q;
+  reg clip_count_clipped_q;
+  reg setup_count_zero_area_q;
+  reg setup_count_face_q;
+  reg setup_count_off_target_q;
+  reg setup_count_passes_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bin_frame_done_q <= 1'b0;
+      setup_count_prims_q <= 1'b0;
+      clip_count_nan_q <= 1'b0;
+      clip_count_culled_q <= 1'b0;
+      clip_count_clipped_q <= 1'b0;
+      setup_count_zero_area_q <= 1'b0;
+      setup_count_face_q <= 1'b0;
+      setup_count_off_target_q <= 1'b0;
+      setup_count_passes_q <= 1'b0;
+    end else begin
+      bin_frame_done_q <= bin_frame_done;
+      setup_count_prims_q <= setup_count_prims;
+      clip_count_nan_q <= clip_count_nan;
+      clip_count_culled_q <= clip_count_culled;
+      clip_count_clipped_q <= clip_count_clipped;
+      setup_count_zero_area_q <= setup_count_zero_area;
+      setup_count_face_q <= setup_count_face;
+      setup_count_off_target_q <= setup_count_off_target;
+      setup_count_passes_q <= setup_count_passes;
+    end
+  end
+
   reg [31:0] frame_count;
   reg [31:0] count_prims;
   reg [31:0] count_nan;
@@ -558,15 +594,15 @@ module chd_cmd_regs (
       end else if (irq_set[IRQ_RING_EMPTY] || abort_state != RUN) begin
         ring_consumed <= 1'b0;
       end
-      frame_count      <= frame_count + {31'd0, bin_frame_done};
-      count_prims      <= count_prims + {31'd0, setup_count_prims};
-      count_nan        <= count_nan + {31'd0, clip_count_nan};
-      count_culled     <= count_culled + {31'd0, clip_count_culled};
-      count_clipped    <= count_clipped + {31'd0, clip_count_clipped};
-      count_zero_area  <= count_zero_area + {31'd0, setup_count_zero_area};
-      count_face       <= count_face + {31'd0, setup_count_face};
-      count_off_target <= count_off_target + {31'd0, setup_count_off_target};
-      count_passes     <= count_passes + {31'd0, setup_count_passes};
+      frame_count      <= frame_count + {31'd0, bin_frame_done_q};
+      count_prims      <= count_prims + {31'd0, setup_count_prims_q};
+      count_nan        <= count_nan + {31'd0, clip_count_nan_q};
+      count_culled     <= count_culled + {31'd0, clip_count_culled_q};
+      count_clipped    <= count_clipped + {31'd0, clip_count_clipped_q};
+      count_zero_area  <= count_zero_area + {31'd0, setup_count_zero_area_q};
+      count_face       <= count_face + {31'd0, setup_count_face_q};
+      count_off_target <= count_off_target + {31'd0, setup_count_off_target_q};
+      count_passes     <= count_passes + {31'd0, setup_count_passes_q};
     end
   end
 
