@@ -1,7 +1,8 @@
 module chd_fault_arb_checker #(
     parameter SOURCES = 3,
     parameter WIDTH = 64,
-    parameter INDEX_W = 2
+    parameter INDEX_W = 2,
+    parameter GATE_READY = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -64,7 +65,7 @@ module chd_fault_arb_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(out_ready));
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !out_valid && source_ready == 0);
+  assert property (@(posedge clk) !rst_n |-> !out_valid && (source_ready == 0 || GATE_READY == 0));
 
   c_all_sources :
   cover property (@(posedge clk) disable iff (!rst_n) &source_valid);
@@ -76,7 +77,8 @@ endmodule
 bind chd_fault_arb chd_fault_arb_checker #(
     .SOURCES(SOURCES),
     .WIDTH  (WIDTH),
-    .INDEX_W(INDEX_W)
+    .INDEX_W(INDEX_W),
+    .GATE_READY(GATE_READY)
 ) u_chd_fault_arb_checker (
     .*
 );

@@ -21,16 +21,22 @@ struct Arbiter {
   long raised = 0;
   long delivered = 0;
   long all_at_once = 0;
+  // with GATE_READY=0 every ready stays high in reset, and a report raised
+  // then must not be kept
+  bool gated = true;
 
   void reset() {
+    const uint32_t every = (1u << kSources) - 1;
     dut.rst_n = 1;
     dut.eval();
     dut.rst_n = 0;
-    dut.source_valid = 0;
+    dut.source_valid = gated ? 0 : every;
     dut.out_ready = 0;
     dut.eval();
-    bench.check(dut.source_ready == 0 && !dut.out_valid, "not quiet in reset");
+    bench.check((gated ? dut.source_ready == 0 : dut.source_ready == every) && !dut.out_valid,
+                "ready or valid wrong in reset");
     unit::rising_edge(bench.context(), dut);
+    dut.source_valid = 0;
     dut.rst_n = 1;
     dut.eval();
     for (auto& queue : held) queue.clear();
@@ -113,6 +119,7 @@ int main(int argc, char** argv) {
   dut.clk = 0;
   dut.eval();
   Arbiter arb{bench, dut};
+  arb.gated = bench.plusarg("gate_ready", "1") != "0";
   arb.reset();
   const uint32_t every = (1u << kSources) - 1;
 

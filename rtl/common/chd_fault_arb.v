@@ -16,6 +16,8 @@ module chd_fault_arb (
   // per source, eight bits each, source 0 lowest
   parameter [SOURCES*8-1:0] DEPTH = {SOURCES{8'd4}};
   parameter [SOURCES*8-1:0] SLACK = {SOURCES{8'd1}};
+  // a ready that faces no port of the block need not be low in reset
+  parameter GATE_READY = 1;
 
   localparam INDEX_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
 
@@ -67,8 +69,14 @@ module chd_fault_arb (
 
       // the slack counts the reports a source may still push after its ready
       // falls
-      assign source_ready[s] = ({{(8 - LEVEL_W) {1'b0}}, level} < ROOM) & rst_n;
-      assign held_empty[s]   = (level == {LEVEL_W{1'b0}});
+      wire room = ({{(8 - LEVEL_W) {1'b0}}, level} < ROOM);
+
+      if (GATE_READY) begin : g_gated
+        assign source_ready[s] = room & rst_n;
+      end else begin : g_register
+        assign source_ready[s] = room;
+      end
+      assign held_empty[s] = (level == {LEVEL_W{1'b0}});
     end
   endgenerate
 
