@@ -9,7 +9,7 @@ module chd_bin_checker #(
     /* verilator lint_on UNUSEDPARAM */
     input logic clk,
     input logic rst_n,
-    input logic fe_abort,
+    input logic abort_q,
     input logic btok_ready,
     input logic setup_grant_valid,
     input logic bin_grant_ready,
@@ -39,17 +39,17 @@ module chd_bin_checker #(
   localparam [1:0] BUF_RENDERING = 2'd3;
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !btok_ready && !mrec_valid && !fe_pass_valid &&
+  assert property (@(posedge clk) !rst_n |-> !mrec_valid && !fe_pass_valid &&
       !bin_grant_ready && bin_free == 2'b00);
 
   a_mrec_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || fe_abort)
+  assert property (@(posedge clk) disable iff (!rst_n || abort_q)
       mrec_valid && !mrec_ready |=> mrec_valid &&
       $stable(
       {mrec_kind, mrec_buffer, mrec_id, mrec_block, mrec_tiles}
   ));
   a_pass_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || fe_abort)
+  assert property (@(posedge clk) disable iff (!rst_n || abort_q)
       fe_pass_valid && !fe_pass_ready |=> fe_pass_valid && $stable(
       {fe_pass_buffer, fe_pass_number}
   ));
@@ -58,7 +58,7 @@ module chd_bin_checker #(
 
   // the back end releases only a buffer it renders
   a_release_rendering :
-  assert property (@(posedge clk) disable iff (!rst_n || fe_abort)
+  assert property (@(posedge clk) disable iff (!rst_n || abort_q)
       be_release_valid |-> state[be_release_buffer] == BUF_RENDERING);
 
   // grants and hand-overs alternate between the buffers, from buffer 0
@@ -72,7 +72,7 @@ module chd_bin_checker #(
       next_pass  <= 1'b0;
       last_id[0] <= -1;
       last_id[1] <= -1;
-    end else if (fe_abort) begin
+    end else if (abort_q) begin
       next_grant <= 1'b0;
       next_pass  <= 1'b0;
       last_id[0] <= -1;
@@ -110,37 +110,36 @@ module chd_bin_checker #(
   for (genvar b = 0; b < 2; b++) begin : g_buffer
     a_state_step :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !fe_abort |=> states[2*b+:2] == states_before[2*b+:2] ||
+      !abort_q |=> states[2*b+:2] == states_before[2*b+:2] ||
           states[2*b+:2] == states_before[2*b+:2] + 2'd1);
     a_abort_frees :
     assert property (@(posedge clk) disable iff (!rst_n)
-      fe_abort |=> states[2*b+:2] == states_before[2*b+:2] || states[2*b+:2] == BUF_FREE);
+      abort_q |=> states[2*b+:2] == states_before[2*b+:2] || states[2*b+:2] == BUF_FREE);
     a_free_reported :
     assert property (@(posedge clk) disable iff (!rst_n)
       bin_free[b] |-> states[2*b+:2] == BUF_FREE && states_before[2*b+:2] != BUF_FREE);
   end
 
   // the free buffer in turn is granted at once, and the oldest binned pass is offered at
-  // once unless a fault report is pending
+  // once unless a fault report is held
   a_grant_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      setup_grant_valid && bin_grant_ready |-> state[bin_grant_buffer] == BUF_FREE && !fe_abort);
+      setup_grant_valid && bin_grant_ready |-> state[bin_grant_buffer] == BUF_FREE && !abort_q);
   a_grant_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      running && !fe_abort && states[2*next_grant+:2] == BUF_FREE |-> bin_grant_ready);
+      running && !abort_q && states[2*next_grant+:2] == BUF_FREE |-> bin_grant_ready);
   a_offer_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fe_pass_valid |-> state[fe_pass_buffer] == BUF_READY && !fe_abort);
+      fe_pass_valid |-> state[fe_pass_buffer] == BUF_READY && !abort_q);
   a_offer_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !fe_abort && states[2*next_pass+:2] == BUF_READY && !fault_held && !fe_fault_report |->
-      fe_pass_valid);
+      !abort_q && states[2*next_pass+:2] == BUF_READY && !fault_held |-> fe_pass_valid);
 
   // a binned pass held back from the back end by a fault report still on its
   // way to the abort, the case of a pass whose last record write failed
   c_handover_held :
   cover property (@(posedge clk) disable iff (!rst_n)
-      !fe_abort && states[2*next_pass+:2] == BUF_READY && (fault_held || fe_fault_report) &&
+      !abort_q && states[2*next_pass+:2] == BUF_READY && (fault_held || fe_fault_report) &&
       !fe_pass_valid);
 
   c_two_ready :

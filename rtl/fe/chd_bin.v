@@ -137,7 +137,8 @@ module chd_bin (
   wire [TOKEN_W-1:0] token;
 
   chd_skid #(
-      .WIDTH(TOKEN_W)
+      .WIDTH     (TOKEN_W),
+      .GATE_READY(0)
   ) u_input (
       .clk(clk),
       .rst_n(rst_n),
@@ -174,6 +175,17 @@ module chd_bin (
   assign {token_kind, token_buffer, token_id, token_box, token_rt_max, token_edges, token_desc} =
       token;
 
+  // abort, taken through a register so that no output follows the port
+  reg abort_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= fe_abort;
+    end
+  end
+
   // coverage
   wire cover_ready;
   wire cover_quiet;
@@ -186,8 +198,8 @@ module chd_bin (
   ) u_cover (
       .clk        (clk),
       .rst_n      (rst_n),
-      .fe_abort   (fe_abort),
-      .in_valid   (token_valid & ~fe_abort),
+      .fe_abort   (abort_q),
+      .in_valid   (token_valid & ~abort_q),
       .in_ready   (cover_ready),
       .in_kind    (token_kind),
       .in_buffer  (token_buffer),
@@ -206,8 +218,8 @@ module chd_bin (
   );
 
   // tokens are thrown away during an abort
-  assign token_ready = cover_ready | fe_abort;
-  wire token_fire = token_valid & token_ready & ~fe_abort;
+  assign token_ready = cover_ready | abort_q;
+  wire token_fire = token_valid & token_ready & ~abort_q;
 
   // pass descriptors and pass numbers per buffer
   reg [DESC_W-1:0] desc[0:1];
@@ -252,13 +264,13 @@ module chd_bin (
   // other unit holds work or has a burst outstanding, and does not end before.
   reg running;
   reg abort_freed;
-  wire abort_free = fe_abort & abort_drained & ~abort_freed;
+  wire abort_free = abort_q & abort_drained & ~abort_freed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_freed <= 1'b0;
     end else begin
-      abort_freed <= fe_abort & (abort_freed | abort_drained);
+      abort_freed <= abort_q & (abort_freed | abort_drained);
     end
   end
 
@@ -270,7 +282,7 @@ module chd_bin (
     end
   end
 
-  assign bin_grant_ready  = running & (state[next_grant] == BUF_FREE) & ~fe_abort;
+  assign bin_grant_ready  = running & (state[next_grant] == BUF_FREE) & ~abort_q;
   assign bin_grant_buffer = next_grant;
 
   always @(posedge clk or negedge rst_n) begin
@@ -283,7 +295,7 @@ module chd_bin (
       records_done <= 2'b00;
       bin_free <= 2'b00;
       bin_frame_done <= 1'b0;
-    end else if (fe_abort) begin
+    end else if (abort_q) begin
       mask_done <= 2'b00;
       records_done <= 2'b00;
       bin_free <= 2'b00;
@@ -339,13 +351,15 @@ module chd_bin (
   wire [DESC_W-1:0] render_desc = desc[next_render];
 
   // a fault report reaches cmd's abort a few cycles later; a pass whose
-  // record or segment write failed must not be handed over in between
+  // record or segment write failed must not be handed over in between. The
+  // report of a failed last write arrives a clock before the pass can be
+  // ready, so the held flag alone stops the hand-over.
   reg fault_held;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault_held <= 1'b0;
-    end else if (fe_abort) begin
+    end else if (abort_q) begin
       fault_held <= 1'b0;
     end else if (fe_fault_report) begin
       fault_held <= 1'b1;
@@ -354,7 +368,7 @@ module chd_bin (
 
   // an offer already made is held, as the handshake requires
   reg pass_offered;
-  wire pass_ready_state = (state[next_render] == BUF_READY) & ~fe_abort;
+  wire pass_ready_state = (state[next_render] == BUF_READY) & ~abort_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,7 +378,7 @@ module chd_bin (
     end
   end
 
-  assign fe_pass_valid = pass_ready_state & (pass_offered | (~fault_held & ~fe_fault_report));
+  assign fe_pass_valid = pass_ready_state & (pass_offered | ~fault_held);
   assign fe_pass_buffer = next_render;
   assign {fe_pass_number, fe_pass_first, fe_pass_last, fe_pass_prims, fe_pass_base, fe_pass_rt} =
       render_desc;
@@ -376,7 +390,7 @@ module chd_bin (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_pending <= 2'b00;
-    end else if (fe_abort) begin
+    end else if (abort_q) begin
       flush_pending <= 2'b00;
     end else begin
       flush_pending <= (flush_pending | flush_seen) & ~handed_over;
@@ -384,7 +398,18 @@ module chd_bin (
   end
 
   assign bin_quiet = ~token_valid & cover_quiet & (flush_pending == 2'b00) &
-      ~(fe_abort & ~abort_freed);
-  assign bin_progress = token_fire | (mrec_valid & mrec_ready) | pass_fire | release_ok;
+      ~(abort_q & ~abort_freed);
+  // progress is registered, to keep the handshakes off the watchdog's path
+  reg progress_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      progress_q <= 1'b0;
+    end else begin
+      progress_q <= token_fire | (mrec_valid & mrec_ready) | pass_fire | release_ok;
+    end
+  end
+
+  assign bin_progress = progress_q;
 
 endmodule
