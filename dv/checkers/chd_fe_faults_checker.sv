@@ -3,7 +3,7 @@ module chd_fe_faults_checker #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic fe_abort,
+    input logic abort_q,
     input logic setup_quiet,
     input logic [SOURCES-1:0] push,
     input logic [SOURCES-1:0] source_ready,
@@ -17,18 +17,20 @@ module chd_fe_faults_checker #(
   // enters behind the abort, so records of the command stream keep ring order
   a_framing_after_setup :
   assert property (@(posedge clk) disable iff (!rst_n)
-      push[0] |-> framing_pending && !fe_abort && $past(setup_quiet) && $past(setup_quiet, 2) &&
+      push[0] |-> framing_pending && !abort_q && $past(setup_quiet) && $past(setup_quiet, 2) &&
       $past(setup_quiet, 3));
 
   // the framing source is never held off from outside
   a_framing_ready :
   assert property (@(posedge clk) disable iff (!rst_n) source_ready[0]);
 
+  // both flags show the clock before
   a_report :
-  assert property (@(posedge clk) disable iff (!rst_n) fault_report == |push);
+  assert property (@(posedge clk) disable iff (!rst_n) fault_report == $past(|push));
 
   a_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) faults_quiet |-> !fault_valid && push == 0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      faults_quiet |-> !fault_valid && !framing_pending && !push[0] && $past(push == 0));
 
   // setup and mask writes held on their response channels while their queues are
   // nearly full

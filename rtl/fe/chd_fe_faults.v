@@ -37,7 +37,7 @@ module chd_fe_faults (
   input wire [SOURCES*32-1:0] source_addr;
   output wire [SOURCES-1:0] source_ready;
   output reg framing_pending;
-  output wire fault_report;
+  output reg fault_report;
 
   // one record a clock to the fault log
   output wire fault_valid;
@@ -45,12 +45,23 @@ module chd_fe_faults (
   output wire [7:0] fault_pass;
   output wire [15:0] fault_prim;
   output wire [31:0] fault_addr;
-  output wire faults_quiet;
+  output reg faults_quiet;
+
+  // abort, taken through a register so that no output follows the port
+  reg abort_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= fe_abort;
+    end
+  end
 
   // framing report, held until setup has decided every primitive ahead of it
   reg [1:0] setup_quiet_count;
   wire [SOURCES-1:0] queue_ready;
-  wire framing_release = framing_pending & ~fe_abort & (setup_quiet_count == 2'd3) &
+  wire framing_release = framing_pending & ~abort_q & (setup_quiet_count == 2'd3) &
       queue_ready[SOURCE_FRAMING];
 
   always @(posedge clk or negedge rst_n) begin
@@ -58,7 +69,7 @@ module chd_fe_faults (
       framing_pending   <= 1'b0;
       setup_quiet_count <= 2'd0;
     end else begin
-      if (fe_abort || framing_release) begin
+      if (abort_q || framing_release) begin
         framing_pending <= 1'b0;
       end else if (source_valid[SOURCE_FRAMING]) begin
         framing_pending <= 1'b1;
@@ -90,10 +101,9 @@ module chd_fe_faults (
   endgenerate
 
   assign source_ready = {queue_ready[SOURCES-1:1], 1'b1};
-  assign fault_report = |push;
 
   // setup and mask are held on their response channels three clocks ahead of
-  // the report, and their window faults, which are not held, stop within six
+  // the report, and their window faults, which are not held, stop within seven
   // reports of the first one of an abort entering a queue
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SOURCES-1:0] queue_free;
@@ -102,9 +112,10 @@ module chd_fe_faults (
 
   chd_fault_arb #(
       .SOURCES(SOURCES),
-      .WIDTH  (RECORD_W),
-      .DEPTH  ({8'd4, 8'd16, 8'd16, 8'd16, 8'd2}),
-      .SLACK  ({8'd1, 8'd9, 8'd9, 8'd9, 8'd1})
+      .WIDTH(RECORD_W),
+      .DEPTH({8'd4, 8'd16, 8'd16, 8'd16, 8'd2}),
+      .SLACK({8'd1, 8'd10, 8'd10, 8'd10, 8'd1}),
+      .GATE_READY(0)
   ) u_fault_arb (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -118,6 +129,17 @@ module chd_fe_faults (
       .arb_quiet    (arb_quiet)
   );
 
-  assign faults_quiet = arb_quiet & ~(|source_valid);
+  // The report flag and quiet are registered, so neither follows a port.
+  // Quiet then covers the state of the clock before, and a report that
+  // arrives meanwhile is still counted by its source's own quiet.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_report <= 1'b0;
+      faults_quiet <= 1'b1;
+    end else begin
+      fault_report <= |push;
+      faults_quiet <= arb_quiet & ~(|source_valid) & ~framing_pending;
+    end
+  end
 
 endmodule
