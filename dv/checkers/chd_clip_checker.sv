@@ -6,7 +6,6 @@ module chd_clip_checker #(
 ) (
     input logic         clk,
     input logic         rst_n,
-    input logic         cmd_tok_ready,
     input logic         vs_tready,
     input logic         clip_tok_valid,
     input logic         clip_tok_ready,
@@ -28,8 +27,9 @@ module chd_clip_checker #(
   localparam int WEIGHTS_W = 6 * SRC_WEIGHT_W;
   wire [WEIGHTS_W-1:0] weights = clip_tok_data[STOK_SOURCE_LSB+SRC_WEIGHTS_LSB+:WEIGHTS_W];
 
+  // the token ready faces cmd inside the block and is not gated in reset
   reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !cmd_tok_ready && !vs_tready && !clip_tok_valid);
+  assert property (@(posedge clk) !rst_n |-> !vs_tready && !clip_tok_valid);
 
   token_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -99,7 +99,6 @@ bind chd_clip chd_clip_checker #(
 ) clip_checker (
     .clk               (clk),
     .rst_n             (rst_n),
-    .cmd_tok_ready     (cmd_tok_ready),
     .vs_tready         (vs_tready),
     .clip_tok_valid    (clip_tok_valid),
     .clip_tok_ready    (clip_tok_ready),

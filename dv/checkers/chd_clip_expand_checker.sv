@@ -40,8 +40,9 @@ module chd_clip_expand_checker #(
     fits = value[21] == value[20];
   endfunction
 
+  // in_ready follows the output skid, whose ready is not gated in reset
   reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !out_valid && !in_ready);
+  assert property (@(posedge clk) !rst_n |-> !out_valid);
 
   out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

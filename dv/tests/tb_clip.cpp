@@ -81,8 +81,9 @@ class ClipBench {
     dut_.eval();
     for (int i = 0; i < cycles; ++i) {
       tick_raw();
-      bench_.check(!dut_.cmd_tok_ready && !dut_.vs_tready && !dut_.clip_tok_valid,
-                   "ready or valid high in reset");
+      // the token ready faces cmd inside the block, so only the stream
+      // port must show a low ready in reset
+      bench_.check(!dut_.vs_tready && !dut_.clip_tok_valid, "ready or valid high in reset");
     }
     dut_.rst_n = 1;
     dut_.eval();

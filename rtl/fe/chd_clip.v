@@ -86,7 +86,8 @@ module chd_clip (
   wire [VS_BEAT_W-1:0] beat_data;
 
   chd_skid #(
-      .WIDTH(CTOK_W)
+      .WIDTH     (CTOK_W),
+      .GATE_READY(0)
   ) token_skid (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -98,8 +99,11 @@ module chd_clip (
       .out_data (token_data)
   );
 
+  // the stream port is closed in reset by port_open, so the skid's ready
+  // needs no gate of its own
   chd_skid #(
-      .WIDTH(VS_BEAT_W)
+      .WIDTH     (VS_BEAT_W),
+      .GATE_READY(0)
   ) beat_skid (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -156,13 +160,24 @@ module chd_clip (
     fp_less(x, w_negated)
   };
 
+  // abort, taken through a register so that no output follows the port
+  reg abort_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= cmd_abort;
+    end
+  end
+
   // draw framing and input choice
   wire advance;
   wire pipe_room;
   reg [BEATS_W-1:0] beats_left;
   reg framing_hold;
   wire draw_open = (beats_left != 0);
-  wire discard_beats = cmd_abort | framing_hold;
+  wire discard_beats = abort_q | framing_hold;
   wire take_beat = beat_valid & draw_open & pipe_room & ~discard_beats;
   wire take_token = token_valid & ~draw_open & pipe_room & ~discard_beats;
   wire counted_last = (beats_left == 1);
@@ -192,13 +207,13 @@ module chd_clip (
       end
     end
   end
-  assign token_ready = take_token | (token_valid & cmd_abort);
+  assign token_ready = take_token | (token_valid & abort_q);
 
   // the framing report waits until the primitives assembled ahead of the
   // failing beat have left clip, so it follows them into setup
   wire stages_empty;
   reg  framing_report;
-  wire report_now = framing_report & stages_empty & ~cmd_abort;
+  wire report_now = framing_report & stages_empty & ~abort_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,7 +221,7 @@ module chd_clip (
       clip_fault_valid <= 1'b0;
     end else begin
       clip_fault_valid <= report_now;
-      if (cmd_abort || report_now) begin
+      if (abort_q || report_now) begin
         framing_report <= 1'b0;
       end else if (framing_error) begin
         framing_report <= 1'b1;
@@ -219,7 +234,7 @@ module chd_clip (
       beats_left   <= {BEATS_W{1'b0}};
       framing_hold <= 1'b0;
     end else begin
-      if (cmd_abort) begin
+      if (abort_q) begin
         beats_left   <= {BEATS_W{1'b0}};
         framing_hold <= 1'b0;
       end else if (framing_error) begin
@@ -278,7 +293,7 @@ module chd_clip (
   ) vertex (
       .clk             (clk),
       .rst_n           (rst_n),
-      .flush           (cmd_abort),
+      .flush           (abort_q),
       .in_valid        (pipe_in_valid),
       .in_room         (pipe_room),
       .in_side         (pipe_side),
@@ -330,7 +345,7 @@ module chd_clip (
       .clk               (clk),
       .rst_n             (rst_n),
       .advance           (advance),
-      .flush             (cmd_abort),
+      .flush             (abort_q),
       .in_valid          (pipe_out_valid),
       .in_side           (pipe_out_side),
       .in_x              (pipe_out_x),
@@ -363,7 +378,7 @@ module chd_clip (
   ) polygon (
       .clk             (clk),
       .rst_n           (rst_n),
-      .flush           (cmd_abort),
+      .flush           (abort_q),
       .in_valid        (assembled_valid),
       .in_ready        (polygon_ready),
       .in_data         (assembled_data),
@@ -405,7 +420,7 @@ module chd_clip (
   ) expand (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (cmd_abort),
+      .flush    (abort_q),
       .in_valid (polygon_valid),
       .in_ready (expand_ready),
       .in_kind  (polygon_kind),
@@ -422,11 +437,12 @@ module chd_clip (
   assign advance = polygon_ready;
 
   chd_skid #(
-      .WIDTH(STOK_W)
+      .WIDTH     (STOK_W),
+      .GATE_READY(0)
   ) output_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (expanded_valid & ~cmd_abort),
+      .in_valid (expanded_valid & ~abort_q),
       .in_ready (output_ready),
       .in_data  (expanded_data),
       .out_valid(clip_tok_valid),
@@ -434,7 +450,8 @@ module chd_clip (
       .out_data (clip_tok_data)
   );
 
-  // status
+  // status; draining follows the abort at the port, so STATUS shows it in
+  // step with the abort and not a clock behind
   assign stages_empty = ~pipe_occupied & ~assembled_valid & ~polygon_busy & ~polygon_valid &
       ~expand_busy & ~expanded_valid & ~clip_tok_valid;
 
@@ -447,7 +464,7 @@ module chd_clip (
       clip_quiet <= ~draw_open & stages_empty & ~token_valid & ~framing_report & ~clip_fault_valid;
       clip_progress <= take_beat | take_token | (clip_tok_valid & clip_tok_ready) |
           (polygon_busy & ~polygon_valid);
-      clip_draining <= discard_beats;
+      clip_draining <= cmd_abort | framing_hold;
     end
   end
 
