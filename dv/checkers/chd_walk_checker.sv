@@ -6,7 +6,7 @@ module chd_walk_checker #(
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
-    input logic                                     fe_abort,
+    input logic                                     walk_abort,
     input logic                                     fe_pass_valid,
     input logic                                     fe_pass_ready,
     input logic                                     be_coarse_req_valid,
@@ -52,15 +52,16 @@ module chd_walk_checker #(
   /* verilator lint_on UNUSEDPARAM */
 
   property p_hold(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n || fe_abort) valid && !ready |=> valid && $stable(
+    @(posedge clk) disable iff (!rst_n || walk_abort) valid && !ready |=> valid && $stable(
         payload
     );
   endproperty
 
   // nothing offered or taken in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !fe_pass_ready && !be_coarse_req_valid &&
-      !walk_fine_valid && !walk_tok_valid && !pfetch_fine_ready && !walk_wb_tile_valid);
+  assert property (@(posedge clk) !rst_n |-> !(fe_pass_valid && fe_pass_ready) &&
+      !be_coarse_req_valid && !walk_fine_valid && !walk_tok_valid &&
+      !(pfetch_fine_valid && pfetch_fine_ready) && !walk_wb_tile_valid);
 
   // handshakes
   a_coarse_hold :
@@ -117,7 +118,7 @@ module chd_walk_checker #(
   tile_t opened[$];
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n || fe_abort) begin
+    if (!rst_n || walk_abort) begin
       opened.delete();
     end else begin
       if (walk_tok_valid && walk_tok_ready && walk_tok_kind == TTOK_TILE_BEGIN) begin
@@ -147,7 +148,7 @@ module chd_walk_checker #(
       in_tile  <= 1'b0;
       have_id  <= 1'b0;
       have_set <= 1'b0;
-    end else if (fe_abort) begin
+    end else if (walk_abort) begin
       in_tile  <= 1'b0;
       have_id  <= 1'b0;
       have_set <= 1'b0;

@@ -870,7 +870,7 @@ class Driver : public chd::Component {
   void reset() override { bench_.reset_inputs(); }
   void check_in_reset() override {
     env_.check(!bench_.top_.rast_valid && !bench_.top_.m_arvalid && !bench_.top_.be_coarse_req_valid &&
-                   !bench_.top_.fe_pass_ready,
+                   !(bench_.top_.fe_pass_valid && bench_.top_.fe_pass_ready),
                "outputs active in reset");
   }
   std::string outstanding() const override {

@@ -159,8 +159,20 @@ module chd_walk (
   wire [AXI_ADDR_W-1:0] pass_base;
   wire [RT_W-1:0] pass_rt;
 
+  // abort, registered where it enters
+  reg walk_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_abort <= 1'b0;
+    end else begin
+      walk_abort <= fe_abort;
+    end
+  end
+
   chd_skid #(
-      .WIDTH(PASS_W)
+      .WIDTH(PASS_W),
+      .GATE_READY(0)
   ) u_pass_skid (
       .clk(clk),
       .rst_n(rst_n),
@@ -190,16 +202,16 @@ module chd_walk (
   reg [RT_W-1:0] table_rt[0:1];
 
   reg front_active;
-  wire pass_take = pass_valid & ~fe_abort & ~front_active & ~pass_used[pass_buffer];
+  wire pass_take = pass_valid & ~walk_abort & ~front_active & ~pass_used[pass_buffer];
   wire pass_release;
   wire release_buffer;
 
-  assign pass_ready = pass_take | fe_abort;
+  assign pass_ready = pass_take | walk_abort;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pass_used <= 2'b00;
-    end else if (fe_abort) begin
+    end else if (walk_abort) begin
       pass_used <= 2'b00;
     end else begin
       if (pass_release) begin
@@ -238,7 +250,7 @@ module chd_walk (
   wire coarse_skid_ready;
   wire block_push_ready;
   wire coarse_pop;
-  wire issue = front_active & ~fe_abort & (coarse_count < COARSE_DEPTH) & coarse_skid_ready &
+  wire issue = front_active & ~walk_abort & (coarse_count < COARSE_DEPTH) & coarse_skid_ready &
       block_push_ready;
 
   always @(posedge clk or negedge rst_n) begin
@@ -247,7 +259,7 @@ module chd_walk (
       block_x      <= {BLOCK_X_W{1'b0}};
       block_y      <= {BLOCK_Y_W{1'b0}};
       coarse_count <= {COARSE_COUNT_W{1'b0}};
-    end else if (fe_abort) begin
+    end else if (walk_abort) begin
       front_active <= 1'b0;
       block_x      <= {BLOCK_X_W{1'b0}};
       block_y      <= {BLOCK_Y_W{1'b0}};
@@ -290,11 +302,11 @@ module chd_walk (
       .in_ready (coarse_skid_ready),
       .in_data  ({front_buffer, block_y, block_x}),
       .out_valid(coarse_out_valid),
-      .out_ready(be_coarse_req_ready | fe_abort),
+      .out_ready(be_coarse_req_ready | walk_abort),
       .out_data ({coarse_out_buffer, coarse_out_row})
   );
 
-  assign be_coarse_req_valid  = coarse_out_valid & ~fe_abort;
+  assign be_coarse_req_valid  = coarse_out_valid & ~walk_abort;
   assign be_coarse_req_buffer = coarse_out_buffer;
   assign be_coarse_req_row    = coarse_out_row;
 
@@ -323,8 +335,8 @@ module chd_walk (
   ) u_coarse_rsp (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (fe_abort),
-      .push_valid(fe_coarse_rsp_valid & ~fe_abort),
+      .flush     (walk_abort),
+      .push_valid(fe_coarse_rsp_valid & ~walk_abort),
       .push_ready(coarse_rsp_push_ready),
       .push_data (fe_coarse_rsp_data),
       .pop_valid (coarse_rsp_valid),
@@ -349,7 +361,7 @@ module chd_walk (
   ) u_blocks (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (fe_abort),
+      .flush     (walk_abort),
       .push_valid(issue),
       .push_ready(block_push_ready),
       .push_data ({block_x, block_y, front_buffer, final_block}),
@@ -384,7 +396,7 @@ module chd_walk (
   wire tile_push = tiles_active & tile_inside & tile_room;
   wire tiles_done = tile_step & (tile_k == 3'd7);
 
-  assign coarse_pop = block_valid & coarse_rsp_valid & (~tiles_active | tiles_done) & ~fe_abort;
+  assign coarse_pop = block_valid & coarse_rsp_valid & (~tiles_active | tiles_done) & ~walk_abort;
 
   // tiles of the popped block that lie inside the render target
   wire [TILE_COORD_W-1:0] head_x_max = table_rt[head_buffer][10-:TILE_COORD_W];
@@ -402,7 +414,7 @@ module chd_walk (
       tiles_active <= 1'b0;
       tile_k       <= 3'd0;
       set_next     <= 1'b0;
-    end else if (fe_abort) begin
+    end else if (walk_abort) begin
       tiles_active <= 1'b0;
       tile_k       <= 3'd0;
       set_next     <= 1'b0;
@@ -452,7 +464,7 @@ module chd_walk (
   ) u_coarse_iter (
       .clk            (clk),
       .rst_n          (rst_n),
-      .flush          (fe_abort),
+      .flush          (walk_abort),
       .in_valid       (tile_push),
       .in_ready       (coarse_iter_ready),
       .in_word        (cur_word),
@@ -480,15 +492,15 @@ module chd_walk (
   ) u_fine_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (coarse_iter_valid & ~fe_abort),
+      .in_valid (coarse_iter_valid & ~walk_abort),
       .in_ready (fine_skid_ready),
       .in_data  ({fine_addr, table_number[fine_buffer]}),
       .out_valid(fine_out_valid),
-      .out_ready(walk_fine_ready | fe_abort),
+      .out_ready(walk_fine_ready | walk_abort),
       .out_data ({walk_fine_addr, walk_fine_pass})
   );
 
-  assign walk_fine_valid = fine_out_valid & ~fe_abort;
+  assign walk_fine_valid = fine_out_valid & ~walk_abort;
 
   // tiles queued for the id side
   wire tile_valid;
@@ -505,7 +517,7 @@ module chd_walk (
   ) u_tiles (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (fe_abort),
+      .flush     (walk_abort),
       .push_valid(tile_push),
       .push_ready(tile_push_ready),
       .push_data ({cur_tile_x, cur_tile_y, set_next, cur_buffer, cur_final_tile, cur_word}),
@@ -528,7 +540,7 @@ module chd_walk (
   ) u_wb_tiles (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(fe_abort),
+      .flush(walk_abort),
       .push_valid(tile_push),
       .push_ready(wb_tile_push_ready),
       .push_data({
@@ -543,7 +555,7 @@ module chd_walk (
         table_rt[cur_buffer]
       }),
       .pop_valid(wb_tile_out_valid),
-      .pop_ready(walk_wb_tile_ready | fe_abort),
+      .pop_ready(walk_wb_tile_ready | walk_abort),
       .pop_data({
         walk_wb_tile_set,
         walk_wb_tile_x,
@@ -558,7 +570,7 @@ module chd_walk (
       .level(wb_tile_level)
   );
 
-  assign walk_wb_tile_valid = wb_tile_out_valid & ~fe_abort;
+  assign walk_wb_tile_valid = wb_tile_out_valid & ~walk_abort;
 
   // group and fine iterators
   wire token_valid;
@@ -581,7 +593,7 @@ module chd_walk (
   ) u_ids (
       .clk              (clk),
       .rst_n            (rst_n),
-      .fe_abort         (fe_abort),
+      .fe_abort         (walk_abort),
       .tile_valid       (tile_valid),
       .tile_pop         (tile_pop),
       .tile_info        (tile_info),
@@ -603,7 +615,7 @@ module chd_walk (
   );
 
   // tokens with the pass entry of their buffer
-  wire token_push = token_valid & ~fe_abort;
+  wire token_push = token_valid & ~walk_abort;
   wire token_out_valid;
 
   chd_skid #(
@@ -629,7 +641,7 @@ module chd_walk (
         table_rt[token_buffer]
       }),
       .out_valid(token_out_valid),
-      .out_ready(walk_tok_ready | fe_abort),
+      .out_ready(walk_tok_ready | walk_abort),
       .out_data({
         walk_tok_kind,
         walk_tok_id,
@@ -647,7 +659,7 @@ module chd_walk (
       })
   );
 
-  assign walk_tok_valid = token_out_valid & ~fe_abort;
+  assign walk_tok_valid = token_out_valid & ~walk_abort;
 
   // the pass entry is free once the end of its last tile is queued
   assign pass_release = token_push & token_skid_ready & (token_kind == TTOK_TILE_END) & token_final;

@@ -113,7 +113,8 @@ module chd_walk_ids (
   wire word_pop;
 
   chd_skid #(
-      .WIDTH(FINE_WORD_W)
+      .WIDTH(FINE_WORD_W),
+      .GATE_READY(0)
   ) u_word_skid (
       .clk      (clk),
       .rst_n    (rst_n),
