@@ -188,8 +188,19 @@ module chd_wb_check (
   reg [WIDE_W-1:0] start_f;
   reg [WIDE_W-1:0] end_f;
   wire issue = (state == STATE_ISSUE);
-  wire [WIDE_W-1:0] window_base = {2'b00, fe_rt_win_base};
-  wire [WIDE_W-1:0] window_limit = {2'b00, fe_rt_win_limit};
+
+  // The window registers are written only while the block is idle, so they
+  // are taken through a register to keep the port off the compare.
+  reg [31:0] win_base_q;
+  reg [31:0] win_limit_q;
+
+  always @(posedge clk) begin
+    win_base_q  <= fe_rt_win_base;
+    win_limit_q <= fe_rt_win_limit;
+  end
+
+  wire [WIDE_W-1:0] window_base = {2'b00, win_base_q};
+  wire [WIDE_W-1:0] window_limit = {2'b00, win_limit_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
