@@ -7,7 +7,7 @@ module chd_wb_checker #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic fe_abort,
+    input logic wb_abort,
     input logic rast_tile_done_valid,
     input logic rast_tile_done_set,
     input logic walk_wb_tile_valid,
@@ -166,7 +166,7 @@ module chd_wb_checker #(
   for (genvar s = 0; s < 2; s++) begin : g_set
     a_ready_cleared :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rast_tile_done_valid && rast_tile_done_set == s && !fe_abort |=>
+      rast_tile_done_valid && rast_tile_done_set == s && !wb_abort |=>
       wb_block_ready[s*BLOCKS+:BLOCKS] == 0);
   end
 
@@ -229,8 +229,8 @@ module chd_wb_checker #(
       prepared <= '0;
       abort_q  <= 1'b0;
     end else begin
-      abort_q <= fe_abort;
-      if (abort_q && !fe_abort) begin
+      abort_q <= wb_abort;
+      if (abort_q && !wb_abort) begin
         prepared <= '0;
       end else begin
         if (store_valid && store_ready) prepared[{store_set, store_block}] <= 1'b0;
@@ -257,7 +257,7 @@ module chd_wb_checker #(
   tile_prep_t preps[$];
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n || fe_abort) begin
+    if (!rst_n || wb_abort) begin
       preps.delete();
     end else begin
       if (wb_zs_clear_valid) begin
@@ -306,14 +306,14 @@ module chd_wb_checker #(
 
   // no credit and no release during an abort, releases alternate buffers
   a_credit_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_tile_credit_valid |-> !$past(fe_abort));
+  assert property (@(posedge clk) disable iff (!rst_n) wb_tile_credit_valid |-> !$past(wb_abort));
   a_release_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) be_release_valid |-> !$past(fe_abort));
+  assert property (@(posedge clk) disable iff (!rst_n) be_release_valid |-> !$past(wb_abort));
   logic next_release;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_release <= 1'b0;
-    end else if (fe_abort) begin
+    end else if (wb_abort) begin
       next_release <= 1'b0;
     end else if (be_release_valid) begin
       a_release_order : assert (be_release_buffer == next_release);
@@ -337,7 +337,7 @@ module chd_wb_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) wb_awvalid && wb_awready &&
     {1'b0, wb_awaddr[11:5]} + {1'b0, wb_awlen[6:0]} == 8'd127);
   c_abort_store :
-  cover property (@(posedge clk) disable iff (!rst_n) fe_abort && wb_wvalid && wb_wready);
+  cover property (@(posedge clk) disable iff (!rst_n) wb_abort && wb_wvalid && wb_wready);
 
 endmodule
 

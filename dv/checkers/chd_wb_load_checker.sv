@@ -7,7 +7,7 @@ module chd_wb_load_checker #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic fe_abort,
+    input logic load_abort,
     input logic wb_rvalid,
     input logic wb_rready,
     input logic desc_valid,
@@ -46,7 +46,7 @@ module chd_wb_load_checker #(
   end
 
   c_abort_drain :
-  cover property (@(posedge clk) disable iff (!rst_n) fe_abort && wb_rvalid && wb_rready);
+  cover property (@(posedge clk) disable iff (!rst_n) load_abort && wb_rvalid && wb_rready);
 
 endmodule
 

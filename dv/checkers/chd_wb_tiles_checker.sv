@@ -8,7 +8,7 @@ module chd_wb_tiles_checker #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic fe_abort,
+    input logic tiles_abort,
     input logic tile_take,
     input logic [1:0] take_index,
     input logic [TILE_W-1:0] take_tile,
@@ -38,7 +38,7 @@ module chd_wb_tiles_checker #(
   position_t begun[2][$];
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n || fe_abort) begin
+    if (!rst_n || tiles_abort) begin
       for (int s = 0; s < 2; s++) begin
         taken[s].delete();
         begun[s].delete();
@@ -86,7 +86,7 @@ module chd_wb_tiles_checker #(
     if (!rst_n) begin
       rast_ahead[0] <= 0;
       rast_ahead[1] <= 0;
-    end else if (fe_abort) begin
+    end else if (tiles_abort) begin
       rast_ahead[0] <= 0;
       rast_ahead[1] <= 0;
     end else begin

@@ -269,6 +269,17 @@ module chd_wb (
   output wire wb_quiet;
   output reg wb_progress;
 
+  // abort, registered where it enters
+  reg wb_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_abort <= 1'b0;
+    end else begin
+      wb_abort <= fe_abort;
+    end
+  end
+
   // every fault source waits while its report queue is nearly full: the
   // window check takes no tile, the response channels no response
   localparam FAULT_SOURCES = 3;
@@ -392,7 +403,7 @@ module chd_wb (
   ) u_intake (
       .clk(clk),
       .rst_n(rst_n),
-      .fe_abort(fe_abort),
+      .fe_abort(wb_abort),
       .restart(restart),
       .walk_wb_tile_valid(walk_wb_tile_valid),
       .walk_wb_tile_ready(walk_wb_tile_ready),
@@ -768,7 +779,7 @@ module chd_wb (
   ) u_drain (
       .clk(clk),
       .rst_n(rst_n),
-      .fe_abort(fe_abort),
+      .fe_abort(wb_abort),
       .burst_valid(burst_valid),
       .burst_chunk(burst_chunk),
       .burst_pair(burst_pair),

@@ -175,7 +175,18 @@ module chd_wb_load (
   output reg [7:0] load_fault_pass;
   output reg [31:0] load_fault_addr;
   output wire load_quiet;
-  output wire load_progress;
+  output reg load_progress;
+
+  // abort, registered where it enters
+  reg load_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_abort <= 1'b0;
+    end else begin
+      load_abort <= fe_abort;
+    end
+  end
 
   genvar g;
 
@@ -218,13 +229,13 @@ module chd_wb_load (
   assign job_in[J_DEPTH_LOG2+:3] = load_depth_log2;
   // ready comes from registers alone, because wb_blocks picks its next
   // block after it in the same cycle
-  assign load_ready = ~s1_valid | fe_abort;
+  assign load_ready = ~s1_valid | load_abort;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
       s2_valid <= 1'b0;
-    end else if (fe_abort) begin
+    end else if (load_abort) begin
       s1_valid <= 1'b0;
       s2_valid <= 1'b0;
     end else begin
@@ -267,7 +278,10 @@ module chd_wb_load (
   reg [2:0] gen_row;
   reg gen_depth;
   reg gen_second;
-  wire desc_push_ready;
+  // room is read from the level, because the queue's push_ready carries rst_n
+  // and wb_arvalid must not
+  wire [$clog2(BURSTS):0] desc_level;
+  wire desc_push_ready = (desc_level != BURSTS[$clog2(BURSTS):0]);
   // rows start on 16 bytes, so the low four address bits are zero, and a
   // row spans nine beats at most
   /* verilator lint_off UNUSEDSIGNAL */
@@ -291,7 +305,7 @@ module chd_wb_load (
 
   // a burst once offered stays offered through an abort until it is taken
   reg ar_held;
-  wire ar_offer = cur_valid & desc_push_ready & (~fe_abort | ar_held);
+  wire ar_offer = cur_valid & desc_push_ready & (~load_abort | ar_held);
 
   assign take_job = ~cur_valid | (ar_fire & job_end);
   assign wb_arvalid = ar_offer;
@@ -330,7 +344,7 @@ module chd_wb_load (
       gen_row    <= 3'd0;
       gen_depth  <= 1'b0;
       gen_second <= 1'b0;
-    end else if (fe_abort && !(wb_arvalid && !wb_arready)) begin
+    end else if (load_abort && !(wb_arvalid && !wb_arready)) begin
       cur_valid  <= 1'b0;
       gen_row    <= 3'd0;
       gen_depth  <= 1'b0;
@@ -389,12 +403,12 @@ module chd_wb_load (
       .rst_n(rst_n),
       .flush(1'b0),
       .push_valid(ar_fire),
-      .push_ready(desc_push_ready),
+      .push_ready(),
       .push_data(desc_in),
       .pop_valid(desc_valid),
       .pop_ready(r_burst_end),
       .pop_data(desc),
-      .level()
+      .level(desc_level)
   );
 
   /* verilator lint_on PINCONNECTEMPTY */
@@ -403,7 +417,7 @@ module chd_wb_load (
   // pair waits there while the second arrives, and the second starts it
   reg [ROW_W-1:0] row;
   reg writer_busy;
-  wire row_handover = r_burst_end & desc[D_ROW_END] & ~fe_abort;
+  wire row_handover = r_burst_end & desc[D_ROW_END] & ~load_abort;
   wire pair_start = row_handover & desc[D_PAIR_END];
   wire pair_second = desc[D_ROW];
   wire [2:0] r_beat_in_row = desc[D_FIRST_BEAT+:3] + r_beat[2:0];
@@ -420,7 +434,7 @@ module chd_wb_load (
     end
   end
 
-  assign wb_rready = out_of_reset & ~(desc[D_ROW_END] & writer_busy & ~fe_abort &
+  assign wb_rready = out_of_reset & ~(desc[D_ROW_END] & writer_busy & ~load_abort &
                                       ({1'b0, r_beat[2:0]} + 4'd1 == desc[D_BEATS+:4]));
 
   // a row that starts in the upper half of a beat is 16 bytes at most and
@@ -647,7 +661,7 @@ module chd_wb_load (
   // blocks whose last write is taken, waiting for it to land; an abort
   // drops them, since the restart clears every block
   localparam PEND_W = 1 + PIXEL_BLOCK_W + PORTS * COUNT_W;
-  wire block_written = row_written & w_job_end & ~fe_abort;
+  wire block_written = row_written & w_job_end & ~load_abort;
   wire pending_valid;
   wire pending_set;
   wire [PIXEL_BLOCK_W-1:0] pending_block;
@@ -666,7 +680,7 @@ module chd_wb_load (
   ) u_pending (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(fe_abort),
+      .flush(load_abort),
       .push_valid(block_written),
       .push_ready(pending_push_ready),
       .push_data({w_set, w_block, taken_next}),
@@ -687,12 +701,19 @@ module chd_wb_load (
     end
   end
 
-  assign load_done_valid = pending_valid & (&pending_landed) & ~fe_abort;
+  assign load_done_valid = pending_valid & (&pending_landed) & ~load_abort;
   assign load_done_set = pending_set;
   assign load_done_block = pending_block;
 
   assign load_quiet = ~s1_valid & ~s2_valid & ~cur_valid & ~desc_valid & ~writer_busy &
       ~pending_valid & (&port_quiet);
-  assign load_progress = ar_fire | r_fire | (|w_fire) | load_done_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_progress <= 1'b0;
+    end else begin
+      load_progress <= ar_fire | r_fire | (|w_fire) | load_done_valid;
+    end
+  end
 
 endmodule

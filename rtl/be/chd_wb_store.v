@@ -186,7 +186,18 @@ module chd_wb_store (
   input wire [4:0] reserve_chunks;
 
   output wire store_quiet;
-  output wire store_progress;
+  output reg store_progress;
+
+  // abort, registered where it enters
+  reg store_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_abort <= 1'b0;
+    end else begin
+      store_abort <= fe_abort;
+    end
+  end
 
   wire [JOB_W-1:0] job_in;
 
@@ -330,7 +341,7 @@ module chd_wb_store (
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
-      .fe_abort(fe_abort),
+      .fe_abort(store_abort),
       .row_start(row_start),
       .row_buffer(row_buffer),
       .row_job(row_job),
@@ -385,6 +396,13 @@ module chd_wb_store (
   );
 
   assign store_quiet = job_quiet & copy_quiet;
-  assign store_progress = row_start | seq_progress;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_progress <= 1'b0;
+    end else begin
+      store_progress <= row_start | seq_progress;
+    end
+  end
 
 endmodule

@@ -259,6 +259,17 @@ module chd_wb_tiles (
   output wire tiles_quiet;
   output reg tiles_progress;
 
+  // abort, registered where it enters
+  reg tiles_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tiles_abort <= 1'b0;
+    end else begin
+      tiles_abort <= fe_abort;
+    end
+  end
+
   genvar g;
 
   // tile slots: set s holds its tiles of sequence k in slot k[0]
@@ -286,7 +297,7 @@ module chd_wb_tiles (
 
   assign tile_started = started;
 
-  wire end_token = zs_tile_valid & (zs_tile_kind == TTOK_TILE_END) & ~fe_abort;
+  wire end_token = zs_tile_valid & (zs_tile_kind == TTOK_TILE_END) & ~tiles_abort;
 
   // a slot's tile has passed zs once the set has counted an end token past
   // its number, which also holds where an end token arrives before the take
@@ -414,7 +425,7 @@ module chd_wb_tiles (
   ) u_blocks (
       .clk(clk),
       .rst_n(rst_n),
-      .fe_abort(fe_abort),
+      .fe_abort(tiles_abort),
       .restart(restart),
       .rast_tile_done_valid(rast_tile_done_valid),
       .rast_tile_done_set(rast_tile_done_set),
@@ -550,7 +561,7 @@ module chd_wb_tiles (
       done_count[0] <= {SEQ_W{1'b0}};
       done_count[1] <= {SEQ_W{1'b0}};
     end else begin
-      if (rast_tile_done_valid && !fe_abort) begin
+      if (rast_tile_done_valid && !tiles_abort) begin
         done_count[rast_tile_done_set] <= done_count[rast_tile_done_set] + SEQ_ONE;
       end
       if (end_token) begin
@@ -617,7 +628,7 @@ module chd_wb_tiles (
       wb_tile_credit_valid <= 1'b0;
       wb_tile_credit_set   <= 1'b0;
     end else begin
-      wb_tile_credit_valid <= tile_complete_go & ~fe_abort & ~restart;
+      wb_tile_credit_valid <= tile_complete_go & ~tiles_abort & ~restart;
       wb_tile_credit_set   <= complete_slot[1];
     end
   end
@@ -626,7 +637,7 @@ module chd_wb_tiles (
   chd_wb_passes u_passes (
       .clk(clk),
       .rst_n(rst_n),
-      .fe_abort(fe_abort),
+      .fe_abort(tiles_abort),
       .restart(restart),
       .tile_take(tile_take),
       .take_buffer(take_tile[T_BUFFER]),
@@ -647,7 +658,7 @@ module chd_wb_tiles (
     integer i;
     must_store = 1'b0;
     for (i = 0; i < SLOTS; i = i + 1) begin
-      if (live[i] && (!fe_abort || (started[i] && tile[i][T_LAST]))) begin
+      if (live[i] && (!tiles_abort || (started[i] && tile[i][T_LAST]))) begin
         must_store = 1'b1;
       end
     end
