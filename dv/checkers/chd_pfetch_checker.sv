@@ -6,7 +6,7 @@ module chd_pfetch_checker #(
 ) (
     input logic                              clk,
     input logic                              rst_n,
-    input logic                              fe_abort,
+    input logic                              pfetch_abort,
     input logic                              walk_tok_valid,
     input logic                              walk_tok_ready,
     input logic                              walk_fine_valid,
@@ -45,13 +45,14 @@ module chd_pfetch_checker #(
   /* verilator lint_on UNUSEDPARAM */
 
   property p_hold(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n || fe_abort) valid && !ready |=> valid && $stable(
+    @(posedge clk) disable iff (!rst_n || pfetch_abort) valid && !ready |=> valid && $stable(
         payload
     );
   endproperty
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !walk_tok_ready && !walk_fine_ready &&
+  assert property (@(posedge clk) !rst_n |-> !(walk_tok_valid && walk_tok_ready) &&
+      !(walk_fine_valid && walk_fine_ready) &&
       !pfetch_fine_valid && !pfetch_arvalid && !pfetch_rready && !pfetch_tok_valid);
 
   // handshakes; the address channel holds even through an abort
@@ -106,7 +107,7 @@ module chd_pfetch_checker #(
     if (!rst_n) begin
       in_tile <= 1'b0;
       have_id <= 1'b0;
-    end else if (fe_abort) begin
+    end else if (pfetch_abort) begin
       in_tile <= 1'b0;
       have_id <= 1'b0;
     end else if (pfetch_tok_valid && pfetch_tok_ready) begin

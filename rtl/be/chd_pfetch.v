@@ -165,6 +165,17 @@ module chd_pfetch (
   output wire pfetch_quiet;
   output reg pfetch_progress;
 
+  // abort, registered where it enters
+  reg pfetch_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pfetch_abort <= 1'b0;
+    end else begin
+      pfetch_abort <= fe_abort;
+    end
+  end
+
   // read data
   wire r_valid;
   wire [AXI_DATA_W-1:0] r_data;
@@ -180,7 +191,8 @@ module chd_pfetch (
   wire in_take;
 
   chd_skid #(
-      .WIDTH(WALK_TOK_W)
+      .WIDTH(WALK_TOK_W),
+      .GATE_READY(0)
   ) u_tok_skid (
       .clk(clk),
       .rst_n(rst_n),
@@ -202,7 +214,7 @@ module chd_pfetch (
         walk_tok_rt
       }),
       .out_valid(in_valid),
-      .out_ready(in_take | fe_abort),
+      .out_ready(in_take | pfetch_abort),
       .out_data({in_kind, in_id, in_id_valid, in_tile, in_base, in_rt})
   );
 
@@ -233,7 +245,7 @@ module chd_pfetch (
 
   wire record_in_ready;
 
-  assign in_take = in_valid & ~fe_abort & record_in_ready & (in_prim | tile_push_ready);
+  assign in_take = in_valid & ~pfetch_abort & record_in_ready & (in_prim | tile_push_ready);
 
   chd_fifo_ram #(
       .WIDTH(TILE_W + RT_W),
@@ -241,7 +253,7 @@ module chd_pfetch (
   ) u_tiles (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (fe_abort),
+      .flush     (pfetch_abort),
       .push_valid(in_take & ~in_prim),
       .push_ready(tile_push_ready),
       .push_data ({in_tile, in_rt}),
@@ -279,8 +291,8 @@ module chd_pfetch (
   ) u_records (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (fe_abort),
-      .in_valid     (in_valid & ~fe_abort & (in_prim | tile_push_ready)),
+      .flush        (pfetch_abort),
+      .in_valid     (in_valid & ~pfetch_abort & (in_prim | tile_push_ready)),
       .in_ready     (record_in_ready),
       .in_lookup    (in_prim ? in_id_valid : 2'b00),
       .in_key       (in_id),
@@ -340,7 +352,7 @@ module chd_pfetch (
   ) u_states (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(fe_abort),
+      .flush(pfetch_abort),
       .in_valid(record_out_valid),
       .in_ready(record_out_ready),
       .in_lookup(record_out_lookup),
@@ -376,7 +388,7 @@ module chd_pfetch (
   wire ser_tile = state_out_valid & (state_out_kind != TTOK_PRIM);
   wire ser_slot = ser_second | ~state_out_lookup[0];
   wire ser_last = ser_slot | ~state_out_lookup[1];
-  wire ser_push = state_out_valid & ~fe_abort & out_skid_ready & (~ser_tile | tile_head_valid);
+  wire ser_push = state_out_valid & ~pfetch_abort & out_skid_ready & (~ser_tile | tile_head_valid);
 
   assign state_out_ready = ser_push & (ser_tile | ser_last);
   assign tile_pop = ser_push & ser_tile;
@@ -384,7 +396,7 @@ module chd_pfetch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ser_second <= 1'b0;
-    end else if (fe_abort) begin
+    end else if (pfetch_abort) begin
       ser_second <= 1'b0;
     end else if (ser_push && !ser_tile) begin
       ser_second <= ~ser_last;
@@ -411,7 +423,7 @@ module chd_pfetch (
         tile_head_rt
       }),
       .out_valid(out_valid),
-      .out_ready(pfetch_tok_ready | fe_abort),
+      .out_ready(pfetch_tok_ready | pfetch_abort),
       .out_data({
         pfetch_tok_kind,
         pfetch_tok_prim,
@@ -429,7 +441,7 @@ module chd_pfetch (
       })
   );
 
-  assign pfetch_tok_valid = out_valid & ~fe_abort;
+  assign pfetch_tok_valid = out_valid & ~pfetch_abort;
 
   // fine-word requests, read issue, read data and bus faults
   wire read_idle;
@@ -448,7 +460,7 @@ module chd_pfetch (
   ) u_read (
       .clk               (clk),
       .rst_n             (rst_n),
-      .fe_abort          (fe_abort),
+      .fe_abort          (pfetch_abort),
       .walk_fine_valid   (walk_fine_valid),
       .walk_fine_ready   (walk_fine_ready),
       .walk_fine_addr    (walk_fine_addr),

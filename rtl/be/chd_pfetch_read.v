@@ -133,7 +133,8 @@ module chd_pfetch_read (
   wire fine_req_take;
 
   chd_skid #(
-      .WIDTH(FINE_REQ_W)
+      .WIDTH(FINE_REQ_W),
+      .GATE_READY(0)
   ) u_fine_skid (
       .clk      (clk),
       .rst_n    (rst_n),
