@@ -6,7 +6,7 @@ module chd_rast_checker #(
 ) (
     input logic                                           clk,
     input logic                                           rst_n,
-    input logic                                           fe_abort,
+    input logic                                           rast_abort,
     input logic                                           abort_q,
     input logic                                           pfetch_tok_valid,
     input logic                                           pfetch_tok_ready,
@@ -45,11 +45,11 @@ module chd_rast_checker #(
   /* verilator lint_on UNUSEDPARAM */
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !pfetch_tok_ready && !rast_valid &&
+  assert property (@(posedge clk) !rst_n |-> !(pfetch_tok_valid && pfetch_tok_ready) && !rast_valid &&
       !rast_widen_valid && !rast_tile_done_valid);
 
   a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || fe_abort)
+  assert property (@(posedge clk) disable iff (!rst_n || rast_abort)
     rast_valid && !rast_ready |=> rast_valid && $stable(
       rast_kind
   ) && $stable(
@@ -83,14 +83,14 @@ module chd_rast_checker #(
   // nothing leaves for zs while the abort runs, nor for zs and wb from its
   // second clock on, while the registered flush clears the stages
   a_abort_no_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_abort || abort_q |-> !rast_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rast_abort || abort_q |-> !rast_valid);
   a_abort_no_widen :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $past(fe_abort) |-> !rast_widen_valid && !rast_tile_done_valid);
+    $past(rast_abort) |-> !rast_widen_valid && !rast_tile_done_valid);
 
   // the flush outlasts the abort by a clock, so rast must be empty when the abort ends
   a_abort_end_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(fe_abort) |-> rast_quiet);
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(rast_abort) |-> rast_quiet);
 
   // the registered push of the primitive queue finds room
   a_prim_push_room :
@@ -104,7 +104,7 @@ module chd_rast_checker #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       setup_prims.delete();
-    end else if (fe_abort || abort_q) begin
+    end else if (rast_abort || abort_q) begin
       setup_prims.delete();
     end else begin
       if (prim_head_valid && prim_pop) begin
@@ -157,7 +157,7 @@ module chd_rast_checker #(
     if (!rst_n) begin
       in_tile   <= 1'b0;
       have_prim <= 1'b0;
-    end else if (fe_abort || abort_q) begin
+    end else if (rast_abort || abort_q) begin
       in_tile   <= 1'b0;
       have_prim <= 1'b0;
     end else if (rast_valid && rast_ready) begin

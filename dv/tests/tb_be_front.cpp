@@ -469,7 +469,9 @@ class FrontBench {
       ++faults_;
       last_fault_addr_ = top_.pfetch_fault_addr;
     }
-    if (top_.rast_valid && top_.rast_ready) {
+    // rast sees the abort a clock late, so a beat taken as it rises is
+    // discarded, as zs does
+    if (top_.rast_valid && top_.rast_ready && !abort_) {
       if (!first_beat_) first_beat_ = env_.cycle;
       last_beat_ = env_.cycle;
       take_beat();

@@ -146,18 +146,21 @@ module chd_rast (
   output wire rast_quiet;
   output wire rast_progress;
 
-  // abort register
-  // The stages and queues flush from the abort's second clock on, so fe_abort
-  // itself drives only this register and the gates that hold the outputs to zs
-  // and wb low in its first clock. Whatever moves inside rast in that clock is
-  // flushed with the rest.
+  // abort registers
+  // The abort is registered where it enters. The stages and queues flush from
+  // the clock after that, so rast_abort drives only abort_q and the gates that
+  // hold the outputs to zs and wb low in its first clock. Whatever moves
+  // inside rast in that clock is flushed with the rest.
+  reg rast_abort;
   reg abort_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abort_q <= 1'b0;
+      rast_abort <= 1'b0;
+      abort_q    <= 1'b0;
     end else begin
-      abort_q <= fe_abort;
+      rast_abort <= fe_abort;
+      abort_q    <= rast_abort;
     end
   end
 
@@ -170,7 +173,6 @@ module chd_rast (
   wire [TILE_W-1:0] in_tile;
   wire [RT_W-1:0] in_rt;
   wire in_take;
-  wire in_slice_ready;
 
   chd_skid #(
       .WIDTH(IN_W),
@@ -179,7 +181,7 @@ module chd_rast (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(pfetch_tok_valid),
-      .in_ready(in_slice_ready),
+      .in_ready(pfetch_tok_ready),
       .in_data({
         pfetch_tok_kind,
         pfetch_tok_prim,
@@ -199,9 +201,6 @@ module chd_rast (
       .out_ready(in_take | abort_q),
       .out_data({in_kind, in_prim, in_record, in_state, in_tile, in_rt})
   );
-
-  // the port refuses tokens in reset
-  assign pfetch_tok_ready = in_slice_ready & rst_n;
 
   wire in_prim_token = (in_kind == TTOK_PRIM);
   wire [TILE_COORD_W-1:0] in_tile_x = in_tile[TILE_W-1-:TILE_COORD_W];
@@ -447,7 +446,7 @@ module chd_rast (
       .clk                 (clk),
       .rst_n               (rst_n),
       .flush               (abort_q),
-      .abort               (fe_abort),
+      .abort               (rast_abort),
       .in_valid            (setup_valid),
       .in_ready            (setup_ready),
       .in_kind             (setup_kind),
@@ -573,7 +572,7 @@ module chd_rast (
       .clk                 (clk),
       .rst_n               (rst_n),
       .flush               (abort_q),
-      .abort               (fe_abort),
+      .abort               (rast_abort),
       .quad_valid          (quad_valid),
       .quad_ready          (quad_ready),
       .quad_kind           (quad_kind),
