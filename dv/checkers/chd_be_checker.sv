@@ -8,6 +8,7 @@ module chd_be_checker #(
     input logic clk,
     input logic rst_n,
     input logic fe_abort,
+    input logic fe_pass_valid,
     input logic fe_pass_ready,
     input logic be_release_valid,
     input logic be_coarse_req_valid,
@@ -49,7 +50,7 @@ module chd_be_checker #(
 
   // quiet in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !fe_pass_ready && !be_release_valid &&
+  assert property (@(posedge clk) !rst_n |-> !(fe_pass_valid && fe_pass_ready) && !be_release_valid &&
     !be_coarse_req_valid && !be_fault_valid && !m_be_awvalid && !m_be_wvalid && !m_be_arvalid &&
     !m_be_bready && !m_be_rready && shreq_valid == 0 && shrsp_ready == 0);
 
@@ -86,9 +87,10 @@ module chd_be_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) be_fault_valid |->
     be_fault_code == 8'd6 || be_fault_code == 8'd8 || be_fault_code == 8'd9 || be_fault_code == 8'd11);
 
-  // no pass is released while an abort runs
+  // no pass is released from the second clock of an abort, since wb sees
+  // the abort a clock late; the front end ignores a release inside an abort
   a_no_release_in_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_abort |-> !be_release_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) fe_abort && $past(fe_abort) |-> !be_release_valid);
 
   // quiet means no request leaves
   a_quiet_idle :

@@ -48,9 +48,10 @@ module chd_blend_checker #(
     );
   endproperty
 
-  // no ready and no response in reset
+  // nothing taken and no response in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> blend_ready == 0 && blend_wb_rd_ready == 0 &&
+  assert property (@(posedge clk) !rst_n |-> (zs_blend_valid & blend_ready) == 0 &&
+    (wb_blend_rd_valid & blend_wb_rd_ready) == 0 &&
     blend_wb_wr_ready == 0 && blend_wb_rd_valid == 0);
 
   // quiet means every block idle

@@ -7,7 +7,7 @@ module chd_zs_checker #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic fe_abort,
+    input logic zs_abort,
     input logic rast_valid,
     input logic rast_ready,
     input logic [1:0] rast_kind,
@@ -61,12 +61,13 @@ module chd_zs_checker #(
 
   // quiet in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !rast_ready && !zs_ord_valid && zs_blend_valid == 0 &&
-    zs_wb_rd_ready == 0 && zs_wb_wr_ready == 0 && zs_wb_rd_valid == 0 && !zs_tile_valid);
+  assert property (@(posedge clk) !rst_n |-> !(rast_valid && rast_ready) && !zs_ord_valid &&
+    zs_blend_valid == 0 && (wb_zs_rd_valid & zs_wb_rd_ready) == 0 &&
+    (wb_zs_wr_valid & zs_wb_wr_ready) == 0 && zs_wb_rd_valid == 0 && !zs_tile_valid);
 
   // handshakes; rast may withdraw a beat while the abort runs
   a_rast_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || fe_abort)
+  assert property (@(posedge clk) disable iff (!rst_n || zs_abort)
     rast_valid && !rast_ready |=> rast_valid && $stable(
       {rast_kind, rast_quad_valid, rast_quad_x, rast_coverage}
   ));

@@ -262,7 +262,8 @@ module chd_blend (
       reg [SET_BLOCK_W-1:0] last_block;
 
       chd_skid #(
-          .WIDTH(QUAD_W)
+          .WIDTH(QUAD_W),
+          .GATE_READY(0)
       ) u_skid (
           .clk(clk),
           .rst_n(rst_n),
@@ -371,7 +372,8 @@ module chd_blend (
       );
 
       chd_skid #(
-          .WIDTH(RD_W)
+          .WIDTH(RD_W),
+          .GATE_READY(0)
       ) u_rd_skid (
           .clk(clk),
           .rst_n(rst_n),

@@ -271,6 +271,17 @@ module chd_zs (
   genvar l;
   integer k;
 
+  // abort, registered where it enters
+  reg zs_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zs_abort <= 1'b0;
+    end else begin
+      zs_abort <= fe_abort;
+    end
+  end
+
   // blocks take only some of the coordinate bits
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic [PIXEL_BLOCK_W-1:0] block_of;
@@ -323,7 +334,7 @@ module chd_zs (
   ) u_early (
       .clk(clk),
       .rst_n(rst_n),
-      .fe_abort(fe_abort),
+      .fe_abort(zs_abort),
       .rast_valid(rast_valid),
       .rast_ready(rast_ready),
       .rast_kind(rast_kind),

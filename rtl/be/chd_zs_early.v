@@ -178,7 +178,8 @@ module chd_zs_early (
   wire [RAST_W-1:0] s_data;
 
   chd_skid #(
-      .WIDTH(RAST_W)
+      .WIDTH(RAST_W),
+      .GATE_READY(0)
   ) u_rast_skid (
       .clk(clk),
       .rst_n(rst_n),

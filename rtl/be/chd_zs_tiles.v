@@ -149,7 +149,8 @@ module chd_zs_tiles (
   generate
     for (r = 0; r < BANKS; r = r + 1) begin : g_wb_skid
       chd_skid #(
-          .WIDTH(WB_RD_W)
+          .WIDTH(WB_RD_W),
+          .GATE_READY(0)
       ) u_rd_skid (
           .clk(clk),
           .rst_n(rst_n),
@@ -170,7 +171,8 @@ module chd_zs_tiles (
       );
 
       chd_skid #(
-          .WIDTH(WB_WR_W)
+          .WIDTH(WB_WR_W),
+          .GATE_READY(0)
       ) u_wr_skid (
           .clk(clk),
           .rst_n(rst_n),
