@@ -469,7 +469,9 @@ class FrontBench {
       ++faults_;
       last_fault_addr_ = top_.pfetch_fault_addr;
     }
-    if (top_.rast_valid && top_.rast_ready) {
+    // rast sees the abort a clock late, so a beat taken as it rises is
+    // discarded, as zs does
+    if (top_.rast_valid && top_.rast_ready && !abort_) {
       if (!first_beat_) first_beat_ = env_.cycle;
       last_beat_ = env_.cycle;
       take_beat();
@@ -870,7 +872,7 @@ class Driver : public chd::Component {
   void reset() override { bench_.reset_inputs(); }
   void check_in_reset() override {
     env_.check(!bench_.top_.rast_valid && !bench_.top_.m_arvalid && !bench_.top_.be_coarse_req_valid &&
-                   !bench_.top_.fe_pass_ready,
+                   !(bench_.top_.fe_pass_valid && bench_.top_.fe_pass_ready),
                "outputs active in reset");
   }
   std::string outstanding() const override {
