@@ -36,6 +36,8 @@ module chd_order_checker #(
     // internal
     input logic [QUADS_PER_CLOCK-1:0] lane_issue,
     input logic [QUADS_PER_CLOCK-1:0] lane_bank,
+    input logic [QUADS_PER_CLOCK-1:0] lane_room,
+    input logic [1:0] alloc_valid,
     input logic [1:0] issue_valid,
     input logic [2*QUADS_PER_CLOCK-1:0] queue_pop,
     input logic [1:0] rsp_valid,
@@ -100,6 +102,12 @@ module chd_order_checker #(
         ord_ret_valid[l] |-> ord_ret_quad_x[l*QUAD_COORD_W] == l);
     end
   end
+
+  // the ready promised a tag and room a clock ahead
+  a_request_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_issue & ~lane_room) == 0);
+  a_issue_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) (issue_valid & ~alloc_valid) == 0);
 
   // one context write, one response and one retire per bank and clock
   for (genvar b = 0; b < 2; b++) begin : g_bank

@@ -45,6 +45,7 @@ module order_formal #(
       .rst_n(rst_n),
       .alloc_valid(alloc_valid),
       .alloc_tag(alloc_tag),
+      .alloc_next(),
       .issue_valid(issue_valid),
       .issue_pos(issue_pos),
       .rsp_valid(rsp_valid),

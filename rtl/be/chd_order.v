@@ -175,8 +175,13 @@ module chd_order (
   genvar l;
 
   // per-bank list signals
+  /* verilator lint_off UNUSEDSIGNAL */
+  // tags and room are known a clock ahead, so only the checker reads these
   wire [BANKS-1:0] alloc_valid;
+  wire [LANES-1:0] lane_room;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [BANKS*BANK_TAG_W-1:0] alloc_tag;
+  wire [BANKS-1:0] alloc_next;
   wire [BANKS-1:0] issue_valid;
   wire [BANKS*LIST_POS_W-1:0] issue_pos;
   wire [BANKS-1:0] rsp_valid;
@@ -187,25 +192,61 @@ module chd_order (
   wire [BANKS*BANK_TAG_W-1:0] retire_s1_tag;
   wire [BANKS-1:0] drained;
 
-  // issue: every quad of the beat needs a tag of its bank and room on its lane
+  // The readies at the ports come from registers, because the port budgets
+  // leave no time for a path from an input to an output. They are low in the
+  // first clock after reset, which no neighbour needs.
+  reg reset_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_done <= 1'b0;
+    end else begin
+      reset_done <= 1'b1;
+    end
+  end
+
+  // abort, registered
+  reg abort_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_s1 <= 1'b0;
+    end else begin
+      abort_s1 <= fe_abort;
+    end
+  end
+
+  // issue. zs_ord_ready is high while every bank has a tag and every lane has
+  // room for a full beat, and in an abort, one clock late, so that its beats
+  // are dropped one a clock. A beat taken without room in the clock after an
+  // abort is dropped too. An abort ends only once order is quiet, so this
+  // needs a bank whose tags all wait for responses the shader has lost.
   wire beat_quads = (zs_ord_kind == TTOK_PRIM);
   wire [LANES-1:0] lane_quad = zs_ord_quad_valid & {LANES{zs_ord_valid & beat_quads}};
   wire [LANES-1:0] lane_bank;
-  wire [LANES-1:0] lane_room;
-  wire [LANES-1:0] lane_ok;
+  wire [LANES-1:0] lane_room_next;
+  reg beat_room;
 
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane_bank
       assign lane_bank[l] = zs_ord_quad_x[l*QUAD_COORD_W];
-      assign lane_ok[l]   = ~lane_quad[l] | (alloc_valid[lane_bank[l]] & lane_room[l]);
     end
   endgenerate
 
-  wire beat_fire = zs_ord_valid & (fe_abort | (&lane_ok));
-  wire beat_issue = beat_fire & ~fe_abort;
+  assign zs_ord_ready = beat_room | abort_s1;
+
+  wire beat_fire = zs_ord_valid & zs_ord_ready;
+  wire beat_issue = beat_fire & ~fe_abort & beat_room;
+  wire beat_drop = beat_fire & ~beat_issue;
   wire [LANES-1:0] lane_issue = lane_quad & {LANES{beat_issue}};
 
-  assign zs_ord_ready = beat_fire;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_room <= 1'b0;
+    end else begin
+      beat_room <= (&alloc_next) & (&lane_room_next);
+    end
+  end
 
   // last pass seen, for fault records
   reg [7:0] current_pass;
@@ -222,7 +263,7 @@ module chd_order (
     if (!rst_n) begin
       ord_drop_valid <= {LANES{1'b0}};
     end else begin
-      ord_drop_valid <= lane_quad & {LANES{beat_fire & fe_abort}};
+      ord_drop_valid <= lane_quad & {LANES{beat_drop}};
     end
   end
 
@@ -266,10 +307,9 @@ module chd_order (
       wire [SHADER_COORD_W-1:0] pixel_x = {zs_ord_tile_x, quad_x, 1'b0};
       wire [SHADER_COORD_W-1:0] pixel_y = {zs_ord_tile_y, quad_y, 1'b0};
       wire [SHADER_PRIM_W-1:0] prim = {{(SHADER_PRIM_W - PRIM_ID_W) {1'b0}}, zs_ord_prim};
-      /* verilator lint_off UNUSEDSIGNAL */
-      // the queue is sized by its own push_ready
       wire [LEVEL_W-1:0] level;
-      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign lane_room_next[l] = (shreq_valid[l] & shreq_ready[l]) | ((level + lane_issue[l]) < QUEUE_DEPTH);
 
       chd_fifo #(
           .WIDTH(REQUEST_W),
@@ -384,14 +424,18 @@ module chd_order (
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_response_in
       wire in_bank = rsp_in_data[l*RESPONSE_W+RESULT_W];
+      wire in_ready;
+
+      assign shrsp_ready[l] = in_ready & reset_done;
 
       chd_skid #(
-          .WIDTH(RESPONSE_W)
+          .WIDTH(RESPONSE_W),
+          .GATE_READY(0)
       ) u_response_skid (
           .clk(clk),
           .rst_n(rst_n),
-          .in_valid(shrsp_valid[l]),
-          .in_ready(shrsp_ready[l]),
+          .in_valid(shrsp_valid[l] & reset_done),
+          .in_ready(in_ready),
           .in_data({
             response_expected[l],
             shrsp_tag[l*TAG_W+:TAG_W],
@@ -479,6 +523,7 @@ module chd_order (
           .queue_data(queue_data[b*LANES*RESPONSE_W+:LANES*RESPONSE_W]),
           .alloc_valid(alloc_valid[b]),
           .alloc_tag(alloc_tag[b*BANK_TAG_W+:BANK_TAG_W]),
+          .alloc_next(alloc_next[b]),
           .issue_valid(issue_valid[b]),
           .issue_pos(issue_pos[b*LIST_POS_W+:LIST_POS_W]),
           .issue_context(bank_context[b*CONTEXT_W+:CONTEXT_W]),
@@ -611,7 +656,9 @@ module chd_order (
     end
   end
 
-  // refused responses on their way to the fault queues
+  // refused responses on their way to the fault queues, counted a clock
+  // after the port takes them to keep the judge off the counter's adders
+  reg [LANES-1:0] refused_s1;
   reg [REFUSED_W-1:0] refused_count;
   reg [REFUSED_W-1:0] refused_next;
   integer r;
@@ -619,7 +666,7 @@ module chd_order (
   always @(*) begin
     refused_next = refused_count;
     for (r = 0; r < LANES; r = r + 1) begin
-      if (response_taken[r] && !response_expected[r]) refused_next = refused_next + 1'b1;
+      if (refused_s1[r]) refused_next = refused_next + 1'b1;
     end
     for (r = 0; r < BANKS; r = r + 1) begin
       if (fault_push[r]) refused_next = refused_next - 1'b1;
@@ -628,8 +675,10 @@ module chd_order (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      refused_s1 <= {LANES{1'b0}};
       refused_count <= {REFUSED_W{1'b0}};
     end else begin
+      refused_s1 <= response_taken & ~response_expected;
       refused_count <= refused_next;
     end
   end
@@ -637,21 +686,12 @@ module chd_order (
   // quiet and progress. Outside an abort a taken response is covered by its
   // listed quad or only frees the tag of a quad given up at the time limit, so
   // only refused responses hold quiet, and software can restart the block while
-  // late responses arrive. The abort waits for every taken response. The abort
-  // is registered first to keep quiet a function of registers alone.
-  reg abort_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      abort_s1 <= 1'b0;
-    end else begin
-      abort_s1 <= fe_abort;
-    end
-  end
-
+  // late responses arrive. The abort waits for every taken response, and the
+  // registered abort keeps quiet a function of registers alone.
   wire responses_in_flight = (|rsp_in_valid) | (|queue_valid) | (|rsp_s1_valid);
 
-  assign ord_quiet = (&drained) & ~|shreq_valid & (refused_count == {REFUSED_W{1'b0}}) &
+  assign ord_quiet = (&drained) & ~|shreq_valid & ~|refused_s1 &
+      (refused_count == {REFUSED_W{1'b0}}) &
       ~(abort_s1 & responses_in_flight) & ~|retire_out_valid & ~|fault_valid & ~timeout_valid &
       ~ord_fault_valid;
 

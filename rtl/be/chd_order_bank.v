@@ -7,6 +7,7 @@ module chd_order_bank (
     queue_data,
     alloc_valid,
     alloc_tag,
+    alloc_next,
     issue_valid,
     issue_pos,
     issue_context,
@@ -66,6 +67,7 @@ module chd_order_bank (
   // tag allocation and issue
   output wire alloc_valid;
   output wire [BANK_TAG_W-1:0] alloc_tag;
+  output wire alloc_next;
   input wire issue_valid;
   input wire [LIST_POS_W-1:0] issue_pos;
   input wire [CONTEXT_W-1:0] issue_context;
@@ -204,6 +206,7 @@ module chd_order_bank (
       .rst_n(rst_n),
       .alloc_valid(alloc_valid),
       .alloc_tag(alloc_tag),
+      .alloc_next(alloc_next),
       .issue_valid(issue_valid),
       .issue_pos(issue_pos),
       .rsp_valid(rsp_valid),

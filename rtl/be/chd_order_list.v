@@ -3,6 +3,7 @@ module chd_order_list (
     rst_n,
     alloc_valid,
     alloc_tag,
+    alloc_next,
     issue_valid,
     issue_pos,
     rsp_valid,
@@ -46,9 +47,10 @@ module chd_order_list (
   input wire clk;
   input wire rst_n;
 
-  // next free tag, taken by an issue
+  // next free tag, taken by an issue, and whether there is one in the next clock
   output wire alloc_valid;
   output wire [BANK_TAG_W-1:0] alloc_tag;
+  output wire alloc_next;
 
   // issue stage 0
   input wire issue_valid;
@@ -108,6 +110,8 @@ module chd_order_list (
   wire [BANK_TAG_W-1:0] free_tag;
   wire claim = free_found & (~slot_valid | issue_valid);
 
+  assign alloc_next = claim | (slot_valid & ~issue_valid);
+
   chd_order_pick #(
       .WIDTH(BANK_TAGS),
       .GROUP(PICK_GROUP)
@@ -124,7 +128,7 @@ module chd_order_list (
     if (!rst_n) begin
       slot_valid <= 1'b0;
     end else begin
-      slot_valid <= claim | (slot_valid & ~issue_valid);
+      slot_valid <= alloc_next;
     end
   end
 
