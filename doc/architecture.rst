@@ -503,6 +503,13 @@ the shaded colors at response into a color array. Each array is banked by tag
 parity with one read and one write port per bank, and each bank has a short
 response queue.
 
+order's ready to zs is a register. It is high while both banks will have a
+free tag and both lanes room in their request queues in the next clock, so a
+beat taken outside an abort is issued in that clock. In an abort the ready
+follows the abort one clock late and the beats taken are dropped. A beat
+taken without room in the clock after an abort is dropped as well, which
+needs a bank whose tags all wait for responses the shader has lost.
+
 The quads at one position of one tile buffer set form a list in issue order.
 A quad retires when its response has returned and every older quad at its
 position has retired. Quads at different positions retire freely, two per

@@ -188,7 +188,8 @@ outstanding (never issued, already answered, or freed) is a fault and is
 dropped. Of two responses with one outstanding tag accepted in the same
 cycle, the one on lane 0 is the first. A tag is reused only after its quad has retired and its response
 has arrived. The shader is reset with the block, so no response to a
-request made before a reset arrives after it.
+request made before a reset arrives after it, and ``shrsp_ready`` may stay
+low in the first cycle after reset.
 
 .. list-table::
    :header-rows: 1
