@@ -1,6 +1,7 @@
 module chd_axi_rd_arb_checker #(
     parameter REQUESTERS = 2,
-    parameter ID_WIDTH   = 2
+    parameter ID_WIDTH   = 2,
+    parameter GATE_READY = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,9 +50,9 @@ module chd_axi_rd_arb_checker #(
     );
   endproperty
 
-  // quiet in reset
+  // quiet in reset, and the requester readies low there unless left ungated
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> req_arready == 0 && req_rvalid == 0 && !m_arvalid && !m_rready);
+  assert property (@(posedge clk) !rst_n |-> (req_arready == 0 || GATE_READY == 0) && req_rvalid == 0 && !m_arvalid && !m_rready);
 
   // master handshakes hold
   wire [ M_ID_W+44:0] m_ar_payload = {m_arid, m_araddr, m_arlen, m_arsize, m_arburst};
@@ -141,5 +142,6 @@ endmodule
 
 bind chd_axi_rd_arb chd_axi_rd_arb_checker #(
     .REQUESTERS(REQUESTERS),
-    .ID_WIDTH  (ID_WIDTH)
+    .ID_WIDTH  (ID_WIDTH),
+    .GATE_READY(GATE_READY)
 ) u_chd_axi_rd_arb_checker (.*);

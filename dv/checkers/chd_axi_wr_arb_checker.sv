@@ -1,6 +1,7 @@
 module chd_axi_wr_arb_checker #(
     parameter REQUESTERS = 2,
-    parameter ID_WIDTH   = 2
+    parameter ID_WIDTH   = 2,
+    parameter GATE_READY = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -59,10 +60,10 @@ module chd_axi_wr_arb_checker #(
     );
   endproperty
 
-  // quiet in reset
+  // quiet in reset, and the requester readies low there unless left ungated
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |->
-    req_awready == 0 && req_wready == 0 && req_bvalid == 0 &&
+    (req_awready == 0 && req_wready == 0 || GATE_READY == 0) && req_bvalid == 0 &&
     !m_awvalid && !m_wvalid && !m_bready);
 
   // master handshakes hold
@@ -192,5 +193,6 @@ endmodule
 
 bind chd_axi_wr_arb chd_axi_wr_arb_checker #(
     .REQUESTERS(REQUESTERS),
-    .ID_WIDTH  (ID_WIDTH)
+    .ID_WIDTH  (ID_WIDTH),
+    .GATE_READY(GATE_READY)
 ) u_chd_axi_wr_arb_checker (.*);

@@ -1,6 +1,9 @@
 module chd_axi_rd_arb #(
     parameter REQUESTERS = 2,
-    parameter ID_WIDTH   = 2
+    parameter ID_WIDTH   = 2,
+    // requester readies that face units inside the block need not be low in
+    // reset; the master side faces the ports and is always gated
+    parameter GATE_READY = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -71,7 +74,8 @@ module chd_axi_rd_arb #(
   generate
     for (i = 0; i < REQUESTERS; i = i + 1) begin : g_requester
       chd_skid #(
-          .WIDTH(AR_W)
+          .WIDTH     (AR_W),
+          .GATE_READY(GATE_READY)
       ) u_ar_skid (
           .clk(clk),
           .rst_n(rst_n),

@@ -1,6 +1,9 @@
 module chd_axi_wr_arb #(
     parameter REQUESTERS = 2,
-    parameter ID_WIDTH   = 2
+    parameter ID_WIDTH   = 2,
+    // requester readies that face units inside the block need not be low in
+    // reset; the master side faces the ports and is always gated
+    parameter GATE_READY = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -106,7 +109,8 @@ module chd_axi_wr_arb #(
       wire                w_open = grant & (grant_index == i);
 
       chd_skid #(
-          .WIDTH(AW_W)
+          .WIDTH     (AW_W),
+          .GATE_READY(GATE_READY)
       ) u_aw_skid (
           .clk(clk),
           .rst_n(rst_n),
@@ -138,7 +142,8 @@ module chd_axi_wr_arb #(
       assign req_wready[i] = w_in_ready[i] & (w_credit != 0);
 
       chd_skid #(
-          .WIDTH(W_W)
+          .WIDTH     (W_W),
+          .GATE_READY(GATE_READY)
       ) u_w_skid (
           .clk      (clk),
           .rst_n    (rst_n),

@@ -1,6 +1,8 @@
 module chd_fifo #(
     parameter WIDTH = 32,
-    parameter DEPTH = 4
+    parameter DEPTH = 4,
+    // a push_ready that faces no port of the block need not be low in reset
+    parameter GATE_READY = 1
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -46,7 +48,13 @@ module chd_fifo #(
 
   // push_ready is gated by rst_n so that it is low in reset yet high in the
   // first cycle after it
-  assign push_ready = not_full & rst_n;
+  generate
+    if (GATE_READY) begin : g_gated
+      assign push_ready = not_full & rst_n;
+    end else begin : g_register
+      assign push_ready = not_full;
+    end
+  endgenerate
 
   // control
   always @(posedge clk or negedge rst_n) begin
