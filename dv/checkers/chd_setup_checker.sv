@@ -9,8 +9,7 @@ module chd_setup_checker #(
     /* verilator lint_on UNUSEDPARAM */
     input logic clk,
     input logic rst_n,
-    input logic fe_abort,
-    input logic stok_ready,
+    input logic abort_q,
     input logic setup_grant_valid,
     input logic bin_grant_ready,
     input logic btok_valid,
@@ -41,19 +40,20 @@ module chd_setup_checker #(
     input logic fault_valid_q
 );
 
-  // nothing is accepted or offered in reset
+  // nothing is offered in reset; the token ready faces clip inside the block
+  // and is not gated
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !stok_ready && !btok_valid && !rec_awvalid &&
+  assert property (@(posedge clk) !rst_n |-> !btok_valid && !rec_awvalid &&
       !rec_wvalid && !setup_grant_valid && !setup_records_done_valid);
 
   // bin tokens and the grant request hold until taken, except when an abort drops them
   a_btok_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || fe_abort)
+  assert property (@(posedge clk) disable iff (!rst_n || abort_q)
       btok_valid && !btok_ready |=> btok_valid && $stable(
       {btok_kind, btok_buffer, btok_id, btok_box}
   ));
   a_grant_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || fe_abort)
+  assert property (@(posedge clk) disable iff (!rst_n || abort_q)
       setup_grant_valid && !bin_grant_ready |=> setup_grant_valid);
 
   // record bursts hold even through an abort
@@ -88,7 +88,7 @@ module chd_setup_checker #(
       markers[0] <= 0;
       markers[1] <= 0;
     end else begin
-      if (fe_abort) begin
+      if (abort_q) begin
         next_id <= 0;
         open_buffer <= -1;
       end else if (btok_valid && btok_ready) begin
@@ -106,7 +106,7 @@ module chd_setup_checker #(
           open_buffer <= -1;
         end
       end
-      if (setup_grant_valid && bin_grant_ready && !fe_abort) begin
+      if (setup_grant_valid && bin_grant_ready && !abort_q) begin
         a_grant_closed : assert (open_buffer < 0);
       end
 
@@ -126,7 +126,7 @@ module chd_setup_checker #(
       end
 
       // a pass's records complete only after its end marker entered the record stream
-      if (fe_abort) begin
+      if (abort_q) begin
         markers[0] <= 0;
         markers[1] <= 0;
       end else begin

@@ -278,6 +278,7 @@ module chd_fe_core_bench (
       .setup_fault_pass         (setup_fault_pass),
       .setup_fault_prim         (setup_fault_prim),
       .setup_fault_addr         (setup_fault_addr),
+      .setup_fault_ready        (1'b1),
       .setup_count_prims        (setup_count_prims),
       .setup_count_zero_area    (setup_count_zero_area),
       .setup_count_face         (setup_count_face),

@@ -48,6 +48,7 @@ module chd_setup (
     setup_fault_pass,
     setup_fault_prim,
     setup_fault_addr,
+    setup_fault_ready,
     setup_count_prims,
     setup_count_zero_area,
     setup_count_face,
@@ -143,6 +144,7 @@ module chd_setup (
   output wire [7:0] setup_fault_pass;
   output wire [15:0] setup_fault_prim;
   output wire [AXI_ADDR_W-1:0] setup_fault_addr;
+  input wire setup_fault_ready;
 
   // counters
   output wire setup_count_prims;
@@ -157,13 +159,47 @@ module chd_setup (
   output wire setup_quiet;
   output wire setup_progress;
 
+  // Register values are taken through a register, which keeps the window
+  // checks behind them inside the clock. Software writes them only while the
+  // block is idle, so the extra clock is never seen.
+  reg [AXI_ADDR_W-1:0] pass_base0_q;
+  reg [AXI_ADDR_W-1:0] pass_base1_q;
+  reg [AXI_ADDR_W-1:0] bin_win_base_q;
+  reg [AXI_ADDR_W-1:0] bin_win_limit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_base0_q    <= {AXI_ADDR_W{1'b0}};
+      pass_base1_q    <= {AXI_ADDR_W{1'b0}};
+      bin_win_base_q  <= {AXI_ADDR_W{1'b0}};
+      bin_win_limit_q <= {AXI_ADDR_W{1'b0}};
+    end else begin
+      pass_base0_q    <= reg_pass_base0;
+      pass_base1_q    <= reg_pass_base1;
+      bin_win_base_q  <= reg_bin_win_base;
+      bin_win_limit_q <= reg_bin_win_limit;
+    end
+  end
+
+  // abort, taken through a register so that no output follows the port
+  reg abort_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= fe_abort;
+    end
+  end
+
   // input skid
   wire token_valid;
   wire token_ready;
   wire [STOK_W-1:0] token;
 
   chd_skid #(
-      .WIDTH(STOK_W)
+      .WIDTH     (STOK_W),
+      .GATE_READY(0)
   ) u_input (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -194,7 +230,7 @@ module chd_setup (
       valid_s3 <= 1'b0;
       valid_s4 <= 1'b0;
       valid_s5 <= 1'b0;
-    end else if (fe_abort) begin
+    end else if (abort_q) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
       valid_s3 <= 1'b0;
@@ -502,6 +538,26 @@ module chd_setup (
   wire [15:0] decide_buffer_pass;
   wire decide_quiet;
 
+  // bin token, sent from a skid so that the decision does not reach the port
+  localparam BTOK_W = 1 + 1 + PRIM_ID_W + BOX_W + 22 + 3 * EDGE_W + 8 + 1 + 1 + PRIM_COUNT_W +
+      AXI_ADDR_W + 320;
+
+  wire decide_grant_valid;
+  wire decide_btok_valid;
+  wire decide_btok_ready;
+  wire decide_btok_kind;
+  wire decide_btok_buffer;
+  wire [PRIM_ID_W-1:0] decide_btok_id;
+  wire [BOX_W-1:0] decide_btok_box;
+  wire [21:0] decide_btok_rt_max;
+  wire [3*EDGE_W-1:0] decide_btok_edges;
+  wire [7:0] decide_btok_number;
+  wire decide_btok_first;
+  wire decide_btok_last;
+  wire [PRIM_COUNT_W-1:0] decide_btok_prims;
+  wire [AXI_ADDR_W-1:0] decide_btok_base;
+  wire [319:0] decide_btok_rt;
+
   chd_setup_decide #(
       .TILE_SIZE      (TILE_SIZE),
       .PASS_PRIMS     (PASS_PRIMS),
@@ -510,11 +566,11 @@ module chd_setup (
   ) u_decide (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .fe_abort              (fe_abort),
-      .reg_pass_base0        (reg_pass_base0),
-      .reg_pass_base1        (reg_pass_base1),
-      .reg_bin_win_base      (reg_bin_win_base),
-      .reg_bin_win_limit     (reg_bin_win_limit),
+      .fe_abort              (abort_q),
+      .reg_pass_base0        (pass_base0_q),
+      .reg_pass_base1        (pass_base1_q),
+      .reg_bin_win_base      (bin_win_base_q),
+      .reg_bin_win_limit     (bin_win_limit_q),
       .token_valid           (valid_s5),
       .token_kind            (kind_s5),
       .token_no_cull         (no_cull_s5),
@@ -525,23 +581,23 @@ module chd_setup (
       .token_state_index     (source_s5[4:0]),
       .token_state_value     (source_s5[5+:STATE_VALUE_W]),
       .token_consume         (decide_consume),
-      .setup_grant_valid     (setup_grant_valid),
-      .bin_grant_ready       (bin_grant_ready),
+      .setup_grant_valid     (decide_grant_valid),
+      .bin_grant_ready       (bin_grant_ready & ~btok_valid),
       .bin_grant_buffer      (bin_grant_buffer),
-      .btok_valid            (btok_valid),
-      .btok_ready            (btok_ready),
-      .btok_kind             (btok_kind),
-      .btok_buffer           (btok_buffer),
-      .btok_id               (btok_id),
-      .btok_box              (btok_box),
-      .btok_rt_max           (btok_rt_max),
-      .btok_edges            (btok_edges),
-      .btok_number           (btok_number),
-      .btok_first            (btok_first),
-      .btok_last             (btok_last),
-      .btok_prims            (btok_prims),
-      .btok_base             (btok_base),
-      .btok_rt               (btok_rt),
+      .btok_valid            (decide_btok_valid),
+      .btok_ready            (decide_btok_ready),
+      .btok_kind             (decide_btok_kind),
+      .btok_buffer           (decide_btok_buffer),
+      .btok_id               (decide_btok_id),
+      .btok_box              (decide_btok_box),
+      .btok_rt_max           (decide_btok_rt_max),
+      .btok_edges            (decide_btok_edges),
+      .btok_number           (decide_btok_number),
+      .btok_first            (decide_btok_first),
+      .btok_last             (decide_btok_last),
+      .btok_prims            (decide_btok_prims),
+      .btok_base             (decide_btok_base),
+      .btok_rt               (decide_btok_rt),
       .record_valid          (record_valid),
       .record_ready          (record_ready),
       .record_kind           (record_kind),
@@ -563,6 +619,50 @@ module chd_setup (
       .decide_quiet          (decide_quiet)
   );
 
+  chd_skid #(
+      .WIDTH     (BTOK_W),
+      .GATE_READY(0)
+  ) u_bin_token (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(decide_btok_valid),
+      .in_ready(decide_btok_ready),
+      .in_data({
+        decide_btok_kind,
+        decide_btok_buffer,
+        decide_btok_id,
+        decide_btok_box,
+        decide_btok_rt_max,
+        decide_btok_edges,
+        decide_btok_number,
+        decide_btok_first,
+        decide_btok_last,
+        decide_btok_prims,
+        decide_btok_base,
+        decide_btok_rt
+      }),
+      .out_valid(btok_valid),
+      .out_ready(btok_ready),
+      .out_data({
+        btok_kind,
+        btok_buffer,
+        btok_id,
+        btok_box,
+        btok_rt_max,
+        btok_edges,
+        btok_number,
+        btok_first,
+        btok_last,
+        btok_prims,
+        btok_base,
+        btok_rt
+      })
+  );
+
+  // a new pass is asked for only once the skid has passed on the flush of the
+  // last one, so bin sees the grant after that flush as before
+  assign setup_grant_valid = decide_grant_valid & ~btok_valid;
+
   // depth plane, reciprocal area and record beats
   wire beat_valid;
   wire beat_ready;
@@ -580,9 +680,9 @@ module chd_setup (
   ) u_record (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fe_abort      (fe_abort),
-      .reg_pass_base0(reg_pass_base0),
-      .reg_pass_base1(reg_pass_base1),
+      .fe_abort      (abort_q),
+      .reg_pass_base0(pass_base0_q),
+      .reg_pass_base1(pass_base1_q),
       .in_valid      (record_valid),
       .in_ready      (record_ready),
       .in_kind       (record_kind),
@@ -607,6 +707,9 @@ module chd_setup (
   );
 
   // record writer
+  // a record response is taken only while the fault queue of the responses
+  // has room; the block holds bready low for it in the same way
+  wire record_bvalid = rec_bvalid & setup_fault_ready;
   wire writer_fault_valid;
   wire [7:0] writer_fault_code;
   wire [AXI_ADDR_W-1:0] writer_fault_addr;
@@ -622,9 +725,9 @@ module chd_setup (
   ) u_writer (
       .clk                (clk),
       .rst_n              (rst_n),
-      .fe_abort           (fe_abort),
-      .reg_bin_win_base   (reg_bin_win_base),
-      .reg_bin_win_limit  (reg_bin_win_limit),
+      .fe_abort           (abort_q),
+      .reg_bin_win_base   (bin_win_base_q),
+      .reg_bin_win_limit  (bin_win_limit_q),
       .in_valid           (beat_valid),
       .in_ready           (beat_ready),
       .in_marker          (beat_marker),
@@ -643,7 +746,7 @@ module chd_setup (
       .wdata              (rec_wdata),
       .wstrb              (rec_wstrb),
       .wlast              (rec_wlast),
-      .bvalid             (rec_bvalid),
+      .bvalid             (record_bvalid),
       .bready             (rec_bready),
       .bid                (rec_bid),
       .bresp              (rec_bresp),
@@ -729,7 +832,7 @@ module chd_setup (
   assign setup_fault_addr = fault_addr_q;
 
   // status
-  assign setup_quiet = ~token_valid & ~valid_s1 & ~valid_s2 & ~valid_s3 & ~valid_s4 & ~valid_s5 &
+  assign setup_quiet = ~btok_valid & ~token_valid & ~valid_s1 & ~valid_s2 & ~valid_s3 & ~valid_s4 & ~valid_s5 &
       decide_quiet & record_quiet & writer_quiet & ~writer_fault_valid & ~writer_queue_valid &
       ~fault_valid_q;
 
@@ -742,7 +845,7 @@ module chd_setup (
       progress_q <= 1'b0;
     end else begin
       progress_q <= (token_valid & token_ready) | (beat_valid & beat_ready) |
-          (rec_bvalid & rec_bready);
+          (record_bvalid & rec_bready);
     end
   end
 

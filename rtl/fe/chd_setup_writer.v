@@ -266,7 +266,7 @@ module chd_setup_writer (
   wire [AXI_DATA_W-1:0] head_fill_data = beat_reading ? beat_read_data : in_data;
   wire [1:0] head_slot = head_count - {1'b0, beat_pop};
 
-  assign beat_push_ready = beat_room & rst_n;
+  assign beat_push_ready = beat_room;
   assign beat_pop_valid = head_count != 2'd0;
   assign beat_head = head_beat[0];
   assign beat_level = beat_total;
@@ -336,8 +336,9 @@ module chd_setup_writer (
   );
 
   chd_fifo #(
-      .WIDTH(BURST_W),
-      .DEPTH(BURST_DEPTH)
+      .WIDTH     (BURST_W),
+      .DEPTH     (BURST_DEPTH),
+      .GATE_READY(0)
   ) u_bursts (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -385,8 +386,9 @@ module chd_setup_writer (
   assign response_push = aw_fire;
 
   chd_fifo #(
-      .WIDTH(WLEN_W),
-      .DEPTH(BURST_DEPTH)
+      .WIDTH     (WLEN_W),
+      .DEPTH     (BURST_DEPTH),
+      .GATE_READY(0)
   ) u_wlen (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -440,8 +442,9 @@ module chd_setup_writer (
   assign bready = 1'b1;
 
   chd_fifo #(
-      .WIDTH(RESPONSE_W),
-      .DEPTH(RESPONSE_DEPTH)
+      .WIDTH     (RESPONSE_W),
+      .DEPTH     (RESPONSE_DEPTH),
+      .GATE_READY(0)
   ) u_responses (
       .clk       (clk),
       .rst_n     (rst_n),
