@@ -978,15 +978,15 @@ already be sending.
    * - setup
      - holding ``bready`` of the record writes low
      - 16
-     - 9
+     - 10
    * - mask writes
      - holding ``bready`` of the fine segments low
      - 16
-     - 9
+     - 10
    * - mask reads
      - holding ``rready`` of the fine segments low
      - 16
-     - 9
+     - 10
    * - back end, in the front end
      - sending no record
      - 4
@@ -998,9 +998,12 @@ reports can follow the ready. Their window faults (a record burst or fine segmen
 window, and the bin-window check of a pass) are not held, and they stop only
 when the abort reaches the unit. The first report of an abort enters a
 front-end queue no more than three clocks after the event that raised it, it
-is logged two clocks later and the abort is asserted on the next clock. A unit
-that raises a report every clock from three clocks before that first entry
-until the abort arrives pushes at most six reports, one a clock, so 3 + 6 = 9.
+is logged two clocks later and the abort is asserted on the next clock. Setup
+and mask take the abort through a register, so they act on it a clock after
+that.
+A unit that raises a report every clock from three clocks before that first
+entry until the abort arrives pushes at most seven reports, one a clock, so
+3 + 7 = 10.
 A record-write report that waits behind setup's pass-start report adds one
 more at most, which the 16 entries hold.
 Every report therefore reaches the log, which counts it in FAULT_STATUS lost

@@ -1,15 +1,15 @@
 module chd_mask_coarse_checker (
     input logic clk,
     input logic rst_n,
-    input logic be_coarse_req_ready,
     input logic fe_coarse_rsp_valid,
     input logic be_fire,
     input logic [1:0] mask_select,
     input logic [1:0] be_select
 );
 
+  // the request ready faces walk inside the block and is not gated in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !be_coarse_req_ready && !fe_coarse_rsp_valid);
+  assert property (@(posedge clk) !rst_n |-> !fe_coarse_rsp_valid);
 
   // one access per sram per cycle
   a_one_port :

@@ -438,11 +438,13 @@ module chd_fe_core_bench (
       .mask_evict_fault_pass (mask_evict_fault_pass),
       .mask_evict_fault_prim (mask_evict_fault_prim),
       .mask_evict_fault_addr (mask_evict_fault_addr),
+      .mask_evict_fault_ready(1'b1),
       .mask_fill_fault_valid (mask_fill_fault_valid),
       .mask_fill_fault_code  (mask_fill_fault_code),
       .mask_fill_fault_pass  (mask_fill_fault_pass),
       .mask_fill_fault_prim  (mask_fill_fault_prim),
       .mask_fill_fault_addr  (mask_fill_fault_addr),
+      .mask_fill_fault_ready (1'b1),
       .fe_abort              (fe_abort),
       .mask_quiet            (mask_quiet),
       .mask_progress         (mask_progress)

@@ -102,8 +102,9 @@ class BackEndStub : public Component {
   }
 
   void check_in_reset() override {
+    // be_coarse_req_ready faces the back end inside the block and is not
+    // gated in reset
     if (b_.pass_valid.high()) env_.error("fe_pass_valid high in reset");
-    if (b_.req_ready.high()) env_.error("be_coarse_req_ready high in reset");
     if (b_.rsp_valid.high()) env_.error("fe_coarse_rsp_valid high in reset");
     if (b_.irq.high()) env_.error("irq high in reset");
   }

@@ -56,11 +56,13 @@ module chd_mask (
     mask_evict_fault_pass,
     mask_evict_fault_prim,
     mask_evict_fault_addr,
+    mask_evict_fault_ready,
     mask_fill_fault_valid,
     mask_fill_fault_code,
     mask_fill_fault_pass,
     mask_fill_fault_prim,
     mask_fill_fault_addr,
+    mask_fill_fault_ready,
     fe_abort,
     mask_quiet,
     mask_progress
@@ -144,17 +146,30 @@ module chd_mask (
   output reg mask_evict_fault_valid;
   output reg [FAULT_CODE_W-1:0] mask_evict_fault_code;
   output reg [7:0] mask_evict_fault_pass;
-  output wire [15:0] mask_evict_fault_prim;
+  output reg [15:0] mask_evict_fault_prim;
   output reg [AXI_ADDR_W-1:0] mask_evict_fault_addr;
+  input wire mask_evict_fault_ready;
   output reg mask_fill_fault_valid;
   output reg [FAULT_CODE_W-1:0] mask_fill_fault_code;
   output reg [7:0] mask_fill_fault_pass;
-  output wire [15:0] mask_fill_fault_prim;
+  output reg [15:0] mask_fill_fault_prim;
   output reg [AXI_ADDR_W-1:0] mask_fill_fault_addr;
+  input wire mask_fill_fault_ready;
 
   input wire fe_abort;
   output wire mask_quiet;
   output wire mask_progress;
+
+  // abort, taken through a register so that no output follows the port
+  reg abort_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= fe_abort;
+    end
+  end
 
   // input skid
   wire rec_valid;
@@ -166,7 +181,8 @@ module chd_mask (
   wire [BLOCK_TILES-1:0] rec_tiles;
 
   chd_skid #(
-      .WIDTH(RECORD_W_IN)
+      .WIDTH     (RECORD_W_IN),
+      .GATE_READY(0)
   ) u_input (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -178,19 +194,32 @@ module chd_mask (
       .out_data ({rec_kind, rec_buffer, rec_id, rec_block, rec_tiles})
   );
 
-  // fine-segment bases of the two pass regions
+  // Fine-segment bases of the two pass regions and the bin window, taken
+  // through a register. Software writes them only while the block is idle,
+  // so the extra clock is never seen.
   reg [AXI_ADDR_W-1:0] fine_base0;
   reg [AXI_ADDR_W-1:0] fine_base1;
+  reg [AXI_ADDR_W-1:0] bin_win_base_q;
+  reg [AXI_ADDR_W-1:0] bin_win_limit_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fine_base0 <= {AXI_ADDR_W{1'b0}};
-      fine_base1 <= {AXI_ADDR_W{1'b0}};
+      fine_base0      <= {AXI_ADDR_W{1'b0}};
+      fine_base1      <= {AXI_ADDR_W{1'b0}};
+      bin_win_base_q  <= {AXI_ADDR_W{1'b0}};
+      bin_win_limit_q <= {AXI_ADDR_W{1'b0}};
     end else begin
-      fine_base0 <= reg_pass_base0 + FINE_OFFSET;
-      fine_base1 <= reg_pass_base1 + FINE_OFFSET;
+      fine_base0      <= reg_pass_base0 + FINE_OFFSET;
+      fine_base1      <= reg_pass_base1 + FINE_OFFSET;
+      bin_win_base_q  <= reg_bin_win_base;
+      bin_win_limit_q <= reg_bin_win_limit;
     end
   end
+
+  // a segment response is taken only while the fault queue of its channel has
+  // room; the block holds bready and rready low for it in the same way
+  wire evict_bvalid = mask_bvalid & mask_evict_fault_ready;
+  wire fill_rvalid = mask_rvalid & mask_fill_fault_ready;
 
   // write-combining buffer
   wire victim_valid;
@@ -228,7 +257,7 @@ module chd_mask (
   ) u_wcb (
       .clk              (clk),
       .rst_n            (rst_n),
-      .fe_abort         (fe_abort),
+      .fe_abort         (abort_q),
       .rec_valid        (rec_valid),
       .rec_ready        (rec_ready),
       .rec_kind         (rec_kind),
@@ -292,11 +321,11 @@ module chd_mask (
   ) u_evict (
       .clk               (clk),
       .rst_n             (rst_n),
-      .fe_abort          (fe_abort),
+      .fe_abort          (abort_q),
       .fine_base0        (fine_base0),
       .fine_base1        (fine_base1),
-      .reg_bin_win_base  (reg_bin_win_base),
-      .reg_bin_win_limit (reg_bin_win_limit),
+      .reg_bin_win_base  (bin_win_base_q),
+      .reg_bin_win_limit (bin_win_limit_q),
       .victim_valid      (victim_valid),
       .victim_ready      (victim_ready),
       .victim_entry      (victim_entry),
@@ -324,7 +353,7 @@ module chd_mask (
       .wdata             (mask_wdata),
       .wstrb             (mask_wstrb),
       .wlast             (mask_wlast),
-      .bvalid            (mask_bvalid),
+      .bvalid            (evict_bvalid),
       .bready            (mask_bready),
       .bid               (mask_bid),
       .bresp             (mask_bresp),
@@ -349,11 +378,11 @@ module chd_mask (
   ) u_fill (
       .clk              (clk),
       .rst_n            (rst_n),
-      .fe_abort         (fe_abort),
+      .fe_abort         (abort_q),
       .fine_base0       (fine_base0),
       .fine_base1       (fine_base1),
-      .reg_bin_win_base (reg_bin_win_base),
-      .reg_bin_win_limit(reg_bin_win_limit),
+      .reg_bin_win_base (bin_win_base_q),
+      .reg_bin_win_limit(bin_win_limit_q),
       .fill_req_valid   (fill_req_valid),
       .fill_req_ready   (fill_req_ready),
       .fill_req_entry   (fill_req_entry),
@@ -374,7 +403,7 @@ module chd_mask (
       .arlen            (mask_arlen),
       .arsize           (mask_arsize),
       .arburst          (mask_arburst),
-      .rvalid           (mask_rvalid),
+      .rvalid           (fill_rvalid),
       .rready           (mask_rready),
       .rid              (mask_rid),
       .rdata            (mask_rdata),
@@ -418,67 +447,71 @@ module chd_mask (
       .coarse_quiet        (coarse_quiet)
   );
 
-  // fault reports
-  reg evict_report_buffer;
-  reg fill_report_buffer;
+  // fault reports; a bus error names the first primitive of the group of its
+  // first segment, worked out before the report register
+  localparam SEGMENT_SHIFT = $clog2(FINE_SEGMENT_BYTES);
+
+  localparam FINE_REGION_W = SEGMENT_SHIFT + BLOCK_W + GROUP_W;
+
+  wire [FINE_REGION_W-1:0] evict_fine_base = evict_fault_buffer ?
+      fine_base1[FINE_REGION_W-1:0] : fine_base0[FINE_REGION_W-1:0];
+  wire [FINE_REGION_W-1:0] fill_fine_base = fill_fault_buffer ? fine_base1[FINE_REGION_W-1:0] :
+      fine_base0[FINE_REGION_W-1:0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the bits below the group only carry the borrow
+  wire [FINE_REGION_W-1:0] evict_offset = evict_fault_addr[FINE_REGION_W-1:0] - evict_fine_base;
+  wire [FINE_REGION_W-1:0] fill_offset = fill_fault_addr[FINE_REGION_W-1:0] - fill_fine_base;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [GROUP_W-1:0] evict_group = evict_offset[FINE_REGION_W-1-:GROUP_W];
+  wire [GROUP_W-1:0] fill_group = fill_offset[FINE_REGION_W-1-:GROUP_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_evict_fault_valid <= 1'b0;
-      mask_evict_fault_code <= FAULT_NONE;
-      mask_evict_fault_pass <= 8'd0;
-      mask_evict_fault_addr <= {AXI_ADDR_W{1'b0}};
-      evict_report_buffer <= 1'b0;
-      mask_fill_fault_valid <= 1'b0;
-      mask_fill_fault_code <= FAULT_NONE;
-      mask_fill_fault_pass <= 8'd0;
-      mask_fill_fault_addr <= {AXI_ADDR_W{1'b0}};
-      fill_report_buffer <= 1'b0;
+      mask_evict_fault_code  <= FAULT_NONE;
+      mask_evict_fault_pass  <= 8'd0;
+      mask_evict_fault_prim  <= 16'hFFFF;
+      mask_evict_fault_addr  <= {AXI_ADDR_W{1'b0}};
+      mask_fill_fault_valid  <= 1'b0;
+      mask_fill_fault_code   <= FAULT_NONE;
+      mask_fill_fault_pass   <= 8'd0;
+      mask_fill_fault_prim   <= 16'hFFFF;
+      mask_fill_fault_addr   <= {AXI_ADDR_W{1'b0}};
     end else begin
       mask_evict_fault_valid <= evict_fault_valid;
       if (evict_fault_valid) begin
         mask_evict_fault_code <= evict_fault_code;
         mask_evict_fault_addr <= evict_fault_addr;
-        evict_report_buffer   <= evict_fault_buffer;
         mask_evict_fault_pass <= bin_buffer_pass[evict_fault_buffer*8+:8];
+        mask_evict_fault_prim <= (evict_fault_code == FAULT_FE_BUS) ?
+            {{(16 - GROUP_W - 6) {1'b0}}, evict_group, 6'd0} : 16'hFFFF;
       end
 
       mask_fill_fault_valid <= fill_fault_valid;
       if (fill_fault_valid) begin
         mask_fill_fault_code <= fill_fault_code;
         mask_fill_fault_addr <= fill_fault_addr;
-        fill_report_buffer   <= fill_fault_buffer;
         mask_fill_fault_pass <= bin_buffer_pass[fill_fault_buffer*8+:8];
+        mask_fill_fault_prim <= (fill_fault_code == FAULT_FE_BUS) ?
+            {{(16 - GROUP_W - 6) {1'b0}}, fill_group, 6'd0} : 16'hFFFF;
       end
     end
   end
 
-  // a bus error names the first primitive of the group of its first segment
-  localparam SEGMENT_SHIFT = $clog2(FINE_SEGMENT_BYTES);
-
-  localparam FINE_REGION_W = SEGMENT_SHIFT + BLOCK_W + GROUP_W;
-
-  wire [FINE_REGION_W-1:0] evict_fine_base = evict_report_buffer ?
-      fine_base1[FINE_REGION_W-1:0] : fine_base0[FINE_REGION_W-1:0];
-  wire [FINE_REGION_W-1:0] fill_fine_base = fill_report_buffer ? fine_base1[FINE_REGION_W-1:0] :
-      fine_base0[FINE_REGION_W-1:0];
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the bits below the group only carry the borrow
-  wire [FINE_REGION_W-1:0] evict_offset = mask_evict_fault_addr[FINE_REGION_W-1:0] -
-      evict_fine_base;
-  wire [FINE_REGION_W-1:0] fill_offset = mask_fill_fault_addr[FINE_REGION_W-1:0] - fill_fine_base;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [GROUP_W-1:0] evict_group = evict_offset[FINE_REGION_W-1-:GROUP_W];
-  wire [GROUP_W-1:0] fill_group = fill_offset[FINE_REGION_W-1-:GROUP_W];
-
-  assign mask_evict_fault_prim = (mask_evict_fault_code == FAULT_FE_BUS) ?
-      {{(16 - GROUP_W - 6) {1'b0}}, evict_group, 6'd0} : 16'hFFFF;
-  assign mask_fill_fault_prim = (mask_fill_fault_code == FAULT_FE_BUS) ?
-      {{(16 - GROUP_W - 6) {1'b0}}, fill_group, 6'd0} : 16'hFFFF;
-
   assign mask_quiet = ~rec_valid & wcb_quiet & evict_idle & fill_idle & coarse_quiet &
       ~evict_fault_valid & ~fill_fault_valid & ~mask_evict_fault_valid & ~mask_fill_fault_valid;
-  assign mask_progress = (rec_valid & rec_ready) | (mask_wvalid & mask_wready) |
-      (mask_bvalid & mask_bready) | (mask_rvalid & mask_rready);
+  // progress is registered, to keep the handshakes off the watchdog's path
+  reg progress_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      progress_q <= 1'b0;
+    end else begin
+      progress_q <= (rec_valid & rec_ready) | (mask_wvalid & mask_wready) |
+          (evict_bvalid & mask_bready) | (fill_rvalid & mask_rready);
+    end
+  end
+
+  assign mask_progress = progress_q;
 
 endmodule

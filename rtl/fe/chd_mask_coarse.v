@@ -53,7 +53,8 @@ module chd_mask_coarse (
   wire be_fire;
 
   chd_skid #(
-      .WIDTH(1 + BLOCK_W)
+      .WIDTH     (1 + BLOCK_W),
+      .GATE_READY(0)
   ) u_request (
       .clk      (clk),
       .rst_n    (rst_n),

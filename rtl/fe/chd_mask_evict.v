@@ -132,8 +132,9 @@ module chd_mask_evict (
   wire [$clog2(QUEUE_DEPTH):0] queue_level;
 
   chd_fifo #(
-      .WIDTH(QUEUE_W),
-      .DEPTH(QUEUE_DEPTH)
+      .WIDTH     (QUEUE_W),
+      .DEPTH     (QUEUE_DEPTH),
+      .GATE_READY(0)
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -284,8 +285,9 @@ module chd_mask_evict (
   wire aw_fire;
 
   chd_fifo #(
-      .WIDTH(AW_W),
-      .DEPTH(OUT_DEPTH)
+      .WIDTH     (AW_W),
+      .DEPTH     (OUT_DEPTH),
+      .GATE_READY(0)
   ) u_aw (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -306,8 +308,9 @@ module chd_mask_evict (
   reg [CREDIT_W-1:0] w_credit;
 
   chd_fifo #(
-      .WIDTH(W_W),
-      .DEPTH(OUT_DEPTH)
+      .WIDTH     (W_W),
+      .DEPTH     (OUT_DEPTH),
+      .GATE_READY(0)
   ) u_w (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -394,8 +397,9 @@ module chd_mask_evict (
   assign bready = update_push_ready;
 
   chd_fifo #(
-      .WIDTH(RESPONSE_W),
-      .DEPTH(RESPONSE_DEPTH)
+      .WIDTH     (RESPONSE_W),
+      .DEPTH     (RESPONSE_DEPTH),
+      .GATE_READY(0)
   ) u_responses (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -411,8 +415,9 @@ module chd_mask_evict (
 
   // queued updates are dropped by an abort; responses still drain
   chd_fifo #(
-      .WIDTH(SEGMENT_INFO_W),
-      .DEPTH(RESPONSE_DEPTH)
+      .WIDTH     (SEGMENT_INFO_W),
+      .DEPTH     (RESPONSE_DEPTH),
+      .GATE_READY(0)
   ) u_updates (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -132,8 +132,9 @@ module chd_mask_fill (
   wire [$clog2(QUEUE_DEPTH):0] queue_level;
 
   chd_fifo #(
-      .WIDTH(QUEUE_W),
-      .DEPTH(QUEUE_DEPTH)
+      .WIDTH     (QUEUE_W),
+      .DEPTH     (QUEUE_DEPTH),
+      .GATE_READY(0)
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -241,8 +242,9 @@ module chd_mask_fill (
   wire r_fire = rvalid & rready;
 
   chd_fifo #(
-      .WIDTH(READ_W),
-      .DEPTH(READ_DEPTH)
+      .WIDTH     (READ_W),
+      .DEPTH     (READ_DEPTH),
+      .GATE_READY(0)
   ) u_reads (
       .clk       (clk),
       .rst_n     (rst_n),
