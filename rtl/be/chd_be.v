@@ -1020,7 +1020,8 @@ module chd_be (
 
   chd_axi_rd_arb #(
       .REQUESTERS(2),
-      .ID_WIDTH  (AXI_SUB_ID_W)
+      .ID_WIDTH  (AXI_SUB_ID_W),
+      .GATE_READY(0)
   ) u_read_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -1062,7 +1063,8 @@ module chd_be (
 
   chd_axi_wr_arb #(
       .REQUESTERS(1),
-      .ID_WIDTH  (AXI_SUB_ID_W)
+      .ID_WIDTH  (AXI_SUB_ID_W),
+      .GATE_READY(0)
   ) u_write_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -1135,9 +1137,10 @@ module chd_be (
 
   chd_fault_arb #(
       .SOURCES(FAULT_SOURCES),
-      .WIDTH  (FAULT_W),
-      .DEPTH  ({FAULT_SOURCES{FAULT_DEPTH}}),
-      .SLACK  ({FAULT_SOURCES{8'd1}})
+      .WIDTH(FAULT_W),
+      .DEPTH({FAULT_SOURCES{FAULT_DEPTH}}),
+      .SLACK({FAULT_SOURCES{8'd1}}),
+      .GATE_READY(0)
   ) u_fault_arb (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -195,7 +195,7 @@ module chd_fe (
   input wire [15:0] be_fault_prim;
   input wire [AXI_ADDR_W-1:0] be_fault_addr;
   output wire be_fault_ready;
-  output wire fe_abort;
+  output reg fe_abort;
   input wire be_quiet;
   input wire be_progress;
 
@@ -231,10 +231,10 @@ module chd_fe (
   wire [15:0] fault_prim;
   wire [AXI_ADDR_W-1:0] fault_addr;
   wire [7:0] current_pass;
-  wire units_quiet;
-  wire units_progress;
+  reg units_quiet;
+  reg units_progress;
   wire clip_draining;
-  wire ahead_quiet;
+  reg ahead_quiet;
   wire faults_quiet;
   wire cmd_abort;
   wire [AXI_ADDR_W-1:0] cmd_pass_base0;
@@ -322,7 +322,9 @@ module chd_fe (
   // The back end leaves its abort as soon as it is quiet, inside the front
   // end's abort, so the clean-up it runs at the end of an abort is over
   // before the block reads idle. No pass reaches it until the fault clear.
-  // Each step waits for the back end to stay quiet for three cycles.
+  // Each step waits for the back end to stay quiet for three cycles, counted
+  // from the second clock of the abort, when the back end's abort is raised.
+  reg abort_seen;
   reg be_abort_done;
   reg be_settled;
   reg [1:0] be_quiet_count;
@@ -341,7 +343,7 @@ module chd_fe (
         be_abort_done <= 1'b1;
         be_settled    <= be_abort_done;
       end
-      if (!cmd_abort || be_settled || be_step || !be_quiet) begin
+      if (!cmd_abort || !abort_seen || be_settled || be_step || !be_quiet) begin
         be_quiet_count <= 2'd0;
       end else begin
         be_quiet_count <= be_quiet_count + 2'd1;
@@ -349,7 +351,16 @@ module chd_fe (
     end
   end
 
-  assign fe_abort = cmd_abort & ~be_abort_done;
+  // The back end's abort is a register, so no pin of a unit reaches it
+  // through this logic. It rises a clock after cmd's, as the front-end units
+  // see it, and falls in the clock that be_abort_done is set.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_abort <= 1'b0;
+    end else begin
+      fe_abort <= cmd_abort & ~be_abort_done & ~be_step;
+    end
+  end
 
   // primitive assembly, cull and viewport
   wire clip_tok_valid;
@@ -545,7 +556,7 @@ module chd_fe (
   wire bin_progress;
 
   wire fault_report;
-  wire abort_drained;
+  reg abort_drained;
 
   chd_bin #(
       .TILE_SIZE      (TILE_SIZE),
@@ -693,8 +704,33 @@ module chd_fe (
       .mask_progress         (mask_progress)
   );
 
-  assign ahead_quiet = clip_quiet & setup_quiet & ~framing_pending & faults_quiet;
-  assign abort_drained = clip_quiet & setup_quiet & mask_quiet & be_quiet & be_settled;
+  // Status for bin and cmd comes from registers, so no pin of one unit
+  // reaches another through this logic. A quiet register shows the clock
+  // before, so a token that cmd hands to clip in that clock, which clip's own
+  // registered quiet shows only a clock later, keeps both quiets low. The
+  // first clock of an abort also reads not quiet, because the units take the
+  // abort through a register of their own.
+  reg  token_handed;
+  wire token_moving = cmd_tok_valid | token_handed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_handed   <= 1'b0;
+      abort_seen     <= 1'b0;
+      ahead_quiet    <= 1'b1;
+      abort_drained  <= 1'b0;
+      units_quiet    <= 1'b1;
+      units_progress <= 1'b0;
+    end else begin
+      token_handed <= cmd_tok_valid & cmd_tok_ready;
+      abort_seen <= cmd_abort;
+      ahead_quiet <= clip_quiet & setup_quiet & ~framing_pending & faults_quiet & ~token_moving;
+      abort_drained <= clip_quiet & setup_quiet & mask_quiet & be_quiet & be_settled;
+      units_quiet <= clip_quiet & setup_quiet & bin_quiet & mask_quiet & be_quiet & faults_quiet &
+          ~framing_pending & ~token_moving & ~(cmd_abort & ~abort_seen);
+      units_progress <= clip_progress | setup_progress | bin_progress | mask_progress | be_progress;
+    end
+  end
 
   // ring reads on the read arbiter; cmd never writes and setup never reads
   assign req_arvalid[FE_REQ_CMD] = cmd_arvalid;
@@ -744,7 +780,8 @@ module chd_fe (
   // front-end master
   chd_axi_wr_arb #(
       .REQUESTERS(REQUESTERS),
-      .ID_WIDTH  (AXI_SUB_ID_W)
+      .ID_WIDTH  (AXI_SUB_ID_W),
+      .GATE_READY(0)
   ) u_write_arb (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -784,7 +821,8 @@ module chd_fe (
 
   chd_axi_rd_arb #(
       .REQUESTERS(REQUESTERS),
-      .ID_WIDTH  (AXI_SUB_ID_W)
+      .ID_WIDTH  (AXI_SUB_ID_W),
+      .GATE_READY(0)
   ) u_read_arb (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -870,11 +908,5 @@ module chd_fe (
   assign req_bready[FE_REQ_MASK] = mask_bready & fault_ready[FAULT_EVICT];
   assign req_rready[FE_REQ_MASK] = mask_rready & fault_ready[FAULT_FILL];
   assign be_fault_ready = fault_ready[FAULT_BE];
-
-  // status for cmd: busy, idle, watchdog progress
-  assign units_quiet = clip_quiet & setup_quiet & bin_quiet & mask_quiet & be_quiet & faults_quiet &
-      ~framing_pending;
-  assign units_progress = clip_progress | setup_progress | bin_progress | mask_progress |
-      be_progress;
 
 endmodule
