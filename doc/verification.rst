@@ -720,9 +720,10 @@ chd_cmd_decode that held its line was rewritten and the line is gone, and
 row 22 because the per-point offsets of chd_rast_setup_edge that held its line
 are now formed after rast's primitive queue. Row 20 follows its fault, the sum
 of the two gradient terms of a block's depth rise, from chd_rast_setup_depth
-to chd_rast_block, where that rise is now formed, and row 15 follows its
-fault, the abort term of wb_tiles' tile-done test, to the registered abort
-that the test now reads.
+to chd_rast_block, where that rise is now formed. Rows 10 and 15 follow
+their faults to the registered abort that chd_setup and chd_wb_tiles now
+read: row 10's anchor is setup's abort branch on that register, and row 15
+mutates the abort term of wb_tiles' tile-done test on it.
 
 The named test did not reach some rows as drawn. These rows name the test
 that kills them:
