@@ -91,10 +91,14 @@ an unconditional arc that the slow library lacks. That arc is dropped, and
 the conditional arcs, which both libraries have, are timed from the fast
 library at BC.
 
-Every netlist below was made by ``make synth-<unit>``, two at a time with one
-core each, on a machine running layouts and test runs beside them. The
-netlist column names the commit each was made at, and no unit's RTL has
-changed since. Made again at a1147e3, every unit but chd_blend gave the cell
+The netlists below are of the RTL before the unit ports took their abort,
+progress, quiet and reset terms through registers to meet the half-period
+port budget (7234ed3 holds that RTL). The present RTL has not been
+synthesized as a whole, and the units timed alone since that change are
+given at the end of this section. Every netlist below was made by ``make
+synth-<unit>``, two at a time with one core each, on a machine running
+layouts and test runs beside them. The netlist column names the commit each
+was made at. Made again at a1147e3, every unit but chd_blend gave the cell
 count of its earlier netlist. The slack column is the worst setup slack
 of the endpoints inside the unit, from any startpoint (``rst_n`` and other
 units included), in the ``make timing`` that linked them. The report groups
@@ -297,10 +301,12 @@ them. The column at 935d31d gives the unit's cells in the previous full
      -
      - 125.1 min
 
-The linked chd_top has 276,645 endpoints, and none fails (``make timing``,
-220 s and 8.4 GB, with the netlists of chd_blend, chd_wb, chd_wb_load and
-chd_top made at e048535, where blend's load ready became one per set, and the
-others at a1147e3, every one from the RTL of the present tree). The closest
+Under the earlier port budgets, which gave each side of a boundary 70% of
+the period and credited inputs with an early arrival of 87 ps, the linked
+chd_top had 276,645 endpoints and none failed (``make timing``, 220 s and
+8.4 GB, with the netlists of chd_blend, chd_wb, chd_wb_load and chd_top made
+at e048535, where blend's load ready became one per set, and the others at
+a1147e3). The closest
 are in chd_setup (+43.1 ps, in u_dzy), chd_rast (+48.8 ps, from its primitive
 RAM) and chd_zs (+70.5 ps, from ``rst_n``). blend's worst endpoint is the read
 address of its tile RAM macros (+160.6 ps). Timed alone under the port
@@ -341,6 +347,60 @@ flip-flops. chd_wb_store holds its
 eight staging RAMs of four words (24,576 bits) in flip-flops by the wrapper's ``ALLOW_MACROS`` parameter, because as
 fakeregfile macros they would use four of 32 rows and put the late read
 address on 140 macros. As macros they made chd_wb_store 15,282 cells.
+
+The same netlists, of 7234ed3, linked and timed under the present SDC (``make
+timing``, 356 s and 8.4 GB) miss setup at 1,049 of 276,645 endpoints, worst
+-332.8 ps, and every one of them starts at ``rst_n``: 557 end in chd_pfetch,
+297 in chd_cmd, 185 in chd_zs and 10 at the block's AXI read and write
+response readies. No path from one unit to another fails. Hold fails at
+12,617 endpoints, worst -22.3 ps, 11,171 of them at fakeregfile pins and
+1,446 at output ports, and all of them are left to layout repair. No
+endpoint misses hold beyond that.
+
+Each unit was then timed alone while its abort, progress, quiet and reset
+terms were taken through registers (``make timing CHD_TOP=<unit>``, each on a
+netlist made during that change, setup at WC). Eight units and parts still
+miss setup:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst setup slack (ps)
+     - Worst path
+   * - chd_rast
+     - -590.4
+     - ``zs_bound_max`` through the depth-bound select into the block's output
+       skid, 35 cells
+   * - chd_wb_store
+     - -480.3
+     - ``started_seq`` to ``burst_valid``, input to output
+   * - chd_wb with its parts
+     - -333.2
+     - ``walk_wb_tile_set`` to ``walk_wb_tile_ready``, input to output
+   * - chd_zs
+     - -326.5
+     - ``rast_widen_min`` into the block bounds, and ``ord_ret_set`` to
+       ``zs_ret_ready``, input to output
+   * - chd_pfetch
+     - -182.4
+     - ``rst_n`` into the fill queue, and ``rst_n`` to ``pfetch_rready``
+   * - chd_cmd
+     - -108.4
+     - ``rst_n`` to ``s_axil_arready``, ``s_axil_awready`` and
+       ``s_axil_wready``, which Interface, Clock and reset requires low in
+       reset and high in the first cycle after it (every other path +81.6)
+   * - chd_wb_load
+     - -7.9
+     - ``gen_depth`` to ``wb_arlen``
+   * - chd_wb_tiles
+     - -3.4
+     - ``chunk_credit`` through the block pick to ``owner``
+
+chd_clip (+134.6 ps), chd_setup (+24.9), chd_bin (+313.9), chd_mask (+332.4),
+chd_fe_faults (+456.7), chd_walk (+187.9), chd_order (+48.8), chd_blend
+(+151.3) and chd_wb_check (+446.5) meet setup alone. chd_wb_beat and
+chd_top's own logic have not been timed alone since the change.
 
 Reduced build
 -------------
@@ -652,175 +712,52 @@ hold buffers at clock tree synthesis and stopped at the flow's buffer limit,
 and with the reference its clock tree synthesis found no hold violation.
 
 A layout may take about 18 GB of the project's 24 GB machines. From the peak
-memory measured so far (13.7 GB for the 37,563 cells of chd_top's own logic,
+memory measured (13.7 GB for the 37,563 cells of chd_top's own logic,
 9.9 GB for chd_walk's 29,981 cells, 8.9 GB for chd_bin's 24,942, 7.5 GB for
 chd_cmd's 20,844, 6.2 GB for chd_wb_tiles' 15,669 and 2.7 GB for
-chd_wb_check's 6,785) that is estimated at about 50,000 to 60,000 cells.
-Every layout that passes is of a unit, or of a block's own logic, at full
-size and alone. No unit of the reduced build and no chd_top linked from the units has
-been laid out.
+chd_wb_check's 6,785, all under the earlier constraints) that is estimated at
+about 50,000 to 60,000 cells.
+
+Under the present constraints chd_wb_check is the only unit laid out. Its
+netlist is of its present RTL, and it passes every sign-off check:
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - chd_fe_faults
      - chd_wb_check
-     - chd_cmd
-     - chd_bin
-     - chd_walk
-     - chd_wb_tiles
-     - chd_top, own logic
-   * - port delays from
-     - the ideal edge
-     - a flip-flop's clock
-     - the ideal edge
-     - a flip-flop's clock
-     - a flip-flop's clock
-     - a flip-flop's clock
-     - a flip-flop's clock
-   * - netlist of (RTL unchanged since)
-     - 8927934
-     - 935d31d (same cells at fc36cb6)
-     - 64abf27
-     - 0cd45e2
-     - 935d31d (same cells at 7ce94d0)
-     - a1147e3
-     - a1147e3 (own logic the same at e048535)
    * - area (um2), utilization
-     - 3,203.9, 43.1%
-     - 1,158.7, 42.9%
-     - 3,311.6, 45.4%
-     - 3,619.4, 41.9%
-     - 4,531.4, 42.4%
-     - 2,340.1, 44.0%
-     - 6,028.2, 43.3%
+     - 1,248.3, 44.8%
    * - worst setup slack WC, BC (ps)
-     - +185.3, +444.8
-     - +222.5, +779.7
-     - +143.3, +457.6
-     - +244.4, +494.9
-     - +165.2, +503.2
-     - +70.1, +509.9
-     - +172.5, +432.7
+     - +266.2, +656.7
    * - worst hold slack WC, BC (ps)
-     - +48.9, +31.4
-     - +35.3, +4.0
-     - +46.6, +15.8
-     - +58.2, +14.8
-     - +51.9, +23.6
-     - +53.8, +18.6
-     - +66.4, +21.5
+     - +21.3, +14.4
    * - worst recovery slack WC, BC (ps)
-     - +1,078.5, +1,156.9
-     - +1,061.0, +1,137.7
-     - +588.2, +920.1
-     - +983.5, +1,092.5
-     - +908.9, +1,043.1
-     - +603.4, +884.5
-     - +842.9, +1,010.5
+     - +697.1, +787.4
    * - worst removal slack WC, BC (ps)
-     - +48.9, +37.2
-     - +47.3, +56.0
-     - +59.9, +45.4
-     - +90.5, +73.2
-     - +51.9, +55.2
-     - +76.7, +75.1
-     - +66.4, +74.9
+     - +55.2, +27.9
    * - total negative setup and hold slack
      - 0
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
    * - router DRC violations, routed signal nets
-     - 0, 22,811 of 22,811
-     - 0, 7,155 of 7,155
-     - 0, 24,690 of 24,690
-     - 0, 25,352 of 25,352
-     - 0, 30,316 of 30,316
-     - 0, 17,605 of 17,605
-     - 0, 41,096 of 41,096
-   * - detailed routing passes (violations)
-     - 4,623, 412, 235, 1, 0
-     - 1,341, 141, 83, 0
-     - 5,049, 469, 167, 4, 0
-     - 3,318, 409, 204, 0
-     - 6,631, 599, 258, 0
-     - 4,375, 497, 353, 7, 1, 1, 0
-     - 8,486, 751, 214, 0
-   * - hold buffers after clock tree synthesis
-     - 2,061
-     - 0
-     - 2,892
-     - 0
-     - 0
-     - 0
-     - 0
+     - 0, 8,030 of 8,030
    * - run time, peak memory
-     - 2 h 29 min, 7.3 GB
-     - 1 h 21 min, 2.7 GB
-     - 2 h 20 min, 7.5 GB
-     - 1 h 32 min, 8.9 GB
-     - 2 h 33 min, 9.9 GB
-     - 1 h 2 min, 6.2 GB
-     - 1 h 10 min, 13.7 GB
+     - 56 min, 3.1 GB
 
-The seven were made with ``make pnr CHD_TOP=<unit>``, and the figures are
-those printed by ``scripts/layout_report.py``, on machines running other
-jobs. The netlists of chd_walk and chd_wb_check were made at 935d31d, and
-their netlists of the present RTL are the same cells, differing only in
-source-line attributes (chd_walk's RTL since changed only in chd_skid, by a
-parameter whose default leaves its logic as it was). chd_fe_faults and chd_cmd
-were laid out with the port delays measured from the ideal clock edge. A
-layout of chd_fe_faults with the reference was stopped in detailed routing
-to free the machine, and neither has been run again. Clock tree
-synthesis of chd_fe_faults then found 3,832 endpoints with hold violations
-of up to -140.6 ps, the worst at the fault queue entries written from the
-inputs, and an earlier layout of chd_bin that way added 5,263 hold buffers
-and stopped at the flow's buffer limit. chd_bin, laid out with the delays
-taken from the clock at one of its flip-flops, needed no hold buffer.
-
-A layout of chd_wb_tiles of 0cd45e2 was stopped at global routing, with
-setup at -406 ps on paths from the input ``chunk_credit`` through the block
-pick to the output ``reserve_chunks``, a path through the unit from port to
-port. ``make timing CHD_TOP=chd_wb_tiles`` gave -378.9 ps for it on that
-netlist. chd_wb_blocks now reserves chunks from a register and picks from
-registered terms, and the netlist of the present RTL meets the port budget
-alone with +289.9 ps (``make timing CHD_TOP=chd_wb_tiles``). Laid out from
-the netlist of a1147e3, it passes with +70.1 ps at WC. Timed alone in the same way, chd_bin had +332.3 ps and
-chd_walk +369.6 ps before their layouts, and chd_clip +215.0 ps.
-
-The units and parts below fit one layout but have not been laid out, for
-want of machine time (cell counts from the table of Synthesis and timing):
-chd_mask (59,624), chd_pfetch (52,675), chd_wb_load (45,173) and the own
-logic of chd_wb (43,479). chd_fe_faults and chd_cmd have not been laid out
-again with the port delays taken from a flip-flop's clock. The others are too
-large for these machines at full size:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-   * - chd_blend
-     - 242,602
-   * - chd_rast
-     - 239,304
-   * - chd_zs
-     - 178,112
-   * - chd_wb_store
-     - 178,300
-   * - chd_clip
-     - 115,796
-   * - chd_setup
-     - 111,123
-   * - chd_wb_beat
-     - 108,671
-   * - chd_order
-     - 106,784
+The figures are those printed by ``scripts/layout_report.py`` for ``make pnr
+CHD_TOP=chd_wb_check``, on a machine running other jobs. An earlier layout of
+chd_wb_check under the same constraints, before the window registers were
+taken through registers at its input, missed setup at WC by 16.5 ps on the
+path from ``fe_rt_win_limit`` to the window compare and met hold, with 587
+hold buffers added at clock tree synthesis. A layout of chd_walk from its
+present RTL and one of chd_fe_faults were started and not finished for want
+of machine time. chd_cmd, chd_bin, chd_wb_tiles and chd_top's own logic,
+which passed under the earlier constraints, have not been laid out under the
+present ones. A unit that misses setup alone (Synthesis and timing) cannot
+pass a layout, and chd_cmd cannot pass one under these constraints, because
+of its three AXI4-Lite readies. The units too large for these machines at
+full size, by their cells in the table of Synthesis and timing, are chd_blend,
+chd_rast, chd_zs, chd_wb_store, chd_clip, chd_setup, chd_wb_beat and
+chd_order.
 
 Own logic of chd_wb and chd_top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -992,6 +929,10 @@ to 16.9 ps (-40.4 ps in all). That layout would fail hold as it stands.
 
 Netlist simulation
 ------------------
+
+Every netlist simulation below is of an earlier RTL, before the unit ports
+took their abort, progress, quiet and reset terms through registers, and none
+has been run on the present RTL.
 
 ``make gls`` compiles a synthesized netlist in Icarus with the PDK's Verilog
 cell models and the project's models of the fakeram and fakeregfile macros
