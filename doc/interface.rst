@@ -452,7 +452,7 @@ While the block is busy and no fault is active, a watchdog fault is raised
 when WATCHDOG clocks pass without progress. The units can still pass work to
 each other after the ports have stopped, and each such transfer restarts the
 count. When none follows the last transfer at a port, the fault is logged,
-and the abort has begun, within WATCHDOG + 15 clocks of that transfer.
+and the abort has begun, within WATCHDOG + 16 clocks of that transfer.
 
 Interrupts. ``frame done`` is set when the last pass of a frame has every
 tile stored and its write responses received. ``fault`` is set when an abort
@@ -1446,10 +1446,10 @@ scratch depth load, color or scratch color store, depth store. Code 11 is
 logged once per abort, with the tag of the first quad retired without a
 response.
 
-No later than 20 clocks after the transfer that raises the first fault (the
+No later than 22 clocks after the transfer that raises the first fault (the
 error response, the shader response or the failing stream beat), the abort has
 begun and no unit starts work any more. For a framing fault that waits for the
-work ahead of it, the 20 clocks count from the clock in which clip and setup
+work ahead of it, the 22 clocks count from the clock in which clip and setup
 have finished that work and received its record write responses.
 
 During the abort every unit discards its queued work, issued bursts complete
