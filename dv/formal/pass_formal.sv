@@ -106,9 +106,20 @@ module pass_formal (
   reg quiet_prev;
   reg [1:0] freed;
 
+  // bin takes the abort through a register, so it acts on it a clock late
+  reg bin_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bin_abort <= 1'b0;
+    end else begin
+      bin_abort <= fe_abort;
+    end
+  end
+
   wire grant = setup_grant_valid & bin_grant_ready;
   wire pass_fire = fe_pass_valid & fe_pass_ready;
-  wire abort_free = fe_abort & abort_drained & ~u_bin.abort_freed;
+  wire abort_free = bin_abort & abort_drained & ~u_bin.abort_freed;
 
   // environment of setup, mask, the back end and cmd
   always @(*) begin
@@ -147,7 +158,7 @@ module pass_formal (
       abort_prev <= fe_abort;
       quiet_prev <= bin_quiet;
       freed <= 2'b00;
-      if (fe_abort) begin
+      if (bin_abort) begin
         fault_seen <= 1'b0;
         mask_seen <= 2'b00;
         records_seen <= 2'b00;
@@ -193,7 +204,7 @@ module pass_formal (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_wait <= 2'd0;
-    end else if (owner[render_turn] == READY && !fe_pass_valid && !fe_abort && !fault_seen &&
+    end else if (owner[render_turn] == READY && !fe_pass_valid && !bin_abort && !fault_seen &&
                  offer_wait != 2'd3) begin
       offer_wait <= offer_wait + 2'd1;
     end else begin
@@ -207,7 +218,7 @@ module pass_formal (
     if (!rst_n) begin
       offer_held <= 1'b0;
     end else begin
-      offer_held <= fe_pass_valid & ~fe_pass_ready & ~fe_abort;
+      offer_held <= fe_pass_valid & ~fe_pass_ready & ~bin_abort;
     end
   end
 
@@ -224,7 +235,7 @@ module pass_formal (
       assert (u_bin.state[1] == owner[1]);
       assert (u_bin.next_grant == grant_turn);
       assert (u_bin.next_render == render_turn);
-      if (!fe_abort) begin
+      if (!bin_abort) begin
         assert (u_bin.mask_done == mask_seen);
         assert (u_bin.records_done == records_seen);
         assert (u_bin.fault_held == fault_seen);
@@ -233,23 +244,23 @@ module pass_formal (
       // a grant takes the free buffer in turn, a pass goes to the back end
       // once binned and in binning order, and neither moves during an abort
       if (grant) begin
-        assert (!fe_abort);
+        assert (!bin_abort);
         assert (owner[bin_grant_buffer] == FREE);
         assert (bin_grant_buffer == grant_turn);
       end
       if (fe_pass_valid) begin
-        assert (!fe_abort);
+        assert (!bin_abort);
         assert (owner[fe_pass_buffer] == READY);
         assert (fe_pass_buffer == render_turn);
       end
-      if (offer_held && !fe_abort) assert (fe_pass_valid && fe_pass_buffer == offer_buffer);
+      if (offer_held && !bin_abort) assert (fe_pass_valid && fe_pass_buffer == offer_buffer);
 
       // every freed buffer is reported once, and none other
       assert (bin_free == freed);
 
       // progress: a free buffer in turn is granted at once, and the oldest
       // binned pass is offered within one clock unless a fault is pending
-      if (setup_grant_valid && owner[grant_turn] == FREE && !fe_abort && u_bin.running) begin
+      if (setup_grant_valid && owner[grant_turn] == FREE && !bin_abort && u_bin.running) begin
         assert (bin_grant_ready);
       end
       assert (offer_wait <= 2'd1);
