@@ -234,7 +234,7 @@ Test plan
    * - a frame with the depth store whose height is 30 modulo 32, so that its
        last tile row is partial, followed at once by a color-only RGBA16F frame
        whose first tile holds one small triangle, in four pairs of formats and
-       sizes. In ``top_reserve_depth_late`` the depth frame draws eight opaque
+       sizes. In ``top_reserve_depth_late`` the depth frame draws ten opaque
        layers, the quads of its last tile are answered no sooner than 256, 224,
        192 and 160 cycles after their requests and those of the color frame
        after 64, and the test fails unless the color frame's first tile has
