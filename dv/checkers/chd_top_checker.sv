@@ -40,7 +40,9 @@ module chd_top_checker #(
     input logic [QUADS_PER_CLOCK*11-1:0] shreq_y,
     input logic [QUADS_PER_CLOCK*16-1:0] shreq_coverage,
     input logic [QUADS_PER_CLOCK-1:0] shrsp_ready,
-    input logic irq
+    input logic irq,
+    input logic cmd_faulted,
+    input logic bin_freed
 );
   /* verilator lint_on UNUSEDPARAM */
 
@@ -56,6 +58,11 @@ module chd_top_checker #(
     !s_axil_bvalid && !s_axil_arready && !s_axil_rvalid && !m_fe_awvalid && !m_fe_wvalid &&
     !m_fe_bready && !m_fe_arvalid && !m_fe_rready && !m_be_awvalid && !m_be_wvalid &&
     !m_be_bready && !m_be_arvalid && !m_be_rready && shreq_valid == 0 && shrsp_ready == 0 && !irq);
+
+  // cmd ends an abort only once bin has freed both pass buffers, so a fault
+  // clear that follows at once still finds them free
+  a_abort_after_free :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(cmd_faulted) |-> bin_freed);
 
   // front-end master requests hold
   a_fe_aw_hold :
@@ -84,4 +91,8 @@ bind chd_top chd_top_checker #(
     .PASS_PRIMS(PASS_PRIMS),
     .SAMPLES(SAMPLES),
     .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
-) u_chd_top_checker (.*);
+) u_chd_top_checker (
+    .*,
+    .cmd_faulted(u_fe.u_cmd.regs.abort_state == 2'd2),
+    .bin_freed  (u_fe.u_bin.abort_freed)
+);

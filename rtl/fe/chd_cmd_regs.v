@@ -401,23 +401,29 @@ module chd_cmd_regs (
   wire [FAULT_ENTRY_W-1:0] fault_head = (fault_count != 0) ? fault_log[fault_read_ptr] :
       {FAULT_ENTRY_W{1'b0}};
 
-  // abort sequence
+  // abort sequence. The units take the abort through a register, so the
+  // quiet they report in the first clock of ABORTING still shows the clock
+  // before the abort, and it is not read then.
   wire cmd_quiet = decode_quiet & fetch_quiet;
+  reg  abort_first;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_state <= RUN;
       cmd_abort   <= 1'b0;
+      abort_first <= 1'b0;
     end else begin
+      abort_first <= 1'b0;
       case (abort_state)
         RUN: begin
           if (any_fault) begin
             abort_state <= ABORTING;
             cmd_abort   <= 1'b1;
+            abort_first <= 1'b1;
           end
         end
         ABORTING: begin
-          if (units_quiet && cmd_quiet) begin
+          if (units_quiet && cmd_quiet && !abort_first) begin
             abort_state <= FAULTED;
           end
         end
