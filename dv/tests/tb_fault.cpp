@@ -5014,6 +5014,18 @@ bool build_matches(FaultBench& b) {
   return false;
 }
 
+// a triangle-list DRAW of count beats whose TLAST comes on beat last
+void framing_draw(Scene& s, Rng& rng, const TargetSetup& t, int count, int last) {
+  s.packet({0x02u, (uint32_t)count});
+  for (int k = 0; k < count; ++k) {
+    md::Beat tri[3];
+    if (k % 3 == 0) random_triangle(rng, t.width, t.height, 40.0, tri, 4.0);
+    md::Beat v = tri[k % 3];
+    v.last = k == last;
+    s.beats.push_back(v);
+  }
+}
+
 // the ring at RING_HEAD 0 starts with a bad packet or a badly framed draw;
 // after the fault clear software writes a new frame at RING_HEAD, moves
 // RING_TAIL past it and sets CONTROL.enable, leaving RING_HEAD as the block
@@ -5048,16 +5060,7 @@ void restart_at_head(FaultBench& b, const std::string& fault, bool fresh) {
   } else {
     const int count = (int)rng.range(6, 12);
     const int last = (int)rng.range(1, count - 2);
-    std::vector<md::Beat> beats;
-    for (int k = 0; k < count; ++k) {
-      md::Beat tri[3];
-      if (k % 3 == 0) random_triangle(rng, t.width, t.height, 40.0, tri, 4.0);
-      md::Beat v = tri[k % 3];
-      v.last = k == last;
-      beats.push_back(v);
-    }
-    s.packet({0x02u, (uint32_t)count});
-    s.beats.insert(s.beats.end(), beats.begin(), beats.end());
+    framing_draw(s, rng, t, count, last);
     // enough draws behind it that cmd stops decoding short of RING_TAIL
     for (int i = 0; i < (int)b.env.args.num("draws", 24); ++i) triangles(s, rng, t, 1, 40.0);
   }
@@ -5196,16 +5199,7 @@ int test_status_abort(FaultBench& b) {
     b.add_target_windows(t);
     Scene s;
     s.set_state(0, t.words());
-    std::vector<md::Beat> beats;
-    for (int k = 0; k < count; ++k) {
-      md::Beat tri[3];
-      if (k % 3 == 0) random_triangle(rng, t.width, t.height, 40.0, tri, 4.0);
-      md::Beat v = tri[k % 3];
-      v.last = k == last;
-      beats.push_back(v);
-    }
-    s.packet({0x02u, (uint32_t)count});
-    s.beats.insert(s.beats.end(), beats.begin(), beats.end());
+    framing_draw(s, rng, t, count, last);
     triangles(s, rng, t, 3, 40.0);
     s.end_frame();
 
