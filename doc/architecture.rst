@@ -1138,8 +1138,9 @@ Reset
 -----
 
 The single reset clears all control state. While it is asserted every valid
-and ready output is low and no port accepts a transfer. The first access
-after reset is accepted normally.
+and ready output is low and no port accepts a transfer. The readies come
+from registers, so they rise on the first rising edge after reset, and an
+access presented in the first cycle after reset is accepted one edge later.
 
 Timing budget
 -------------
