@@ -96,6 +96,7 @@ void AxilDriver::check_in_reset() {
 }
 
 void AxilDriver::drive() {
+  if (paused_) return;
   if (!active_ && !queue_.empty() && (!env_.in_reset || early_) &&
       (env_.in_reset || env_.rng.chance(p_valid))) {
     present(queue_.front());
@@ -127,6 +128,7 @@ void AxilDriver::drive() {
 }
 
 void AxilDriver::sample() {
+  if (paused_) return;
   aw_fire_ = b_.awvalid.high() && b_.awready.high();
   w_fire_ = b_.wvalid.high() && b_.wready.high();
   ar_fire_ = b_.arvalid.high() && b_.arready.high();
@@ -151,6 +153,7 @@ void AxilDriver::sample() {
 }
 
 void AxilDriver::commit() {
+  if (paused_) return;
   // register traffic is the test's own polling, so it does not count as progress
   if (aw_fire_) aw_pending_ = false;
   if (w_fire_) w_pending_ = false;

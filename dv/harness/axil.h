@@ -60,6 +60,13 @@ class AxilDriver : public Component {
   // it is presented on the first edge after reset
   void present_during_reset(bool on) { early_ = on; }
 
+  // while paused the driver leaves every line to the test, which drives the
+  // bus itself; nothing may be queued or under way when it pauses
+  void pause(bool on) {
+    paused_ = on;
+    bvalid_prev_ = rvalid_prev_ = false;
+  }
+
   void drive() override;
   void sample() override;
   void commit() override;
@@ -90,6 +97,7 @@ class AxilDriver : public Component {
   bool aw_fire_ = false, w_fire_ = false, ar_fire_ = false, b_fire_ = false, r_fire_ = false;
   bool ready_ = false;
   bool early_ = false;
+  bool paused_ = false;
   int aw_delay_ = 0, w_delay_ = 0;
   uint32_t r_data_ = 0, r_resp_ = 0, b_resp_ = 0;
   uint64_t started_ = 0;
