@@ -5261,6 +5261,524 @@ int test_status_abort(FaultBench& b) {
   }
   return b.env.finish();
 }
+
+// one port of chd_top and its width in bits
+struct Port {
+  std::string name;
+  Sig sig;
+  int width;
+};
+
+std::vector<uint32_t> words_of(const Sig& s) {
+  std::vector<uint32_t> v((size_t)s.words());
+  s.get_words(v.data(), s.words());
+  return v;
+}
+
+std::string hex_words(const std::vector<uint32_t>& v) {
+  std::string s = "0x";
+  for (size_t i = v.size(); i-- > 0;) s += strf(i + 1 == v.size() ? "%x" : "%08x", v[i]);
+  return s;
+}
+
+// the ports of the block in reset and in the first cycle after it, and the
+// outputs held while the inputs change within a cycle
+class PortWatch : public Component {
+ public:
+  PortWatch(Env& env, Dut* top, int lanes) : Component(env, "port watch"), wiggle_rng_(env.seed * 31 + 7) {
+    auto in = [&](const std::string& name, Sig s, int width) { inputs_.push_back({name, s, width}); };
+    auto out = [&](const std::string& name, Sig s, int width, bool control = false) {
+      outputs_.push_back({name, s, width});
+      if (control) controls_.push_back({name, s, width});
+    };
+
+    in("vs_tvalid", Sig(top->vs_tvalid), 1);
+    in("vs_tdata", Sig(top->vs_tdata), 128);
+    in("vs_tuser", Sig(top->vs_tuser), 1);
+    in("vs_tlast", Sig(top->vs_tlast), 1);
+    out("vs_tready", Sig(top->vs_tready), 1, true);
+
+    in("s_axil_awvalid", Sig(top->s_axil_awvalid), 1);
+    in("s_axil_awaddr", Sig(top->s_axil_awaddr), 12);
+    in("s_axil_wvalid", Sig(top->s_axil_wvalid), 1);
+    in("s_axil_wdata", Sig(top->s_axil_wdata), 32);
+    in("s_axil_wstrb", Sig(top->s_axil_wstrb), 4);
+    in("s_axil_bready", Sig(top->s_axil_bready), 1);
+    in("s_axil_arvalid", Sig(top->s_axil_arvalid), 1);
+    in("s_axil_araddr", Sig(top->s_axil_araddr), 12);
+    in("s_axil_rready", Sig(top->s_axil_rready), 1);
+    out("s_axil_awready", Sig(top->s_axil_awready), 1, true);
+    out("s_axil_wready", Sig(top->s_axil_wready), 1, true);
+    out("s_axil_bvalid", Sig(top->s_axil_bvalid), 1, true);
+    out("s_axil_bresp", Sig(top->s_axil_bresp), 2);
+    out("s_axil_arready", Sig(top->s_axil_arready), 1, true);
+    out("s_axil_rvalid", Sig(top->s_axil_rvalid), 1, true);
+    out("s_axil_rdata", Sig(top->s_axil_rdata), 32);
+    out("s_axil_rresp", Sig(top->s_axil_rresp), 2);
+
+#define CHD_WATCH_MASTER(pfx)                                \
+  in(#pfx "awready", Sig(top->pfx##awready), 1);             \
+  in(#pfx "wready", Sig(top->pfx##wready), 1);               \
+  in(#pfx "bvalid", Sig(top->pfx##bvalid), 1);               \
+  in(#pfx "bid", Sig(top->pfx##bid), 4);                     \
+  in(#pfx "bresp", Sig(top->pfx##bresp), 2);                 \
+  in(#pfx "arready", Sig(top->pfx##arready), 1);             \
+  in(#pfx "rvalid", Sig(top->pfx##rvalid), 1);               \
+  in(#pfx "rid", Sig(top->pfx##rid), 4);                     \
+  in(#pfx "rdata", Sig(top->pfx##rdata), 256);               \
+  in(#pfx "rresp", Sig(top->pfx##rresp), 2);                 \
+  in(#pfx "rlast", Sig(top->pfx##rlast), 1);                 \
+  out(#pfx "awvalid", Sig(top->pfx##awvalid), 1, true);      \
+  out(#pfx "awid", Sig(top->pfx##awid), 4);                  \
+  out(#pfx "awaddr", Sig(top->pfx##awaddr), 32);             \
+  out(#pfx "awlen", Sig(top->pfx##awlen), 8);                \
+  out(#pfx "awsize", Sig(top->pfx##awsize), 3);              \
+  out(#pfx "awburst", Sig(top->pfx##awburst), 2);            \
+  out(#pfx "wvalid", Sig(top->pfx##wvalid), 1, true);        \
+  out(#pfx "wdata", Sig(top->pfx##wdata), 256);              \
+  out(#pfx "wstrb", Sig(top->pfx##wstrb), 32);               \
+  out(#pfx "wlast", Sig(top->pfx##wlast), 1);                \
+  out(#pfx "bready", Sig(top->pfx##bready), 1, true);        \
+  out(#pfx "arvalid", Sig(top->pfx##arvalid), 1, true);      \
+  out(#pfx "arid", Sig(top->pfx##arid), 4);                  \
+  out(#pfx "araddr", Sig(top->pfx##araddr), 32);             \
+  out(#pfx "arlen", Sig(top->pfx##arlen), 8);                \
+  out(#pfx "arsize", Sig(top->pfx##arsize), 3);              \
+  out(#pfx "arburst", Sig(top->pfx##arburst), 2);            \
+  out(#pfx "rready", Sig(top->pfx##rready), 1, true)
+    CHD_WATCH_MASTER(m_fe_);
+    CHD_WATCH_MASTER(m_be_);
+#undef CHD_WATCH_MASTER
+
+    in("shreq_ready", Sig(top->shreq_ready), lanes);
+    in("shrsp_valid", Sig(top->shrsp_valid), lanes);
+    in("shrsp_tag", Sig(top->shrsp_tag), 9 * lanes);
+    in("shrsp_color", Sig(top->shrsp_color), 256 * lanes);
+    in("shrsp_kill", Sig(top->shrsp_kill), 4 * lanes);
+    in("shrsp_depth", Sig(top->shrsp_depth), 96 * lanes);
+    out("shreq_valid", Sig(top->shreq_valid), lanes, true);
+    out("shreq_tag", Sig(top->shreq_tag), 9 * lanes);
+    out("shreq_x", Sig(top->shreq_x), 11 * lanes);
+    out("shreq_y", Sig(top->shreq_y), 11 * lanes);
+    out("shreq_coverage", Sig(top->shreq_coverage), 16 * lanes);
+    out("shreq_bary", Sig(top->shreq_bary), 256 * lanes);
+    out("shreq_prim", Sig(top->shreq_prim), 11 * lanes);
+    out("shreq_pass", Sig(top->shreq_pass), 8 * lanes);
+    out("shrsp_ready", Sig(top->shrsp_ready), lanes, true);
+    out("irq", Sig(top->irq), 1, true);
+  }
+
+  // inputs changed between two evaluations within every cycle while set
+  bool wiggle = false;
+  uint64_t wiggles = 0;
+  uint64_t reset_cycles = 0;
+  uint64_t first_cycles = 0;
+
+  void reset() override { reported_.clear(); }
+
+  void check_in_reset() override {
+    ++reset_cycles;
+    after_reset_ = true;
+    check_low("in reset");
+    if (wiggle) wiggle_inputs();
+  }
+
+  void sample() override {
+    if (after_reset_) {
+      ++first_cycles;
+      check_low("in the first cycle after reset");
+      after_reset_ = false;
+    }
+    if (wiggle) wiggle_inputs();
+  }
+
+  // releases rst_n with clk low and checks that no output follows it before the next edge
+  void release() {
+    env_.clk.set(0);
+    env_.eval();
+    const std::vector<std::vector<uint32_t>> before = snapshot();
+    env_.release_reset();
+    const std::vector<std::vector<uint32_t>> after = snapshot();
+    for (size_t i = 0; i < outputs_.size(); ++i) {
+      if (before[i] != after[i])
+        env_.error(strf("%s changed from %s to %s as rst_n rose, before the first edge after reset",
+                        outputs_[i].name.c_str(), hex_words(before[i]).c_str(), hex_words(after[i]).c_str()));
+    }
+  }
+
+ private:
+  void check_low(const char* when) {
+    for (const Port& p : controls_) {
+      if (p.sig.get() == 0 || !reported_.insert(p.name + when).second) continue;
+      env_.error(strf("%s is 0x%llx %s", p.name.c_str(), (unsigned long long)p.sig.get(), when));
+    }
+  }
+
+  std::vector<std::vector<uint32_t>> snapshot() const {
+    std::vector<std::vector<uint32_t>> v;
+    for (const Port& p : outputs_) v.push_back(words_of(p.sig));
+    return v;
+  }
+
+  static void set_masked(Port& p, const std::vector<uint32_t>& value) {
+    for (int i = 0; i < p.sig.words(); ++i) {
+      const int bits = std::min(32, std::max(0, p.width - 32 * i));
+      const uint32_t mask = bits == 32 ? ~0u : (1u << bits) - 1;
+      p.sig.set_word(i, value[(size_t)i] & mask);
+    }
+  }
+
+  void compare(const std::vector<std::vector<uint32_t>>& base, const char* how) {
+    const std::vector<std::vector<uint32_t>> now = snapshot();
+    for (size_t i = 0; i < outputs_.size(); ++i) {
+      if (now[i] == base[i] || !reported_.insert(outputs_[i].name + how).second) continue;
+      env_.error(strf("%s changed from %s to %s within the cycle when the inputs were %s%s", outputs_[i].name.c_str(),
+                      hex_words(base[i]).c_str(), hex_words(now[i]).c_str(), how,
+                      env_.in_reset ? " in reset" : ""));
+    }
+  }
+
+  // new input values, evaluated with clk low and no edge between, then the
+  // inputs put back so that the edge sees what the agents drove
+  void wiggle_inputs() {
+    const std::vector<std::vector<uint32_t>> base = snapshot();
+    std::vector<std::vector<uint32_t>> driven;
+    for (const Port& p : inputs_) driven.push_back(words_of(p.sig));
+
+    for (Port& p : inputs_) {
+      std::vector<uint32_t> value((size_t)p.sig.words());
+      for (uint32_t& w : value) w = wiggle_rng_.u32();
+      set_masked(p, value);
+    }
+    env_.eval();
+    compare(base, "drawn at random");
+
+    for (size_t i = 0; i < inputs_.size(); ++i) {
+      std::vector<uint32_t> value = driven[i];
+      for (uint32_t& w : value) w = ~w;
+      set_masked(inputs_[i], value);
+    }
+    env_.eval();
+    compare(base, "inverted");
+
+    for (size_t i = 0; i < inputs_.size(); ++i) inputs_[i].sig.set_words(driven[i].data(), inputs_[i].sig.words());
+    env_.eval();
+    const std::vector<std::vector<uint32_t>> back = snapshot();
+    if (back != base) {
+      env_.error("the outputs did not return once the inputs were put back, so the model cannot be evaluated twice "
+                 "within a cycle");
+      env_.stop();
+    }
+    ++wiggles;
+  }
+
+  Rng wiggle_rng_;
+  std::vector<Port> inputs_, outputs_, controls_;
+  std::set<std::string> reported_;
+  bool after_reset_ = false;
+};
+
+// a register write and a read presented together from a chosen cycle,
+// reset included, each held until taken
+class EarlyAccess : public Component {
+ public:
+  EarlyAccess(Env& env, Dut* top, AxilDriver& regs) : Component(env, "early access"), regs_(regs) {
+    CHD_BIND_AXIL(b_, top, s_axil_);
+  }
+
+  struct Step {
+    bool done = false;
+    uint64_t cycle = 0;
+  };
+  Step aw, w, ar, bresp_step, rdata_step;
+  uint32_t bresp = 0, rresp = 0, rdata = 0;
+
+  void start(uint32_t write_addr, uint32_t write_data, uint32_t read_addr) {
+    if (!regs_.idle()) env_.error(name_ + ": the register driver still has accesses queued");
+    regs_.pause(true);
+    aw = w = ar = bresp_step = rdata_step = Step();
+    write_addr_ = write_addr;
+    write_data_ = write_data;
+    read_addr_ = read_addr;
+    active_ = true;
+  }
+  bool done() const { return bresp_step.done && rdata_step.done; }
+  void finish() {
+    active_ = false;
+    b_.awvalid.set(0);
+    b_.wvalid.set(0);
+    b_.arvalid.set(0);
+    regs_.pause(false);
+  }
+
+  void drive() override {
+    if (!active_) return;
+    b_.awvalid.set(!aw.done);
+    b_.awaddr.set(write_addr_);
+    b_.wvalid.set(!w.done);
+    b_.wdata.set(write_data_);
+    b_.wstrb.set(0xf);
+    b_.arvalid.set(!ar.done);
+    b_.araddr.set(read_addr_);
+    b_.bready.set(1);
+    b_.rready.set(1);
+  }
+
+  void sample() override {
+    if (!active_) return;
+    take(aw, b_.awvalid.high() && b_.awready.high());
+    take(w, b_.wvalid.high() && b_.wready.high());
+    take(ar, b_.arvalid.high() && b_.arready.high());
+    if (b_.bvalid.high()) {
+      if (!aw.done || !w.done || bresp_step.done || aw.cycle == env_.cycle || w.cycle == env_.cycle)
+        env_.error(name_ + ": bvalid with no write waiting for its response");
+      else
+        bresp = (uint32_t)b_.bresp.get();
+      take(bresp_step, true);
+    }
+    if (b_.rvalid.high()) {
+      if (!ar.done || rdata_step.done || ar.cycle == env_.cycle) {
+        env_.error(name_ + ": rvalid with no read waiting for its data");
+      } else {
+        rdata = (uint32_t)b_.rdata.get();
+        rresp = (uint32_t)b_.rresp.get();
+      }
+      take(rdata_step, true);
+    }
+  }
+
+ private:
+  // a handshake completes on the coming edge, in the cycle sampled now
+  void take(Step& s, bool fire) {
+    if (s.done || !fire) return;
+    s.done = true;
+    s.cycle = env_.cycle;
+  }
+
+  AxilBinding b_;
+  AxilDriver& regs_;
+  bool active_ = false;
+  uint32_t write_addr_ = 0, write_data_ = 0, read_addr_ = 0;
+};
+
+// whether a master has a burst part way through its data beats
+class BurstTrack : public Component {
+ public:
+  BurstTrack(Env& env, const std::string& name, const AxiBinding& bind) : Component(env, name), b_(bind) {}
+
+  bool mid_burst() const { return write_beats_ > 0 || !read_beats_.empty(); }
+  std::string text() const {
+    std::string s = write_beats_ ? strf("write burst after %d beats", write_beats_) : "";
+    for (const auto& r : read_beats_) s += strf("%sread burst of id %u after %d beats", s.empty() ? "" : ", ", r.first, r.second);
+    return s.empty() ? "no burst under way" : s;
+  }
+
+  void reset() override {
+    write_beats_ = 0;
+    read_beats_.clear();
+    w_fire_ = r_fire_ = false;
+  }
+
+  void sample() override {
+    w_fire_ = b_.wvalid.high() && b_.wready.high();
+    w_last_ = b_.wlast.high();
+    r_fire_ = b_.rvalid.high() && b_.rready.high();
+    r_last_ = b_.rlast.high();
+    r_id_ = (uint32_t)b_.rid.get();
+  }
+
+  void commit() override {
+    if (w_fire_) write_beats_ = w_last_ ? 0 : write_beats_ + 1;
+    if (r_fire_) {
+      if (r_last_) read_beats_.erase(r_id_);
+      else ++read_beats_[r_id_];
+    }
+  }
+
+ private:
+  AxiBinding b_;
+  int write_beats_ = 0;
+  std::map<uint32_t, int> read_beats_;
+  bool w_fire_ = false, w_last_ = false, r_fire_ = false, r_last_ = false;
+  uint32_t r_id_ = 0;
+};
+
+// asserts rst_n for the given cycles while every source presents a
+// transfer from the first of them: a CONTEXT write and an ID read on the
+// register slave and the first beat of the next frame on the vertex stream.
+// The memory and the shader are reset with the block and present nothing.
+// Then the write, the read and a readback of CONTEXT are checked.
+void reset_presenting(FaultBench& b, PortWatch& watch, EarlyAccess& access, const Scene& next, int cycles,
+                      const std::string& what) {
+  const uint32_t context = 0x5e700000u | (uint32_t)b.env.rng.range(0, 0xfffff);
+  const uint64_t checks = watch.first_cycles;
+  b.env.assert_reset();
+  b.stream->flush(true);
+  b.stream->present_in_reset = true;
+  b.push_stream(next.beats);
+  access.start(reg::kContext, context, reg::kId);
+  b.env.ticks((uint64_t)cycles);
+  watch.release();
+  b.stream->present_in_reset = false;
+  const uint64_t released = b.env.cycle;
+  const uint64_t beats = b.stream->accepted();
+
+  b.env.run_until([&] { return access.done(); }, 1000, what + ": the register write and read presented in reset");
+  if (b.env.stopped()) return;
+  access.finish();
+  if (watch.first_cycles != checks + 1)
+    b.env.error(strf("%s: the first cycle after reset was not checked", what.c_str()));
+  const EarlyAccess& e = access;
+  for (const auto& s : {std::make_pair("write address", e.aw), std::make_pair("write data", e.w),
+                        std::make_pair("read address", e.ar)}) {
+    if (s.second.cycle <= released)
+      b.env.error(strf("%s: the %s was taken on the first edge after reset", what.c_str(), s.first));
+  }
+  if (e.bresp != 0) b.env.error(strf("%s: the CONTEXT write presented in reset answered %u", what.c_str(), e.bresp));
+  if (e.rdata != reg::kIdValue || e.rresp != 0)
+    b.env.error(strf("%s: the ID read presented in reset returned 0x%08x resp %u, expected 0x%08x OKAY", what.c_str(),
+                     e.rdata, e.rresp, reg::kIdValue));
+  const uint32_t readback = b.rd(reg::kContext);
+  if (readback != context)
+    b.env.error(strf("%s: CONTEXT reads 0x%08x after the write presented in reset, expected 0x%08x", what.c_str(),
+                     readback, context));
+  if (b.stream->accepted() != beats)
+    b.env.error(strf("%s: a stream beat was taken with no draw open", what.c_str()));
+  auto edge = [&](const EarlyAccess::Step& s) { return (unsigned long long)(s.cycle - released + 1); };
+  b.env.info(strf("%s: %d cycles of reset; write address, write data and read address taken on edges %llu, %llu and "
+                  "%llu after reset, the write response and the read data on edges %llu and %llu",
+                  what.c_str(), cycles, edge(e.aw), edge(e.w), edge(e.ar), edge(e.bresp_step), edge(e.rdata_step)));
+}
+
+// the frame whose first beat was presented in reset, from the reset state,
+// checked against the model
+void frame_after_reset(FaultBench& b, const TargetSetup& t, const Scene& next, const std::string& what) {
+  if (b.env.stopped()) return;
+  const uint64_t beats = b.stream->accepted();
+  for (int k = 0; k < 2; ++k) {
+    b.written[k].clear();
+    b.write_error[k] = 0;
+  }
+  b.setup.ring_head = (uint32_t)b.env.rng.range(0, b.setup.ring_size / 4 - 1) * 4;
+  b.program();
+  b.snapshot_counters();
+  b.begin_segment(0, 0, nullptr);
+  b.add_target_windows(t);
+  b.submit(next, false);
+  if (!b.wait_done(2000000, what)) return;
+  b.check_segment(what);
+  if (b.stream->accepted() - beats != next.beats.size())
+    b.env.error(strf("%s: %llu stream beats taken, the frame has %zu", what.c_str(),
+                     (unsigned long long)(b.stream->accepted() - beats), next.beats.size()));
+  b.env.info(strf("%s: frame of %zu beats from the one presented in reset checked against the model", what.c_str(),
+                  next.beats.size()));
+}
+
+// resets from idle, of one, two and a random number of cycles, each with
+// every source presenting, then the frame whose first beat waited
+int test_reset_first_cycle(FaultBench& b) {
+  if (!build_matches(b)) return b.env.finish();
+  EarlyAccess access(b.env, b.top, *b.regs);
+  PortWatch watch(b.env, b.top, b.build.quads_per_clock);
+  const int rounds = (int)b.env.args.num("rounds", 3);
+  for (int round = 0; round < rounds && !b.env.stopped(); ++round) {
+    const std::string what = strf("reset %d from idle", round);
+    TargetSetup t = target_for(b, round);
+    const Scene s = clean_frame(b, t, 2);
+    const int cycles = round < 2 ? round + 1 : (int)b.env.rng.range(3, 12);
+    reset_presenting(b, watch, access, s, cycles, what);
+    frame_after_reset(b, t, s, what);
+    b.env.ticks((uint64_t)b.env.rng.range(0, 40));
+  }
+  if (watch.first_cycles != (uint64_t)rounds)
+    b.env.error(strf("%llu first cycles after reset checked, expected %d", (unsigned long long)watch.first_cycles, rounds));
+  return b.env.finish();
+}
+
+// resets with both masters in mid-burst and shader requests outstanding,
+// taken at a random one of the clocks that meet all three
+int test_reset_mid_traffic(FaultBench& b) {
+  if (!build_matches(b)) return b.env.finish();
+  EarlyAccess access(b.env, b.top, *b.regs);
+  PortWatch watch(b.env, b.top, b.build.quads_per_clock);
+  AxiBinding fb, bb;
+  CHD_BIND_AXI(fb, b.top, m_fe_);
+  CHD_BIND_AXI(bb, b.top, m_be_);
+  BurstTrack fe(b.env, "front-end bursts", fb);
+  BurstTrack be(b.env, "back-end bursts", bb);
+  const int rounds = (int)b.env.args.num("rounds", 2);
+  for (int round = 0; round < rounds && !b.env.stopped(); ++round) {
+    const std::string what = strf("reset %d in mid-traffic", round);
+
+    // frames of many small triangles, so that the binner writes records
+    // while the back end stores the frame before
+    Scene busy;
+    for (int f = 0; f < 6; ++f) {
+      TargetSetup t = target_for(b, 10 * round + f);
+      b.add_target_windows(t);
+      busy.set_state(0, t.words());
+      for (int d = 0; d < 4; ++d) triangles(busy, b.env.rng, t, (int)b.env.rng.range(60, 120), 8.0);
+      busy.end_frame();
+    }
+    const auto next = b.model_next();
+    b.snapshot_counters();
+    b.begin_segment(next.first, next.second, &b.model->state());
+    b.submit_segment(busy);
+
+    const int wanted = (int)b.env.rng.range(1, 40);
+    int met = 0, fe_mid = 0, be_mid = 0, shading = 0;
+    uint64_t quiet = 0;
+    const uint64_t start = b.env.cycle;
+    while (!b.env.stopped()) {
+      fe_mid += fe.mid_burst();
+      be_mid += be.mid_burst();
+      shading += b.shader->outstanding_count() > 0;
+      if (fe.mid_burst() && be.mid_burst() && b.shader->outstanding_count() > 0 && ++met == wanted) break;
+      const bool idle = b.stream->pending() == 0 && b.shader->outstanding_count() == 0 && b.fe_axi->quiet() &&
+                        b.be_axi->quiet();
+      quiet = idle ? quiet + 1 : 0;
+      if (b.env.cycle - start > 1000000 || quiet > 2000) {
+        b.env.error(strf("%s: test scene: both masters in mid-burst with shader requests outstanding in %d clocks, "
+                         "%d wanted (front end in mid-burst in %d, back end in %d, requests outstanding in %d)",
+                         what.c_str(), met, wanted, fe_mid, be_mid, shading));
+        return b.env.finish();
+      }
+      b.env.tick();
+    }
+    if (b.env.stopped()) break;
+    b.env.info(strf("%s: front end %s; back end %s; %d shader requests outstanding; %zu stream beats not taken",
+                    what.c_str(), fe.text().c_str(), be.text().c_str(), b.shader->outstanding_count(),
+                    b.stream->pending()));
+
+    TargetSetup t = target_for(b, 10 * round + 9);
+    const Scene s = clean_frame(b, t, 2);
+    reset_presenting(b, watch, access, s, (int)b.env.rng.range(1, 12), what);
+    frame_after_reset(b, t, s, what);
+  }
+  return b.env.finish();
+}
+
+// every input changed twice between evaluations in each cycle of a reset
+// with the sources presenting and of the frame after it, with no output
+// allowed to follow; the inputs are put back before the edge, so the frame
+// must still match the model
+int test_registered_outputs(FaultBench& b) {
+  if (!build_matches(b)) return b.env.finish();
+  EarlyAccess access(b.env, b.top, *b.regs);
+  PortWatch watch(b.env, b.top, b.build.quads_per_clock);
+  const int frames = (int)b.env.args.num("frames", 2);
+  watch.wiggle = true;
+  for (int f = 0; f < frames && !b.env.stopped(); ++f) {
+    const std::string what = strf("frame %d with the inputs changed within each cycle", f);
+    TargetSetup t = target_for(b, f);
+    const Scene s = clean_frame(b, t, 2);
+    reset_presenting(b, watch, access, s, (int)b.env.rng.range(1, 6), what);
+    frame_after_reset(b, t, s, what);
+  }
+  watch.wiggle = false;
+  b.env.figure("cycles_with_inputs_changed", strf("%llu", (unsigned long long)watch.wiggles));
+  return b.env.finish();
+}
 #endif
 
 #if !CHD_FAULT_TOP
@@ -5687,6 +6205,9 @@ int main(int argc, char** argv) {
   if (env.test == "tag_before_request") return test_tag_before_request(bench);
   if (env.test == "late_responses") return test_late_responses(bench);
   if (env.test == "be_burst") return test_be_burst(bench);
+  if (env.test == "reset_first_cycle") return test_reset_first_cycle(bench);
+  if (env.test == "reset_mid_traffic") return test_reset_mid_traffic(bench);
+  if (env.test == "registered_outputs") return test_registered_outputs(bench);
 #endif
 #if !CHD_FAULT_TOP
   if (env.test == "be_report") return test_be_report(bench);
