@@ -32,7 +32,8 @@ Harness
        and a write burst issued while a read of any of its bytes has data
        to return, fail the test
    * - AXI4-Lite driver
-     - register accesses, also in the first cycle after reset
+     - register accesses, also in the first cycle after reset. It can be
+       paused so that a test drives a write and a read together
    * - vertex stream
      - beats with restart flags and TLAST, random valid gaps
    * - shader
@@ -138,6 +139,25 @@ Test plan
      - ``fault_top_empty_frames``, ``wb_backpressure``, ``fault_top_fuzz_*``
    * - reset alone in mid-traffic, access in the first cycle after reset
      - ``fe_reset_mid``, ``top_reset_mid``, ``fault_*_regs``
+   * - a register write and read and a stream beat presented in every cycle
+       of a reset and in the first cycle after it. Every valid and ready
+       output and ``irq`` must be low throughout, and must not change as
+       ``rst_n`` rises. The write, the read of ID and the beat are taken on
+       later edges, the write is read back, and the frame that takes the
+       beat matches the model. The reset comes from idle (one, two and more
+       cycles long), or with both masters in mid-burst and shader requests
+       outstanding
+     - ``fault_top_reset_first_cycle``, ``fault_top_reset_mid_traffic``,
+       ``fault_top_t16_p512_s1_q1_reset_first_cycle``,
+       ``fault_top_t16_p512_s1_q1_reset_mid_traffic``
+   * - no output follows an input in the same cycle: in every cycle of a
+       reset, of the first cycle after it and of the frame that follows,
+       every input is set to random values and then to the inverse of its
+       driven value, each evaluated with ``clk`` low, and put back before
+       the edge. No output may change, and the frame must still match the
+       model
+     - ``fault_top_registered_outputs``,
+       ``fault_top_t16_p512_s1_q1_registered_outputs``
    * - an AXI error on a fine-mask read while the next pass bins, taken
        before the next pass has had every record write answered. The abort,
        the single fault record held (code, pass, context, primitive and
