@@ -57,9 +57,10 @@ once and releases it on the second rising edge of ``clk``. The memory and
 the shader are expected to be reset with the block, so no response to a
 request issued before the reset arrives after it.
 
-No output of the block depends on an input in the same cycle, ``rst_n``
-included. Every valid and ready output comes from a register that the reset
-clears, so each ready is also low in the first cycle after reset and can rise
+Apart from the clear when ``rst_n`` falls, no output of the block depends on
+an input in the same cycle, and the release of ``rst_n`` changes no output
+before the next rising edge. Every valid and ready output comes from a
+register that the reset clears, so each ready is also low in the first cycle after reset and can rise
 on the first rising edge with ``rst_n`` high. A source may present a transfer
 in the first cycle after reset (an AXI4-Lite access or a stream beat), and the
 transfer then completes on a later edge under the usual handshake.
