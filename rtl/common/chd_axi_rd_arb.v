@@ -169,14 +169,30 @@ module chd_axi_rd_arb #(
       .out_data ({m_arid, m_araddr, m_arlen, m_arsize, m_arburst})
   );
 
-  // r back to the requester named in the id
+  // r back to the requester named in the id. The port's ready is held low
+  // in reset and in the clock after it by a register, so rst_n does not reach
+  // the port; no response can arrive that early, since no read is issued yet.
+  reg  master_open;
+  wire r_port_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      master_open <= 1'b0;
+    end else begin
+      master_open <= 1'b1;
+    end
+  end
+
+  assign m_rready = r_port_ready & master_open;
+
   chd_skid #(
-      .WIDTH(M_R_W)
+      .WIDTH     (M_R_W),
+      .GATE_READY(0)
   ) u_r_in (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (m_rvalid),
-      .in_ready (m_rready),
+      .in_valid (m_rvalid & master_open),
+      .in_ready (r_port_ready),
       .in_data  ({m_rid, m_rdata, m_rresp, m_rlast}),
       .out_valid(r_valid),
       .out_ready(r_ready),

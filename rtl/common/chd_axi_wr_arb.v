@@ -261,14 +261,30 @@ module chd_axi_wr_arb #(
       .out_data ({m_wdata, m_wstrb, m_wlast})
   );
 
-  // b back to the requester named in the id
+  // b back to the requester named in the id. The port's ready is held low
+  // in reset and in the clock after it by a register, so rst_n does not reach
+  // the port; no response can arrive that early, since no write is issued yet.
+  reg  master_open;
+  wire b_port_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      master_open <= 1'b0;
+    end else begin
+      master_open <= 1'b1;
+    end
+  end
+
+  assign m_bready = b_port_ready & master_open;
+
   chd_skid #(
-      .WIDTH(M_B_W)
+      .WIDTH     (M_B_W),
+      .GATE_READY(0)
   ) u_b_in (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (m_bvalid),
-      .in_ready (m_bready),
+      .in_valid (m_bvalid & master_open),
+      .in_ready (b_port_ready),
       .in_data  ({m_bid, m_bresp}),
       .out_valid(b_valid),
       .out_ready(b_ready),
