@@ -55,6 +55,11 @@ module chd_cmd_checker #(
   assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
       !s_axil_bvalid && !s_axil_rvalid && !cmd_arvalid && !cmd_rready && !cmd_tok_valid);
 
+  // the register slave's readies stay low in the first cycle after reset
+  ready_after_reset :
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |->
+      !s_axil_awready && !s_axil_wready && !s_axil_arready);
+
   // register slave responses hold until taken
   b_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

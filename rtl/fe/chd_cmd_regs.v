@@ -169,7 +169,14 @@ module chd_cmd_regs (
   localparam [1:0] ABORTING = 2'd1;
   localparam [1:0] FAULTED = 2'd2;
 
-  // write and read channel skids
+  // write and read channel skids. Their readies reach the ports through
+  // slave_open, a register that holds them low in reset and in the clock after
+  // it, so rst_n does not reach the ports and an access offered that early
+  // waits for the next edge.
+  reg         slave_open;
+  wire        aw_skid_ready;
+  wire        w_skid_ready;
+  wire        ar_skid_ready;
   wire        aw_valid;
   wire [ 9:0] aw_addr;
   wire        w_valid;
@@ -179,13 +186,26 @@ module chd_cmd_regs (
   wire        write_fire = aw_valid & w_valid & (~s_axil_bvalid | s_axil_bready);
   wire        read_fire = ar_valid & (~s_axil_rvalid | s_axil_rready);
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slave_open <= 1'b0;
+    end else begin
+      slave_open <= 1'b1;
+    end
+  end
+
+  assign s_axil_awready = aw_skid_ready & slave_open;
+  assign s_axil_wready  = w_skid_ready & slave_open;
+  assign s_axil_arready = ar_skid_ready & slave_open;
+
   chd_skid #(
-      .WIDTH(10)
+      .WIDTH     (10),
+      .GATE_READY(0)
   ) aw_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s_axil_awvalid),
-      .in_ready (s_axil_awready),
+      .in_valid (s_axil_awvalid & slave_open),
+      .in_ready (aw_skid_ready),
       .in_data  (s_axil_awaddr[11:2]),
       .out_valid(aw_valid),
       .out_ready(write_fire),
@@ -193,12 +213,13 @@ module chd_cmd_regs (
   );
 
   chd_skid #(
-      .WIDTH(36)
+      .WIDTH     (36),
+      .GATE_READY(0)
   ) w_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s_axil_wvalid),
-      .in_ready (s_axil_wready),
+      .in_valid (s_axil_wvalid & slave_open),
+      .in_ready (w_skid_ready),
       .in_data  ({s_axil_wstrb, s_axil_wdata}),
       .out_valid(w_valid),
       .out_ready(write_fire),
@@ -206,12 +227,13 @@ module chd_cmd_regs (
   );
 
   chd_skid #(
-      .WIDTH(10)
+      .WIDTH     (10),
+      .GATE_READY(0)
   ) ar_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s_axil_arvalid),
-      .in_ready (s_axil_arready),
+      .in_valid (s_axil_arvalid & slave_open),
+      .in_ready (ar_skid_ready),
       .in_data  (s_axil_araddr[11:2]),
       .out_valid(ar_valid),
       .out_ready(read_fire),
