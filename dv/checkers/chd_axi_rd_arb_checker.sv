@@ -53,6 +53,8 @@ module chd_axi_rd_arb_checker #(
   // quiet in reset, and the requester readies low there unless left ungated
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> (req_arready == 0 || GATE_READY == 0) && req_rvalid == 0 && !m_arvalid && !m_rready);
+  a_rready_after_reset :
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !m_rready);
 
   // master handshakes hold
   wire [ M_ID_W+44:0] m_ar_payload = {m_arid, m_araddr, m_arlen, m_arsize, m_arburst};

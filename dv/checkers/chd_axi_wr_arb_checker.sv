@@ -65,6 +65,8 @@ module chd_axi_wr_arb_checker #(
   assert property (@(posedge clk) !rst_n |->
     (req_awready == 0 && req_wready == 0 || GATE_READY == 0) && req_bvalid == 0 &&
     !m_awvalid && !m_wvalid && !m_bready);
+  a_bready_after_reset :
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !m_bready);
 
   // master handshakes hold
   wire [M_ID_W+44:0] m_aw_payload = {m_awid, m_awaddr, m_awlen, m_awsize, m_awburst};
