@@ -1,6 +1,7 @@
 module chd_fifo_ram_checker #(
     parameter WIDTH = 32,
-    parameter DEPTH = 4
+    parameter DEPTH = 4,
+    parameter GATE_READY = 1
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -22,9 +23,10 @@ module chd_fifo_ram_checker #(
     );
   endproperty
 
-  // quiet in reset
+  // quiet in reset, and push_ready low there unless the user gates its own
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !push_ready && !pop_valid && level == 0);
+  assert property (@(posedge clk) !rst_n |-> (!push_ready || GATE_READY == 0) && !pop_valid &&
+      level == 0);
 
   // ready in the first cycle after reset
   a_ready_after_reset :
@@ -68,6 +70,7 @@ module chd_fifo_ram_checker #(
 endmodule
 
 bind chd_fifo_ram chd_fifo_ram_checker #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .WIDTH     (WIDTH),
+    .DEPTH     (DEPTH),
+    .GATE_READY(GATE_READY)
 ) u_chd_fifo_ram_checker (.*);

@@ -54,6 +54,8 @@ module chd_pfetch_checker #(
   assert property (@(posedge clk) !rst_n |-> !(walk_tok_valid && walk_tok_ready) &&
       !(walk_fine_valid && walk_fine_ready) &&
       !pfetch_fine_valid && !pfetch_arvalid && !pfetch_rready && !pfetch_tok_valid);
+  a_rready_after_reset :
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !pfetch_rready);
 
   // handshakes; the address channel holds even through an abort
   a_fine_hold :

@@ -248,8 +248,9 @@ module chd_pfetch (
   assign in_take = in_valid & ~pfetch_abort & record_in_ready & (in_prim | tile_push_ready);
 
   chd_fifo_ram #(
-      .WIDTH(TILE_W + RT_W),
-      .DEPTH(TILE_DEPTH)
+      .WIDTH     (TILE_W + RT_W),
+      .DEPTH     (TILE_DEPTH),
+      .GATE_READY(0)
   ) u_tiles (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -408,7 +409,8 @@ module chd_pfetch (
   wire out_valid;
 
   chd_skid #(
-      .WIDTH(OUT_W)
+      .WIDTH(OUT_W),
+      .GATE_READY(0)
   ) u_out_skid (
       .clk(clk),
       .rst_n(rst_n),

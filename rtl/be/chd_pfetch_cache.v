@@ -193,8 +193,9 @@ module chd_pfetch_cache (
   /* verilator lint_on UNUSEDSIGNAL */
 
   chd_fifo #(
-      .WIDTH(MISS_W),
-      .DEPTH(2)
+      .WIDTH     (MISS_W),
+      .DEPTH     (2),
+      .GATE_READY(0)
   ) u_miss (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -223,7 +224,8 @@ module chd_pfetch_cache (
 
   chd_fifo_ram #(
       .WIDTH(ENTRY_W),
-      .DEPTH(QUEUE_DEPTH)
+      .DEPTH(QUEUE_DEPTH),
+      .GATE_READY(0)
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -250,8 +252,9 @@ module chd_pfetch_cache (
   /* verilator lint_on UNUSEDSIGNAL */
 
   chd_fifo_ram #(
-      .WIDTH(DATA_W),
-      .DEPTH(MISS_DEPTH)
+      .WIDTH     (DATA_W),
+      .DEPTH     (MISS_DEPTH),
+      .GATE_READY(0)
   ) u_fill (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -205,7 +205,8 @@ module chd_pfetch_read (
   wire [AXI_ADDR_W-1:0] ar_addr;
 
   chd_skid #(
-      .WIDTH(AR_W)
+      .WIDTH     (AR_W),
+      .GATE_READY(0)
   ) u_ar_skid (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -234,7 +235,8 @@ module chd_pfetch_read (
 
   chd_fifo #(
       .WIDTH(SOURCE_W),
-      .DEPTH(READS)
+      .DEPTH(READS),
+      .GATE_READY(0)
   ) u_source (
       .clk(clk),
       .rst_n(rst_n),
@@ -258,15 +260,30 @@ module chd_pfetch_read (
   wire r_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // the ready reaches the port through read_open, a register that holds it
+  // low in reset and in the clock after it, so rst_n does not reach the port
+  reg read_open;
+  wire r_skid_ready;
   wire r_held;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_open <= 1'b0;
+    end else begin
+      read_open <= 1'b1;
+    end
+  end
+
+  assign pfetch_rready = r_skid_ready & read_open;
+
   chd_skid #(
-      .WIDTH(R_W)
+      .WIDTH     (R_W),
+      .GATE_READY(0)
   ) u_r_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (pfetch_rvalid),
-      .in_ready (pfetch_rready),
+      .in_valid (pfetch_rvalid & read_open),
+      .in_ready (r_skid_ready),
       .in_data  ({pfetch_rid, pfetch_rdata, pfetch_rresp, pfetch_rlast}),
       .out_valid(r_held),
       .out_ready(pfetch_fault_ready),
@@ -295,8 +312,9 @@ module chd_pfetch_read (
   assign fine_pop = pfetch_fine_valid & pfetch_fine_ready;
 
   chd_fifo #(
-      .WIDTH(FINE_WORD_W),
-      .DEPTH(FINE_DEPTH)
+      .WIDTH     (FINE_WORD_W),
+      .DEPTH     (FINE_DEPTH),
+      .GATE_READY(0)
   ) u_fine_words (
       .clk       (clk),
       .rst_n     (rst_n),

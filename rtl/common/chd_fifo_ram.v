@@ -1,6 +1,8 @@
 module chd_fifo_ram #(
     parameter WIDTH = 64,
-    parameter DEPTH = 16
+    parameter DEPTH = 16,
+    // a push_ready that faces no port of the block need not be low in reset
+    parameter GATE_READY = 1
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -45,7 +47,13 @@ module chd_fifo_ram #(
     endcase
   end
 
-  assign push_ready = not_full & rst_n;
+  generate
+    if (GATE_READY) begin : g_gated
+      assign push_ready = not_full & rst_n;
+    end else begin : g_register
+      assign push_ready = not_full;
+    end
+  endgenerate
 
   // control
   always @(posedge clk or negedge rst_n) begin
