@@ -368,7 +368,9 @@ pfetch issues the fine-word and record reads with up to 32 reads outstanding
 on the back-end master and returns data in request order. A record cache
 indexed by primitive ID and a small state cache serve primitives that span
 several tiles. Both caches are tagged with the pass, so an entry never hits
-in a later pass.
+in a later pass. The queues and skids inside pfetch take their readies from
+registers alone, because every valid that meets one comes from a register
+that the reset clears.
 
 Rasterization
 ~~~~~~~~~~~~~

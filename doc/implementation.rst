@@ -359,7 +359,7 @@ endpoint misses hold beyond that.
 
 Each unit was then timed alone while its abort, progress, quiet and reset
 terms were taken through registers (``make timing CHD_TOP=<unit>``, each on a
-netlist made during that change, setup at WC). Eight units and parts still
+netlist made during that change, setup at WC). Six units and parts still
 miss setup:
 
 .. list-table::
@@ -382,14 +382,6 @@ miss setup:
      - -326.5
      - ``rast_widen_min`` into the block bounds, and ``ord_ret_set`` to
        ``zs_ret_ready``, input to output
-   * - chd_pfetch
-     - -182.4
-     - ``rst_n`` into the fill queue, and ``rst_n`` to ``pfetch_rready``
-   * - chd_cmd
-     - -108.4
-     - ``rst_n`` to ``s_axil_arready``, ``s_axil_awready`` and
-       ``s_axil_wready``, which Interface, Clock and reset requires low in
-       reset and high in the first cycle after it (every other path +81.6)
    * - chd_wb_load
      - -7.9
      - ``gen_depth`` to ``wb_arlen``
@@ -399,8 +391,18 @@ miss setup:
 
 chd_clip (+134.6 ps), chd_setup (+24.9), chd_bin (+313.9), chd_mask (+332.4),
 chd_fe_faults (+456.7), chd_walk (+187.9), chd_order (+48.8), chd_blend
-(+151.3) and chd_wb_check (+446.5) meet setup alone. chd_wb_beat and
-chd_top's own logic have not been timed alone since the change.
+(+151.3) and chd_wb_check (+446.5) meet setup alone. chd_wb_beat has not been
+timed alone since the change.
+
+chd_cmd and chd_pfetch hold their port readies low in reset and in the clock
+after it by a register, and pfetch's inner queues are not gated by the reset.
+Timed alone, chd_cmd meets setup with +91.7 ps (``s_axil_bready`` to the fault
+log, 15 cells) and chd_pfetch with +149.0 ps (``pfetch_fault_ready`` to the
+record fill queue), and no path from ``rst_n`` comes within 200 ps of failing
+in either. chd_top's own logic (``make synth-chd_top`` and ``make timing
+CHD_TOP=chd_top``) meets setup with +489.8 ps, from ``rst_n`` into the
+back-end write arbiter, and its 1,907 failing hold endpoints are output ports
+left to layout repair.
 
 Reduced build
 -------------
@@ -753,11 +755,9 @@ present RTL and one of chd_fe_faults were started and not finished for want
 of machine time. chd_cmd, chd_bin, chd_wb_tiles and chd_top's own logic,
 which passed under the earlier constraints, have not been laid out under the
 present ones. A unit that misses setup alone (Synthesis and timing) cannot
-pass a layout, and chd_cmd cannot pass one under these constraints, because
-of its three AXI4-Lite readies. The units too large for these machines at
-full size, by their cells in the table of Synthesis and timing, are chd_blend,
-chd_rast, chd_zs, chd_wb_store, chd_clip, chd_setup, chd_wb_beat and
-chd_order.
+pass a layout. The units too large for these machines at full size, by their
+cells in the table of Synthesis and timing, are chd_blend, chd_rast, chd_zs,
+chd_wb_store, chd_clip, chd_setup, chd_wb_beat and chd_order.
 
 Own logic of chd_wb and chd_top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
