@@ -170,8 +170,7 @@ module chd_axi_rd_arb #(
   );
 
   // r back to the requester named in the id. The port's ready is held low
-  // in reset and in the clock after it by a register, so rst_n does not reach
-  // the port; no response can arrive that early, since no read is issued yet.
+  // for a clock after reset by a register, which keeps rst_n off the port.
   reg  master_open;
   wire r_port_ready;
 
