@@ -180,6 +180,7 @@ void ShaderModel::commit() {
     env_.progress();
     Slot& s = slots_[l];
     if (!s.mislabel) {
+      if (on_response) on_response(outstanding_[s.tag].req, env_.cycle);
       outstanding_.erase(s.tag);
       ++responses;
     } else {

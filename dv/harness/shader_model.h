@@ -93,6 +93,8 @@ class ShaderModel : public Component {
   std::vector<ShaderRequest> log;  // every accepted request, in acceptance order
   bool keep_log = true;
   std::function<void(const ShaderRequest&)> on_request;
+  // a response of a quad's own tag taken by the block, with its request
+  std::function<void(const ShaderRequest&, uint64_t)> on_response;
   uint64_t requests = 0, responses = 0, covered_pixels = 0;
   uint64_t first_request = 0, last_request = 0;
   int outstanding_count() const { return (int)outstanding_.size(); }
