@@ -83,6 +83,8 @@ class TopBench {
     stream->p_valid = env.args.real("stream", 0.8);
     shader->p_req_ready = env.args.real("shader_ready", 0.9);
     shader->p_rsp_valid = env.args.real("shader_valid", 0.9);
+    shader->latency_min = (int)env.args.num("shader_min", 64);
+    shader->latency_max = (int)env.args.num("shader_max", 256);
     regs->p_valid = 0.7;
     regs->p_ready = 0.8;
     env.watchdog_cycles = 200000;
@@ -2079,6 +2081,436 @@ int test_write_masks(TopBench& b) {
   return b.env.finish();
 }
 
+// depth word fields and depth functions
+const uint32_t kDepthTest = 8, kDepthWrite = 16, kShaderDiscard = 32, kShaderDepthOut = 64;
+enum : uint32_t { kCmpNever, kCmpLess, kCmpEqual, kCmpLequal, kCmpGreater, kCmpNotEqual, kCmpGequal, kCmpAlways };
+
+struct Corners {
+  double x[3], y[3];
+};
+
+enum Site { kSiteQuad, kSiteBlock, kSitePair };
+
+// a small triangle of a site, placed from the origin (ox, oy) of a tile: inside
+// quad (2,2), inside block (0,0), or across the edge of blocks (0,1) and (1,1)
+// over their facing quad columns
+Corners site_triangle(Rng& rng, int site, double ox, double oy) {
+  Corners c;
+  auto set = [&](int i, double x, double y) {
+    c.x[i] = ox + x;
+    c.y[i] = oy + y;
+  };
+  switch (site) {
+    case kSiteQuad:
+      set(0, 4.0 + rng.uniform(0.0, 0.3), 4.0 + rng.uniform(0.0, 0.3));
+      set(1, 6.0 - rng.uniform(0.0, 0.3), 4.0 + rng.uniform(0.0, 0.6));
+      set(2, 4.0 + rng.uniform(0.0, 0.6), 6.0 - rng.uniform(0.0, 0.3));
+      break;
+    case kSiteBlock:
+      if (rng.chance(0.5)) {
+        set(0, rng.uniform(0.0, 1.0), rng.uniform(0.0, 1.0));
+        set(1, rng.uniform(7.0, 8.0), rng.uniform(0.0, 2.0));
+        set(2, rng.uniform(0.0, 2.0), rng.uniform(7.0, 8.0));
+      } else {
+        set(0, 8.0 - rng.uniform(0.0, 1.0), 8.0 - rng.uniform(0.0, 1.0));
+        set(1, rng.uniform(0.0, 1.0), 8.0 - rng.uniform(0.0, 2.0));
+        set(2, 8.0 - rng.uniform(0.0, 2.0), rng.uniform(0.0, 1.0));
+      }
+      break;
+    default:
+      set(0, rng.uniform(4.0, 6.0), 8.0 + rng.uniform(0.0, 1.0));
+      set(1, rng.uniform(10.0, 12.0), 8.0 + rng.uniform(0.0, 2.0));
+      set(2, 8.0 + rng.uniform(-1.0, 1.0), 8.0 + rng.uniform(5.0, 7.5));
+  }
+  return c;
+}
+
+// the two triangles of an axis-aligned rectangle
+std::vector<Corners> rect_corners(double x0, double y0, double x1, double y1) {
+  return {{{x0, x1, x0}, {y0, y0, y1}}, {{x1, x1, x0}, {y0, y1, y1}}};
+}
+
+// draws of a one-pass frame of the hierarchical-reject scenes, each with its
+// own depth word. Primitive IDs follow the triangles, as none is culled, and
+// the scene lists the IDs it needs visible.
+struct HizFrame {
+  Scene* scene = nullptr;
+  TargetSetup target;
+  int prims = 0;
+  int draws = 0;
+  std::vector<int> needed;
+
+  void draw(uint32_t depth_word, const std::vector<Corners>& corners, double z, bool visible) {
+    scene->set_word(1, depth_word);
+    std::vector<md::Beat> list;
+    for (const Corners& c : corners) {
+      if (visible) needed.push_back(prims);
+      ++prims;
+      for (int i = 0; i < 3; ++i) list.push_back(pixel_vertex(c.x[i], c.y[i], z, target));
+    }
+    scene->draw(kTriList, list);
+    ++draws;
+  }
+};
+
+// coverage of every primitive in the model's requests, by pass number and ID
+std::map<std::pair<uint32_t, uint32_t>, int> model_coverage(TopBench& b) {
+  std::map<std::pair<uint32_t, uint32_t>, int> covered;
+  for (const auto& f : b.model->frames())
+    for (const auto& r : f.requests) covered[{r.pass & 0xffu, r.prim}] += __builtin_popcount(r.coverage);
+  return covered;
+}
+
+// every frame one pass, and every primitive the scene needs visible covers a
+// sample in the model
+void check_hiz_frames(TopBench& b, const std::vector<HizFrame>& frames) {
+  const auto& model_frames = b.model->frames();
+  if (model_frames.size() != frames.size()) {
+    b.env.error(strf("test scene: %zu frames, not %zu", model_frames.size(), frames.size()));
+    return;
+  }
+  const auto covered = model_coverage(b);
+  for (size_t f = 0; f < frames.size(); ++f) {
+    if (model_frames[f].passes.size() != 1) {
+      b.env.error(strf("test scene: frame %zu spans %zu passes", f, model_frames[f].passes.size()));
+      continue;
+    }
+    const md::Pass& pass = b.model->passes()[model_frames[f].passes[0]];
+    if ((int)pass.prims.size() != frames[f].prims)
+      b.env.error(strf("test scene: frame %zu holds %zu primitives, not %d", f, pass.prims.size(), frames[f].prims));
+    int hidden = 0;
+    for (int id : frames[f].needed) {
+      auto it = covered.find({(uint32_t)pass.number & 0xffu, (uint32_t)id});
+      if (it != covered.end() && it->second > 0) continue;
+      if (hidden++ < 4) b.env.error(strf("test scene: primitive %d of frame %zu is hidden in the model", id, f));
+    }
+    b.env.figure(strf("hiz_frame_%zu", f), strf("%d draws, %d primitives, %zu needed visible", frames[f].draws,
+                                                frames[f].prims, frames[f].needed.size()));
+  }
+}
+
+// depth steps over one site of both tiles of a two-tile target, so that the
+// tiles take the two tile buffer sets. Frame 0 clears depth to 0 and its
+// writers (GREATER, GEQUAL) climb a level each step. Each is followed at once
+// by a checker (LESS or LEQUAL between or at the levels, or EQUAL at the new
+// one) that passes only against the new level, so it is visible only if the
+// writer's widening has reached the bounds. Frame 1 clears to 0xffffff and
+// mirrors it with LESS and LEQUAL writers and GREATER, GEQUAL and EQUAL
+// checkers. Each frame opens with a writer and a NOTEQUAL draw at the clear
+// depth, which the clear bounds alone would reject. A share of the writers
+// use shader discard and are tested late.
+int test_hiz_steps(TopBench& b) {
+  Rng& rng = b.env.scene_rng;
+  const std::string site_name = b.env.args.str("site", "block");
+  const int site = site_name == "quad" ? kSiteQuad : site_name == "pair" ? kSitePair : kSiteBlock;
+  const int steps = (int)b.env.args.num("steps", 100);
+  const double late_share = b.env.args.real("late", 0.25);
+  const int tile = b.build.tile_size;
+  Scene s;
+  std::vector<HizFrame> frames;
+  for (int f = 0; f < 2; ++f) {
+    const bool up = f == 0;
+    HizFrame frame;
+    frame.scene = &s;
+    frame.target = b.target_for(f, 2 * tile, tile, up ? 0 : 2);
+    frame.target.depth_store = true;
+    frame.target.clear_depth = up ? 0x000000u : 0xffffffu;
+    begin_frame(s, frame.target);
+    auto level = [&](int k) {
+      const double a = 0.01 + 0.98 * k / steps;
+      return up ? a : 1.0 - a;
+    };
+    const uint32_t writer_strict = up ? kCmpGreater : kCmpLess, writer_inclusive = up ? kCmpGequal : kCmpLequal;
+    const uint32_t checker_strict = up ? kCmpLess : kCmpGreater, checker_inclusive = up ? kCmpLequal : kCmpGequal;
+    const uint32_t write = kDepthTest | kDepthWrite;
+    auto shapes = [&] {
+      std::vector<Corners> corners;
+      for (int k = 0; k < 2; ++k) corners.push_back(site_triangle(rng, site, k * tile, 0.0));
+      return corners;
+    };
+
+    std::vector<Corners> corners = shapes();
+    frame.draw(writer_strict | write, corners, level(0), true);
+    frame.draw(kCmpNotEqual | write, corners, up ? 0.0 : 1.0, true);
+    for (int k = 1; k <= steps; ++k) {
+      corners = shapes();
+      const bool late = rng.chance(late_share);
+      frame.draw((k % 2 ? writer_strict : writer_inclusive) | write | (late ? kShaderDiscard : 0u), corners, level(k),
+                 !late);
+      const double now = level(k), before = level(k - 1), mid = 0.5 * (now + before);
+      switch (k % 5) {
+        case 0:
+          frame.draw(checker_strict | write, corners, mid, !late);
+          break;
+        case 1:
+          frame.draw(checker_strict | write, corners, before, !late);
+          break;
+        case 2:
+          frame.draw(checker_inclusive | write, corners, now, !late);
+          break;
+        case 3:
+          frame.draw(kCmpEqual | write, corners, now, !late);
+          break;
+        default:
+          frame.draw(checker_inclusive | write, corners, mid, !late);
+      }
+    }
+    s.end_frame();
+    frames.push_back(frame);
+  }
+  run(b, s, 4000000);
+  if (b.dry || b.env.stopped()) return b.env.finish();
+  check_hiz_frames(b, frames);
+  return b.env.finish();
+}
+
+// a shader-depth draw, which may write any depth, in every 8x8 block of a
+// 64x64 target, each followed at once by an early draw at the same place
+// that passes only against depths the clear bounds exclude: LESS, LEQUAL or
+// NOTEQUAL at 0 after a clear to 0, GREATER, GEQUAL or NOTEQUAL at 1.0 after
+// a clear to 0xffffff. The shader-depth draws sometimes also discard.
+int test_hiz_shader_depth(TopBench& b) {
+  Rng& rng = b.env.scene_rng;
+  const int tile = b.build.tile_size;
+  const int size = 64, per_side = size / tile, blocks = tile / 8;
+  Scene s;
+  std::vector<HizFrame> frames;
+  for (int f = 0; f < 4; ++f) {
+    const bool up = f % 2 == 0;
+    HizFrame frame;
+    frame.scene = &s;
+    frame.target = b.target_for(f, size, size, f < 2 ? 0 : 2);
+    frame.target.depth_store = true;
+    frame.target.clear_depth = up ? 0x000000u : 0xffffffu;
+    begin_frame(s, frame.target);
+    const uint32_t write = kDepthTest | kDepthWrite;
+    int turn = 0;
+    for (int by = 0; by < blocks; ++by) {
+      for (int bx = 0; bx < blocks; ++bx) {
+        std::vector<Corners> corners;
+        for (int ty = 0; ty < per_side; ++ty)
+          for (int tx = 0; tx < per_side; ++tx)
+            corners.push_back(site_triangle(rng, kSiteBlock, tx * tile + bx * 8, ty * tile + by * 8));
+        const uint32_t shader_func = rng.chance(0.5) ? kCmpAlways : up ? kCmpGreater : kCmpLess;
+        const bool discard = rng.chance(0.3);
+        frame.draw(shader_func | write | kShaderDepthOut | (discard ? kShaderDiscard : 0u), corners, 0.5, false);
+        switch (turn++ % 3) {
+          case 0:
+            frame.draw((up ? kCmpLess : kCmpGreater) | write, corners, 0.5, true);
+            break;
+          case 1:
+            frame.draw((up ? kCmpLequal : kCmpGequal) | write, corners, up ? 0.25 : 0.75, true);
+            break;
+          default:
+            frame.draw(kCmpNotEqual | write, corners, up ? 0.0 : 1.0, true);
+        }
+      }
+    }
+    s.end_frame();
+    frames.push_back(frame);
+  }
+  run(b, s, 4000000);
+  if (b.dry || b.env.stopped()) return b.env.finish();
+  check_hiz_frames(b, frames);
+  return b.env.finish();
+}
+
+// tiles of a target in the order walk visits them: blocks of 4x2 tiles row by
+// row, the tiles of a block row by row
+std::vector<std::pair<int, int>> walk_order(int tiles_x, int tiles_y) {
+  std::vector<std::pair<int, int>> order;
+  for (int by = 0; by < (tiles_y + 1) / 2; ++by)
+    for (int bx = 0; bx < (tiles_x + 3) / 4; ++bx)
+      for (int k = 0; k < 8; ++k) {
+        const int tx = bx * 4 + k % 4, ty = by * 2 + k / 4;
+        if (tx < tiles_x && ty < tiles_y) order.push_back({tx, ty});
+      }
+  return order;
+}
+
+// rounds of one tile each. Block (0,0) is first written whole at one depth,
+// and a color-only filler over the tile below the block then keeps rast busy
+// for a number of clocks that grows from round to round (+gap_lo to +gap_hi,
+// the two frames taking alternate half steps). A writer at a new depth and a
+// checker that passes only against it follow in the block, so the writer
+// arrives at about the time the block's first quads retire and zs may narrow
+// the bounds to the first depth. Frame 0 clears depth to 0 and writes
+// upwards, frame 1 clears to 0xffffff and writes downwards. Every tile of a
+// round is followed in walk order by a spacer tile of +spacer color-only
+// quads, so that the round's tile has been copied out before the next round
+// needs its blocks; frame 0 puts its rounds on even tiles and frame 1 on odd
+// ones, so both tile buffer sets hold rounds. The time from the block's last
+// response to the writer's first request is printed for every round.
+int test_hiz_narrow(TopBench& b) {
+  Rng& rng = b.env.scene_rng;
+  const int tile = b.build.tile_size;
+  const int lanes = b.build.quads_per_clock;
+  const int gap_lo = (int)b.env.args.num("gap_lo", 0), gap_hi = (int)b.env.args.num("gap_hi", 64);
+  const int spacer_quads = (int)b.env.args.num("spacer", tile == 32 ? 400 : 192);
+  const int row_quads = tile / 2, filler_quads = row_quads * ((tile - 8) / 2), tile_quads = row_quads * row_quads;
+  const int spacer_layers = (spacer_quads + tile_quads - 1) / tile_quads;
+  const int widest = 2 + 2 * (gap_hi * lanes / filler_quads + 2) + 2 + 2 * spacer_layers;
+  const int rounds = std::min((int)b.env.args.num("rounds", 32), (b.build.pass_prims - 8) / widest) / 2 * 2;
+  const int tiles_x = 4, tiles_y = rounds / 2;
+  const double inset = 1.0 / 16.0;
+  struct Round {
+    int frame, gap, block, writer;
+  };
+  std::vector<Round> plan;
+  Scene s;
+  std::vector<HizFrame> frames;
+  const auto order = walk_order(tiles_x, tiles_y);
+  for (int f = 0; f < 2; ++f) {
+    const bool up = f == 0;
+    HizFrame frame;
+    frame.scene = &s;
+    frame.target = b.target_for(f, tiles_x * tile, tiles_y * tile, up ? 0 : 1);
+    frame.target.clear_depth = up ? 0x000000u : 0xffffffu;
+    begin_frame(s, frame.target);
+    const uint32_t write = kDepthTest | kDepthWrite;
+    for (int i = 0; i < (int)order.size(); ++i) {
+      const double ox = order[(size_t)i].first * tile, oy = order[(size_t)i].second * tile;
+      if (i % 2 != f) {
+        std::vector<Corners> spacer;
+        for (int l = 0; l < spacer_layers; ++l)
+          for (const Corners& c : rect_corners(ox, oy, ox + tile - inset, oy + tile - inset)) spacer.push_back(c);
+        frame.draw(0u, spacer, 0.5, false);
+        continue;
+      }
+      const int r = i / 2;
+      const int gap = gap_lo + (gap_hi - gap_lo) * (2 * r + f) / std::max(1, 2 * rounds - 1);
+      const double first = (up ? 0.3 : 0.7) + rng.uniform(-0.05, 0.05), second = up ? 0.7 : 0.3;
+      Round round{f, gap, frame.prims, 0};
+      frame.draw((up ? kCmpGreater : kCmpLess) | write, rect_corners(ox, oy, ox + 8, oy + 8), first, true);
+
+      const int quads = gap * lanes, layers = quads / filler_quads, rows = quads % filler_quads / row_quads,
+                part = quads % row_quads;
+      std::vector<Corners> filler;
+      for (int l = 0; l < layers; ++l)
+        for (const Corners& c : rect_corners(ox, oy + 8, ox + tile - inset, oy + tile - inset)) filler.push_back(c);
+      if (rows)
+        for (const Corners& c : rect_corners(ox, oy + 8, ox + tile - inset, oy + 8 + 2 * rows)) filler.push_back(c);
+      if (part)
+        for (const Corners& c : rect_corners(ox, oy + 8 + 2 * rows, ox + 2 * part, oy + 10 + 2 * rows))
+          filler.push_back(c);
+      if (!filler.empty()) frame.draw(0u, filler, 0.5, false);
+
+      const std::vector<Corners> corners = {site_triangle(rng, kSiteBlock, ox, oy)};
+      round.writer = frame.prims;
+      frame.draw((up ? kCmpGreater : kCmpLess) | write, corners, second, true);
+      frame.draw((up ? kCmpLess : kCmpGreater) | write, corners, 0.5, true);
+      plan.push_back(round);
+    }
+    s.end_frame();
+    frames.push_back(frame);
+  }
+
+  // first request and last response of every primitive
+  std::map<std::pair<uint32_t, uint32_t>, uint64_t> first_request, last_response;
+  b.shader->on_request = [&](const ShaderRequest& q) { first_request.emplace(std::make_pair(q.pass, q.prim), q.cycle); };
+  b.shader->on_response = [&](const ShaderRequest& q, uint64_t cycle) {
+    uint64_t& last = last_response[{q.pass, q.prim}];
+    last = std::max(last, cycle);
+  };
+  run(b, s, 4000000);
+  if (b.dry || b.env.stopped()) return b.env.finish();
+  check_hiz_frames(b, frames);
+  if (b.env.errors()) return b.env.finish();
+
+  std::string list;
+  std::vector<long long> leads;
+  for (const Round& r : plan) {
+    const uint32_t pass = (uint32_t)b.model->passes()[b.model->frames()[r.frame].passes[0]].number & 0xffu;
+    const uint64_t block_done = std::max(last_response[{pass, (uint32_t)r.block}], last_response[{pass, (uint32_t)r.block + 1}]);
+    const auto writer = first_request.find({pass, (uint32_t)r.writer});
+    if (writer == first_request.end() || block_done == 0) {
+      b.env.error(strf("frame %d: no request of the writer or no response of the block in the round of gap %d", r.frame,
+                       r.gap));
+      continue;
+    }
+    const long long lead = (long long)writer->second - (long long)block_done;
+    leads.push_back(lead);
+    list += strf(" %d:%lld", r.gap, lead);
+  }
+  b.env.figure("narrow_leads", "gap in clocks:cycles from the block's last response to the writer's first request," +
+                                   list);
+  const long long near = std::count_if(leads.begin(), leads.end(), [](long long l) { return l >= 0 && l <= 48; });
+  b.env.figure("narrow_near", strf("%lld of %zu rounds have the writer's first request 0 to 48 cycles after the "
+                                   "block's last response",
+                                   near, leads.size()));
+  if (near < 8) b.env.error("test scene: fewer than 8 rounds have the writer's first request 0 to 48 cycles after the block's last response");
+  return b.env.finish();
+}
+
+// late and early quads on the same few positions at a high rate, to press
+// zs's retire path: every draw puts one to three small triangles into the
+// 2x3 quads on either side of the edge between blocks (0,0) and (1,0), in both
+// tiles of a two-tile target.
+// Half the draws are tested early and the others late, by shader discard,
+// shader depth or both, under every depth function but NEVER, with flat
+// depths from five levels (so that EQUAL meets stored depths) or sloped ones,
+// and blended in two draws of five. The three frames clear depth to 0, to
+// 0xffffff and to a level between.
+int test_retire_mix(TopBench& b) {
+  Rng& rng = b.env.scene_rng;
+  const int tile = b.build.tile_size;
+  const int draws = (int)b.env.args.num("draws", std::min(200, (b.build.pass_prims - 16) / 6));
+  const double levels[] = {0.2, 0.35, 0.5, 0.65, 0.8};
+  const uint32_t functions[] = {kCmpLess,   kCmpLess,   kCmpGreater, kCmpGreater, kCmpLequal,
+                                kCmpGequal, kCmpAlways, kCmpEqual,   kCmpNotEqual};
+  Scene s;
+  for (int f = 0; f < 3; ++f) {
+    TargetSetup t = b.target_for(f, 2 * tile, tile, f);
+    t.depth_store = true;
+    t.clear_depth = f == 0 ? 0x000000u : f == 1 ? 0xffffffu : 0x800000u;
+    begin_frame(s, t);
+    for (int d = 0; d < draws; ++d) {
+      const double mode = rng.uniform();
+      uint32_t depth = functions[rng.range(0, 8)] | (rng.chance(0.95) ? kDepthTest : 0u) |
+                       (rng.chance(0.85) ? kDepthWrite : 0u);
+      if (mode >= 0.5 && mode < 0.7) depth |= kShaderDiscard;
+      if (mode >= 0.7 && mode < 0.85) depth |= kShaderDepthOut;
+      if (mode >= 0.85) depth |= kShaderDiscard | kShaderDepthOut;
+      const uint32_t blend = rng.chance(0.4) ? (rng.chance(0.5) ? kBlendOver : kBlendAdd) : 0xfu << 23;
+      s.set_state(1, {depth, 0u, 0u, blend});
+      std::vector<md::Beat> list;
+      for (int k = 0; k < 2; ++k) {
+        for (int n = (int)rng.range(1, 3); n > 0; --n) {
+          const double cx = k * tile + rng.uniform(6.5, 9.5), cy = rng.uniform(2.5, 7.5);
+          const double size = rng.uniform(1.0, 2.5);
+          const bool flat = rng.chance(0.7);
+          const double z = levels[rng.range(0, 4)];
+          for (int i = 0; i < 3; ++i) {
+            const double x = std::min(10.0 + k * tile, std::max(6.0 + k * tile, cx + rng.uniform(-size, size)));
+            const double y = std::min(8.0, std::max(2.0, cy + rng.uniform(-size, size)));
+            list.push_back(pixel_vertex(x, y, flat ? z : rng.uniform(0.1, 0.9), t));
+          }
+        }
+      }
+      s.draw(kTriList, list);
+    }
+    s.end_frame();
+  }
+  run(b, s, 4000000);
+  if (b.dry || b.env.stopped()) return b.env.finish();
+
+  // the mix as planned: one pass a frame, and early quads that met late ones
+  size_t late = 0, met = 0, all = 0;
+  for (const auto& fr : b.model->frames()) {
+    if (fr.passes.size() != 1) b.env.error(strf("test scene: frame %d spans %zu passes", fr.index, fr.passes.size()));
+    for (const auto& r : fr.requests) {
+      ++all;
+      late += r.late ? 1 : 0;
+      met += !r.late && r.may_be_untested ? 1 : 0;
+    }
+  }
+  b.env.figure("retire_mix", strf("%zu requests in the model, %zu late, %zu early ones behind a late quad", all, late,
+                                  met));
+  if (late * 4 < all || met * 10 < all)
+    b.env.error("test scene: fewer than a quarter of the requests late or a tenth early behind a late quad");
+  return b.env.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2112,6 +2544,10 @@ int main(int argc, char** argv) {
   if (env.test == "clear_sets") return test_clear_sets(bench);
   if (env.test == "late_last") return test_late_last(bench);
   if (env.test == "write_masks") return test_write_masks(bench);
+  if (env.test == "hiz_steps") return test_hiz_steps(bench);
+  if (env.test == "hiz_shader_depth") return test_hiz_shader_depth(bench);
+  if (env.test == "hiz_narrow") return test_hiz_narrow(bench);
+  if (env.test == "retire_mix") return test_retire_mix(bench);
   env.error("unknown test '" + env.test + "'");
   return env.finish();
 }
