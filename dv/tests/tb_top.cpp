@@ -2333,14 +2333,15 @@ std::vector<std::pair<int, int>> walk_order(int tiles_x, int tiles_y) {
 // for a number of clocks that grows from round to round (+gap_lo to +gap_hi,
 // the two frames taking alternate half steps). A writer at a new depth and a
 // checker that passes only against it follow in the block, so the writer
-// arrives at about the time the block's first quads retire and zs may narrow
-// the bounds to the first depth. Frame 0 clears depth to 0 and writes
-// upwards, frame 1 clears to 0xffffff and writes downwards. Every tile of a
-// round is followed in walk order by a spacer tile of +spacer color-only
-// quads, so that the round's tile has been copied out before the next round
-// needs its blocks; frame 0 puts its rounds on even tiles and frame 1 on odd
-// ones, so both tile buffer sets hold rounds. The time from the block's last
-// response to the writer's first request is printed for every round.
+// arrives at about the time the block's earlier quads retire and zs may
+// narrow the bounds to the first depth. Frame 0 clears depth to 0 and writes
+// upwards, frame 1 clears to 0xffffff and writes downwards. In walk order
+// every round's tile is followed by a spacer tile of color-only quads
+// (+spacer), so that the round's tile has been copied out before the next
+// round needs its blocks. Frame 0 puts its rounds on even tiles and frame 1
+// on odd ones, so both tile buffer sets hold rounds. The time from the
+// block's last response to the writer's first request is printed for every
+// round.
 int test_hiz_narrow(TopBench& b) {
   Rng& rng = b.env.scene_rng;
   const int tile = b.build.tile_size;
@@ -2407,7 +2408,9 @@ int test_hiz_narrow(TopBench& b) {
 
   // first request and last response of every primitive
   std::map<std::pair<uint32_t, uint32_t>, uint64_t> first_request, last_response;
-  b.shader->on_request = [&](const ShaderRequest& q) { first_request.emplace(std::make_pair(q.pass, q.prim), q.cycle); };
+  b.shader->on_request = [&](const ShaderRequest& q) {
+    first_request.emplace(std::make_pair(q.pass, q.prim), q.cycle);
+  };
   b.shader->on_response = [&](const ShaderRequest& q, uint64_t cycle) {
     uint64_t& last = last_response[{q.pass, q.prim}];
     last = std::max(last, cycle);
@@ -2421,7 +2424,8 @@ int test_hiz_narrow(TopBench& b) {
   std::vector<long long> leads;
   for (const Round& r : plan) {
     const uint32_t pass = (uint32_t)b.model->passes()[b.model->frames()[r.frame].passes[0]].number & 0xffu;
-    const uint64_t block_done = std::max(last_response[{pass, (uint32_t)r.block}], last_response[{pass, (uint32_t)r.block + 1}]);
+    const uint64_t block_done =
+        std::max(last_response[{pass, (uint32_t)r.block}], last_response[{pass, (uint32_t)r.block + 1}]);
     const auto writer = first_request.find({pass, (uint32_t)r.writer});
     if (writer == first_request.end() || block_done == 0) {
       b.env.error(strf("frame %d: no request of the writer or no response of the block in the round of gap %d", r.frame,
@@ -2438,19 +2442,20 @@ int test_hiz_narrow(TopBench& b) {
   b.env.figure("narrow_near", strf("%lld of %zu rounds have the writer's first request 0 to 48 cycles after the "
                                    "block's last response",
                                    near, leads.size()));
-  if (near < 8) b.env.error("test scene: fewer than 8 rounds have the writer's first request 0 to 48 cycles after the block's last response");
+  if (near < 8)
+    b.env.error("test scene: fewer than 8 rounds have the writer's first request 0 to 48 cycles after the block's "
+                "last response");
   return b.env.finish();
 }
 
 // late and early quads on the same few positions at a high rate, to press
-// zs's retire path: every draw puts one to three small triangles into the
-// 2x3 quads on either side of the edge between blocks (0,0) and (1,0), in both
-// tiles of a two-tile target.
-// Half the draws are tested early and the others late, by shader discard,
-// shader depth or both, under every depth function but NEVER, with flat
-// depths from five levels (so that EQUAL meets stored depths) or sloped ones,
-// and blended in two draws of five. The three frames clear depth to 0, to
-// 0xffffff and to a level between.
+// zs's retire path. Every draw puts one to three small triangles into the 2x3
+// quads on either side of the edge between blocks (0,0) and (1,0), in both
+// tiles of a two-tile target. Half the draws are tested early and the others
+// late, by shader discard, shader depth or both, under every depth function
+// but NEVER, with flat depths from five levels (so that EQUAL meets stored
+// depths) or sloped ones, and blended in two draws of five. The three frames
+// clear depth to 0, to 0xffffff and to a level between.
 int test_retire_mix(TopBench& b) {
   Rng& rng = b.env.scene_rng;
   const int tile = b.build.tile_size;
