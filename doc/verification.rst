@@ -122,6 +122,51 @@ Test plan
      - ``top_id_reuse``, ``top_p512_id_reuse``, ``be_front_reuse``
    * - depth bounds with quads in flight
      - ``top_hiz_in_flight``, ``be_front_hiz``
+   * - primitives in submission order over one site of both tiles of a
+       two-tile target (inside one quad, inside one 8x8 block, or over the
+       facing quad columns of two blocks), whose flat depths step so that
+       each checker is visible only once the writer just before it has
+       widened the block bounds. After a depth clear to 0, writers under
+       GREATER and GEQUAL climb a level each step, each followed by LESS,
+       LEQUAL or EQUAL between or at the levels, and a clear to 0xffffff
+       mirrors this. NOTEQUAL at the clear depth follows the first writer,
+       and a quarter of the writers are late by shader discard. A shader-depth
+       draw in every block of a 64x64 target is followed by an early draw
+       that passes only against depths outside the clear bounds. The scenes
+       run with the harness defaults, with the memory at a latency of 10
+       cycles and the shader at 64 (where successive primitives reach the
+       shader a clock apart in runs of eight), and with backpressure. They
+       fail when a primitive that they need visible is hidden in the model
+     - ``top_hiz_steps_*``, ``top_hiz_shader_depth``,
+       ``top_t16_p512_hiz_steps_*``, ``top_t16_p512_hiz_shader_depth``,
+       ``top_s1_q1_hiz_steps_*``, ``top_s1_q1_hiz_shader_depth``, and in
+       ``make test-full`` ``top_t16_hiz_steps_block``, ``top_s1_hiz_steps_pair``,
+       ``top_q1_hiz_steps_quad_fast``
+   * - a block written whole, then a writer at a new depth and a checker that
+       passes only against it, at a shader latency of 64 cycles. A color-only
+       filler over the rest of the tile delays the writer by 0 to 64 clocks,
+       so that its first request comes from about 65 cycles before to 70
+       after the block's last response, across the point at which zs may
+       narrow the block's bounds. Each round has a tile of its own, followed
+       by a color-only spacer tile, and the rounds take both tile buffer
+       sets. The test prints the lead of every round and fails unless 8
+       rounds have it between 0 and 48 cycles
+     - ``top_hiz_narrow``, ``top_hiz_narrow_held``,
+       ``top_t16_p512_hiz_narrow``, ``top_s1_q1_hiz_narrow_held``, and in
+       ``make test-full`` ``top_t16_hiz_narrow``, ``top_s1_hiz_narrow``,
+       ``top_q1_hiz_narrow_held``
+   * - late quads (shader discard, shader depth or both) and early quads,
+       half and half, on the six quads on either side of the edge of two
+       blocks in both tiles of a two-tile target, under every depth function
+       but NEVER, flat at five levels or sloped, two draws in five blended,
+       after depth clears to 0, 0xffffff and 0x800000. The shader answers
+       over 64 to 256 cycles, and one version holds back requests, responses
+       and memory. The test fails unless a quarter of the model's requests
+       are late and a tenth are early quads behind a late one
+     - ``top_retire_mix``, ``top_retire_mix_held``,
+       ``top_t16_p512_retire_mix_held``, ``top_s1_q1_retire_mix``, and in
+       ``make test-full`` ``top_t16_retire_mix``, ``top_s1_retire_mix_held``,
+       ``top_q1_retire_mix``
    * - 500 random triangles on a one-tile target at a read latency of 8
        cycles behind a stalling sink, so that rast's primitive queue fills
        with a push in flight
@@ -453,10 +498,11 @@ every value of every parameter between them:
      - ``top``, ``geom``, ``fault_top``, ``store``, ``fe``, ``fault_fe``
    * - 16-pixel tiles
      - ``TILE_SIZE=16``, ``PASS_PRIMS=512``
-     - ``fault_top_t16_p512``, ``store_t16_p512``, ``fault_fe_t16_p512``
+     - ``fault_top_t16_p512``, ``store_t16_p512``, ``fault_fe_t16_p512``,
+       ``top_t16_p512``
    * - one sample
      - ``SAMPLES=1``, ``QUADS_PER_CLOCK=1``, ``PASS_PRIMS=1024``
-     - ``fault_top_s1_q1``
+     - ``fault_top_s1_q1``, ``top_s1_q1``
    * - smallest
      - ``TILE_SIZE=16``, ``PASS_PRIMS=512``, ``SAMPLES=1``,
        ``QUADS_PER_CLOCK=1``
