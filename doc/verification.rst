@@ -455,6 +455,79 @@ They fail when the fuzzed share of points, of lines, of primitives sent to
 the clipper, or of those cut by the near, far, w or guard-band planes is off
 the geometry scenes' share by more than a fifth.
 
+The check of ``fault_top_registered_outputs`` was tried against the
+deliberate test bugs below. Each adds a path from an input other than
+``rst_n`` to an output in the same cycle, was applied to its own copy of the
+tree at cdb50e0 and never committed, and was run with that test. Line
+numbers are those of cdb50e0, and plant 7 also adds the line given after its
+new text just above the back-end read arbiter. A caught plant fails with
+``<output> changed from <old> to <new> within the cycle when the inputs were
+drawn at random`` (or ``inverted``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plant
+     - File and line
+     - Old text
+     - New text
+     - Result
+   * - 1
+     - ``rtl/fe/chd_clip.v`` 79
+     - ``assign vs_tready = beat_room & port_open;``
+     - ``assign vs_tready = beat_room & port_open & vs_tvalid;``
+     - caught, ``vs_tready`` changed from 1 to 0
+   * - 2
+     - ``rtl/fe/chd_cmd_regs.v`` 199
+     - ``assign s_axil_arready = ar_skid_ready & slave_open;``
+     - ``assign s_axil_arready = ar_skid_ready & slave_open &
+       s_axil_arvalid;``
+     - caught, ``s_axil_arready`` changed from 1 to 0
+   * - 3
+     - ``rtl/fe/chd_cmd_regs.v`` 198
+     - ``assign s_axil_wready  = w_skid_ready & slave_open;``
+     - ``assign s_axil_wready  = w_skid_ready & slave_open &
+       s_axil_awvalid;``
+     - caught, ``s_axil_wready`` changed from 1 to 0. The write skid still
+       takes data while the port shows a low ready, so the register driver
+       also saw responses to writes it had not finished, and the frame hung
+       until the watchdog
+   * - 4
+     - ``rtl/be/chd_order.v`` 429
+     - ``assign shrsp_ready[l] = in_ready & reset_done;``
+     - ``assign shrsp_ready[l] = in_ready & reset_done & shrsp_valid[l];``
+     - caught, ``shrsp_ready`` changed from 0 to 3
+   * - 5
+     - ``rtl/common/chd_axi_rd_arb.v`` 185
+     - ``assign m_rready = r_port_ready & master_open;``
+     - ``assign m_rready = r_port_ready & master_open & m_rvalid;``
+     - caught, ``m_fe_rready`` and ``m_be_rready`` changed from 0 to 1
+   * - 6
+     - ``rtl/common/chd_axi_wr_arb.v`` 277
+     - ``assign m_bready = b_port_ready & master_open;``
+     - ``assign m_bready = b_port_ready & master_open & (m_bvalid |
+       ~b_valid);``
+     - caught, ``m_fe_bready`` and ``m_be_bready`` changed from 0 to 1
+       while a taken write response waited in the arbiter
+   * - 7
+     - ``rtl/be/chd_be.v`` 1041
+     - ``.m_arvalid(m_be_arvalid),``
+     - ``.m_arvalid(read_arvalid),`` with ``wire read_arvalid; assign
+       m_be_arvalid = read_arvalid & m_be_arready;``
+     - caught, ``m_be_arvalid`` changed from 0 to 1
+   * - 8
+     - ``rtl/fe/chd_clip.v`` 79
+     - ``assign vs_tready = beat_room & port_open;``
+     - ``assign vs_tready = beat_room & port_open & (vs_tvalid |
+       ~port_discard);``
+     - not caught, the test passes
+
+Plant 8 opens its path only while clip discards the beats of an aborted
+draw. The test changes the inputs in reset, in the first cycle after it and
+through clean frames, and never in an abort, so a same-cycle path that only
+an abort or a fault opens goes unseen. It is listed as a weakness in
+``dv/known_issues.txt``.
+
 Builds and test lists
 ---------------------
 
