@@ -571,6 +571,8 @@ module chd_setup (
       .reg_pass_base1        (pass_base1_q),
       .reg_bin_win_base      (bin_win_base_q),
       .reg_bin_win_limit     (bin_win_limit_q),
+      .token_advance         (front_advance),
+      .next_box              (box_s4),
       .token_valid           (valid_s5),
       .token_kind            (kind_s5),
       .token_no_cull         (no_cull_s5),

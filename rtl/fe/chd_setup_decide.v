@@ -6,6 +6,8 @@ module chd_setup_decide (
     reg_pass_base1,
     reg_bin_win_base,
     reg_bin_win_limit,
+    token_advance,
+    next_box,
     token_valid,
     token_kind,
     token_no_cull,
@@ -83,6 +85,10 @@ module chd_setup_decide (
   input wire [AXI_ADDR_W-1:0] reg_bin_win_base;
   input wire [AXI_ADDR_W-1:0] reg_bin_win_limit;
 
+  // token one stage back, moving up on token_advance
+  input wire token_advance;
+  input wire [BOX_W-1:0] next_box;
+
   // token in the last front stage
   input wire token_valid;
   input wire [1:0] token_kind;
@@ -143,6 +149,7 @@ module chd_setup_decide (
   reg [RT_W-1:0] rt_frame;
   reg rt_latched;
   reg state_dirty;
+  reg off_target;
 
   // pass control
   reg pass_open;
@@ -197,15 +204,6 @@ module chd_setup_decide (
   wire front_facing = token_negative ? raster[2] : ~raster[2];
   wire face_culled = ~token_no_cull &
       (((cull_mode == CULL_FRONT) & front_facing) | ((cull_mode == CULL_BACK) & ~front_facing));
-
-  wire signed [PIXEL_W-1:0] box_x0 = token_box[0*PIXEL_W+:PIXEL_W];
-  wire signed [PIXEL_W-1:0] box_y0 = token_box[1*PIXEL_W+:PIXEL_W];
-  wire signed [PIXEL_W-1:0] box_x1 = token_box[2*PIXEL_W+:PIXEL_W];
-  wire signed [PIXEL_W-1:0] box_y1 = token_box[3*PIXEL_W+:PIXEL_W];
-  wire signed [PIXEL_W-1:0] width_max = {2'b00, rt_frame[10:0]};
-  wire signed [PIXEL_W-1:0] height_max = {2'b00, rt_frame[26:16]};
-  wire off_target = box_x1[PIXEL_W-1] | box_y1[PIXEL_W-1] | (box_x0 > width_max) |
-      (box_y0 > height_max);
 
   wire reject_zero = is_tri & token_zero;
   wire reject_face = is_tri & ~token_zero & face_culled;
@@ -313,6 +311,38 @@ module chd_setup_decide (
       end else if (frame_ends) begin
         rt_latched <= 1'b0;
       end
+    end
+  end
+
+  // render-target test, a stage early
+  function misses_target;
+    input [BOX_W-1:0] box;
+    input [10:0] width;
+    input [10:0] height;
+    reg signed [PIXEL_W-1:0] x0;
+    reg signed [PIXEL_W-1:0] y0;
+    reg signed [PIXEL_W-1:0] width_max;
+    reg signed [PIXEL_W-1:0] height_max;
+    begin
+      x0 = box[0*PIXEL_W+:PIXEL_W];
+      y0 = box[1*PIXEL_W+:PIXEL_W];
+      width_max = {2'b00, width};
+      height_max = {2'b00, height};
+      misses_target = box[3*PIXEL_W-1] | box[4*PIXEL_W-1] | (x0 > width_max) | (y0 > height_max);
+    end
+  endfunction
+
+  // the box test is registered as the token enters the last stage, to keep
+  // the compare off the grant output. A draw in the last stage can latch a new
+  // render target on that same clock, and the test must then use rt_current.
+  wire next_off_frame = misses_target(next_box, rt_frame[10:0], rt_frame[26:16]);
+  wire next_off_current = misses_target(next_box, rt_current[10:0], rt_current[26:16]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      off_target <= 1'b0;
+    end else if (token_advance) begin
+      off_target <= latch_rt ? next_off_current : next_off_frame;
     end
   end
 
