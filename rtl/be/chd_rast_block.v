@@ -483,38 +483,121 @@ module chd_rast_block (
   end
 
   // block test: wait for the block, then the depth bounds
+  wire [PIXEL_BLOCK_W-1:0] block_s3;
   wire [PIXEL_BLOCK_W-1:0] block_s4;
 
   generate
     if (PIXEL_BLOCKS_PER_AXIS > 1) begin : g_block_index
+      assign block_s3 = {by_s3, bx_s3};
       assign block_s4 = {by_s4, bx_s4};
     end else begin : g_block_single
+      assign block_s3 = 1'b0;
       assign block_s4 = 1'b0;
     end
   endgenerate
 
+  wire [PIXEL_BLOCK_W:0] slot_s3 = {set_s3, block_s3};
   wire [PIXEL_BLOCK_W:0] slot_s4 = {set_s4, block_s4};
-  wire [DEPTH_W-1:0] bound_min = zs_bound_min[slot_s4*DEPTH_W+:DEPTH_W];
-  wire [DEPTH_W-1:0] bound_max = zs_bound_max[slot_s4*DEPTH_W+:DEPTH_W];
 
-  // the widening of the cycle before is not yet in the bounds
-  wire pending = rast_widen_valid & (rast_widen_set == set_s4) & (rast_widen_block == block_s4);
-  wire [DEPTH_W-1:0] held_min = (pending && rast_widen_min < bound_min) ? rast_widen_min :
-      bound_min;
-  wire [DEPTH_W-1:0] held_max = (pending && rast_widen_max > bound_max) ? rast_widen_max :
-      bound_max;
+  // The bounds and ready bit of the block that stage 4 holds in the next
+  // clock are registered every clock, so the zs bounds reach no compare in
+  // the clock they arrive. A block whose bit was still clear then is not
+  // depth-tested, because its bounds may predate the clear that came with it.
+  reg [DEPTH_W-1:0] bound_min_s4;
+  reg [DEPTH_W-1:0] bound_max_s4;
+  reg bound_ready_s4;
+
+  always @(posedge clk) begin
+    bound_min_s4 <= en ? zs_bound_min[slot_s3*DEPTH_W+:DEPTH_W] :
+        zs_bound_min[slot_s4*DEPTH_W+:DEPTH_W];
+    bound_max_s4 <= en ? zs_bound_max[slot_s3*DEPTH_W+:DEPTH_W] :
+        zs_bound_max[slot_s4*DEPTH_W+:DEPTH_W];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_ready_s4 <= 1'b0;
+    end else begin
+      bound_ready_s4 <= en ? block_ready[slot_s3] : block_ready[slot_s4];
+    end
+  end
+
+  // A widening reaches the registered bounds three clocks after it leaves,
+  // so the one in the output register and the two sent before it are still
+  // pending. They are kept through a flush, because zs applies them all the same.
+  localparam PENDING = 3;
+
+  reg [PENDING-1:1] sent_valid;
+  reg [PENDING-1:1] sent_set;
+  reg [PENDING*PIXEL_BLOCK_W-1:PIXEL_BLOCK_W] sent_block;
+  reg [PENDING*DEPTH_W-1:DEPTH_W] sent_min;
+  reg [PENDING*DEPTH_W-1:DEPTH_W] sent_max;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_valid <= {(PENDING - 1) {1'b0}};
+    end else begin
+      sent_valid <= {sent_valid[PENDING-2:1], rast_widen_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    sent_set   <= {sent_set[PENDING-2:1], rast_widen_set};
+    sent_block <= {sent_block[(PENDING-1)*PIXEL_BLOCK_W-1:PIXEL_BLOCK_W], rast_widen_block};
+    sent_min   <= {sent_min[(PENDING-1)*DEPTH_W-1:DEPTH_W], rast_widen_min};
+    sent_max   <= {sent_max[(PENDING-1)*DEPTH_W-1:DEPTH_W], rast_widen_max};
+  end
+
+  wire [PENDING-1:0] pending_valid = {sent_valid, rast_widen_valid};
+  wire [PENDING-1:0] pending_set = {sent_set, rast_widen_set};
+  wire [PENDING*PIXEL_BLOCK_W-1:0] pending_block = {sent_block, rast_widen_block};
+  wire [PENDING*DEPTH_W-1:0] pending_min = {sent_min, rast_widen_min};
+  wire [PENDING*DEPTH_W-1:0] pending_max = {sent_max, rast_widen_max};
+
+  // The test is made against the registered bounds and against each pending
+  // widening of the block apart, and a function fails only where it fails
+  // against all of them. That equals one test against their union and keeps
+  // the union's compares out of the path.
+  reg [PENDING:0] range_hit;
+  reg [PENDING:0] less_fails;
+  reg [PENDING:0] lequal_fails;
+  reg [PENDING:0] greater_fails;
+  reg [PENDING:0] gequal_fails;
+  reg [PENDING:0] single_fails;
+  reg [DEPTH_W-1:0] range_min;
+  reg [DEPTH_W-1:0] range_max;
+  integer r;
+
+  always @(*) begin
+    for (r = 0; r <= PENDING; r = r + 1) begin
+      if (r == 0) begin
+        range_hit[r] = 1'b1;
+        range_min = bound_min_s4;
+        range_max = bound_max_s4;
+      end else begin
+        range_hit[r] = pending_valid[r-1] & (pending_set[r-1] == set_s4) &
+            (pending_block[(r-1)*PIXEL_BLOCK_W+:PIXEL_BLOCK_W] == block_s4);
+        range_min = pending_min[(r-1)*DEPTH_W+:DEPTH_W];
+        range_max = pending_max[(r-1)*DEPTH_W+:DEPTH_W];
+      end
+      less_fails[r] = ~range_hit[r] | (p_min_s4 >= range_max);
+      lequal_fails[r] = ~range_hit[r] | (p_min_s4 > range_max);
+      greater_fails[r] = ~range_hit[r] | (p_max_s4 <= range_min);
+      gequal_fails[r] = ~range_hit[r] | (p_max_s4 < range_min);
+      single_fails[r] = ~range_hit[r] | ((range_min == p_min_s4) & (range_max == p_min_s4));
+    end
+  end
 
   reg depth_fails;
   always @(*) begin
     case (func_s4)
       CMP_NEVER: depth_fails = 1'b1;
-      CMP_LESS: depth_fails = (p_min_s4 >= held_max);
-      CMP_EQUAL: depth_fails = (p_max_s4 < held_min) | (p_min_s4 > held_max);
-      CMP_LEQUAL: depth_fails = (p_min_s4 > held_max);
-      CMP_GREATER: depth_fails = (p_max_s4 <= held_min);
-      CMP_NOTEQUAL:
-      depth_fails = (p_min_s4 == p_max_s4) & (held_min == held_max) & (p_min_s4 == held_min);
-      CMP_GEQUAL: depth_fails = (p_max_s4 < held_min);
+      CMP_LESS: depth_fails = &less_fails;
+      CMP_EQUAL: depth_fails = (&gequal_fails) | (&lequal_fails);
+      CMP_LEQUAL: depth_fails = &lequal_fails;
+      CMP_GREATER: depth_fails = &greater_fails;
+      CMP_NOTEQUAL: depth_fails = (p_min_s4 == p_max_s4) & (&single_fails);
+      CMP_GEQUAL: depth_fails = &gequal_fails;
       default: depth_fails = 1'b0;
     endcase
   end
@@ -522,7 +605,7 @@ module chd_rast_block (
   wire prim_s4 = (kind_s4 == TTOK_PRIM) & ~null_s4;
   wire tested_s4 = prim_s4 & ~outside_s4;
   wire waiting_s4 = tested_s4 & ~block_ready[slot_s4];
-  wire visit_s4 = tested_s4 & ~(hiz_s4 & depth_fails);
+  wire visit_s4 = tested_s4 & ~(hiz_s4 & bound_ready_s4 & depth_fails);
   wire emit_s4 = ~prim_s4 | visit_s4 | last_s4;
 
   // a block leaves stage 4 whenever the output skid has room, even when the
