@@ -386,7 +386,20 @@ Before any quad of a primitive leaves rast, the bounds of its blocks are
 widened by the depth range that the primitive may write (the full range for
 shader depth). zs narrows the bounds of a block only while no quad of that
 block is in flight, so the bounds always contain every depth the block will
-hold. A block wholly inside every edge is emitted without sample tests.
+hold.
+
+zs takes each widening through an input register, and rast registers the
+bounds of the block that enters its depth test, so a widening that rast sends
+in clock t is in the bounds that rast tests against from clock t+3. The test
+therefore treats the widening in rast's output register and those of the two
+clocks before it as pending. A block is dropped only when it fails against the
+registered bounds and against each pending widening of the same block, which
+equals a test against their union. The ready bit of the block is registered
+with its bounds. A block whose bit was still clear then is emitted without the
+depth test, because its registered bounds may predate the clear that wb makes
+with the bit.
+
+A block wholly inside every edge is emitted without sample tests.
 Other blocks are tested per sample under the top-left rule with the standard
 4x rotated-grid pattern. rast emits up to two quads of one primitive per
 clock, always one in an even and one in an odd quad column, so the two never

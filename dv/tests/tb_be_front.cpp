@@ -451,7 +451,7 @@ class FrontBench {
     }
     if (top_.wb_tile_credit_valid) credit_queue_.pop_front();
 
-    // widening reaches the bounds at the edge
+    // zs registers a widening at this edge and applies it at the next
     if (top_.rast_widen_valid) {
       int s = top_.rast_widen_set & 1;
       int k = top_.rast_widen_block;
@@ -479,10 +479,11 @@ class FrontBench {
   }
 
   void commit() {
-    for (const auto& w : widen_) {
+    for (const auto& w : widen_held_) {
       bounds_min_[w.set][size_t(w.block)] = std::min(bounds_min_[w.set][size_t(w.block)], w.lo);
       bounds_max_[w.set][size_t(w.block)] = std::max(bounds_max_[w.set][size_t(w.block)], w.hi);
     }
+    widen_held_.swap(widen_);
     widen_.clear();
     for (int s : done_) {
       for (auto& t : ready_at_[s]) t = 0;
@@ -834,6 +835,7 @@ class FrontBench {
     uint32_t hi;
   };
   std::vector<Widen> widen_;
+  std::vector<Widen> widen_held_;
   std::vector<int> done_;
   std::deque<std::pair<uint64_t, int>> credit_queue_;
 

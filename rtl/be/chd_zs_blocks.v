@@ -76,17 +76,41 @@ module chd_zs_blocks (
 
   reg [BLOCK_COUNT_W-1:0] count[0:SET_BLOCKS-1];
 
+  // The widening is registered before it meets the bounds, because each of
+  // its depths fans out to a compare in every block. rast allows for the
+  // extra clock when it tests a block.
+  reg widen_valid_q;
+  reg widen_set_q;
+  reg [PIXEL_BLOCK_W-1:0] widen_block_q;
+  reg [DEPTH_W-1:0] widen_min_q;
+  reg [DEPTH_W-1:0] widen_max_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      widen_valid_q <= 1'b0;
+    end else begin
+      widen_valid_q <= widen_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    widen_set_q   <= widen_set;
+    widen_block_q <= widen_block;
+    widen_min_q   <= widen_min;
+    widen_max_q   <= widen_max;
+  end
+
   // The widening compares against a cleared block's new bounds are made once,
   // beside the per-block ones, so that the clear inputs only steer a select.
-  wire widen_below_clear = widen_min < clear_value[DEPTH_W-1:0];
-  wire widen_above_clear = widen_max > clear_value[DEPTH_W-1:0];
+  wire widen_below_clear = widen_min_q < clear_value[DEPTH_W-1:0];
+  wire widen_above_clear = widen_max_q > clear_value[DEPTH_W-1:0];
 
   genvar b;
   generate
     for (b = 0; b < SET_BLOCKS; b = b + 1) begin : g_block
       localparam [PIXEL_BLOCK_W:0] INDEX = b;
 
-      wire widen_hit = widen_valid & ({widen_set, widen_block} == INDEX);
+      wire widen_hit = widen_valid_q & ({widen_set_q, widen_block_q} == INDEX);
       wire clear_hit = clear_valid & ({clear_set, clear_block} == INDEX);
       reg [DEPTH_W-1:0] next_min;
       reg [DEPTH_W-1:0] next_max;
@@ -96,8 +120,8 @@ module chd_zs_blocks (
       integer k;
 
       // narrowed only at a clear; a block to be loaded takes the full range
-      wire below_old = widen_min < bound_min[b*DEPTH_W+:DEPTH_W];
-      wire above_old = widen_max > bound_max[b*DEPTH_W+:DEPTH_W];
+      wire below_old = widen_min_q < bound_min[b*DEPTH_W+:DEPTH_W];
+      wire above_old = widen_max_q > bound_max[b*DEPTH_W+:DEPTH_W];
       wire below = clear_hit ? ~clear_load & widen_below_clear : below_old;
       wire above = clear_hit ? ~clear_load & widen_above_clear : above_old;
 
@@ -108,8 +132,8 @@ module chd_zs_blocks (
           next_min = clear_load ? {DEPTH_W{1'b0}} : clear_value[DEPTH_W-1:0];
           next_max = clear_load ? DEPTH_MAX : clear_value[DEPTH_W-1:0];
         end
-        if (widen_hit && below) next_min = widen_min;
-        if (widen_hit && above) next_max = widen_max;
+        if (widen_hit && below) next_min = widen_min_q;
+        if (widen_hit && above) next_max = widen_max_q;
       end
 
       // the hits are counted on few bits and applied in one add, because a
