@@ -420,9 +420,12 @@ transfer cannot complete there, and only the ready at the pfetch port is gated
 by ``rst_n``, as the last gate before the port. The queue of tile tokens, the
 queue of primitive constants and the long delays of setup are held in
 register files, so the flip-flops of the pipelines carry only what their own
-stages use. The edge products of setup and the barycentric products use
-radix-4 Booth multipliers, and the sixteen barycentric products share one
-recoding of the primitive's area reciprocal.
+stages use. The quad stage reads the primitive constants from a register
+behind their queue, because the register file's read data comes too late in
+the clock for the adds of the quad stage's first step. The edge products of
+setup and the barycentric products use radix-4 Booth multipliers, and the
+sixteen barycentric products share one recoding of the primitive's area
+reciprocal.
 
 rast takes the abort through a register before it fans out. The stages, the
 queues, the tile credits and the input register are flushed from the second

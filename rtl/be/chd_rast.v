@@ -319,7 +319,7 @@ module chd_rast (
 
   // primitive constants for the quad stage, queued as its first block issues
   wire prim_start_valid;
-  wire prim_head_valid;
+  reg prim_head_valid;
   wire prim_pop;
   wire [3*COEF_W-1:0] prim_a;
   wire [3*COEF3_W-1:0] prim_a3;
@@ -381,6 +381,10 @@ module chd_rast (
     };
   end
 
+  wire prim_queue_valid;
+  wire prim_queue_ready;
+  wire [PRIM_W-1:0] prim_queue_data;
+
   chd_fifo_ram #(
       .WIDTH(PRIM_W),
       .DEPTH(PRIM_DEPTH)
@@ -391,27 +395,53 @@ module chd_rast (
       .push_valid(prim_push_q),
       .push_ready(prim_push_ready),
       .push_data(prim_data_q),
-      .pop_valid(prim_head_valid),
-      .pop_ready(prim_pop),
-      .pop_data({
-        prim_a,
-        prim_a3,
-        prim_b,
-        prim_b3,
-        prim_gx,
-        prim_gx3,
-        prim_gy,
-        prim_gy3,
-        prim_rarea,
-        prim_box,
-        prim_clip,
-        prim_id,
-        prim_state,
-        prim_blend_const,
-        prim_late
-      }),
+      .pop_valid(prim_queue_valid),
+      .pop_ready(prim_queue_ready),
+      .pop_data(prim_queue_data),
       .level(prim_level)
   );
+
+  // The quad stage reads the primitive from a register behind the queue,
+  // because the macro's late read data leaves too little of the clock for
+  // the first adds. The queue's head is taken as the register empties, so
+  // primitives still follow each other without a gap.
+  reg [PRIM_W-1:0] prim_head;
+
+  assign prim_queue_ready = ~prim_head_valid | prim_pop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prim_head_valid <= 1'b0;
+    end else if (abort_q) begin
+      prim_head_valid <= 1'b0;
+    end else if (prim_queue_ready) begin
+      prim_head_valid <= prim_queue_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (prim_queue_ready) begin
+      prim_head <= prim_queue_data;
+    end
+  end
+
+  assign {
+    prim_a,
+    prim_a3,
+    prim_b,
+    prim_b3,
+    prim_gx,
+    prim_gx3,
+    prim_gy,
+    prim_gy3,
+    prim_rarea,
+    prim_box,
+    prim_clip,
+    prim_id,
+    prim_state,
+    prim_blend_const,
+    prim_late
+  } = prim_head;
 
   // ready bits go through one register so that zs bounds are settled when one is seen
   reg [2*PIXEL_BLOCKS-1:0] block_ready_q;
@@ -618,7 +648,8 @@ module chd_rast (
       .idle                (out_idle)
   );
 
-  assign rast_quiet = ~in_valid & ~tile_head_valid & setup_idle & ~prim_push_q & ~prim_head_valid &
+  assign rast_quiet = ~in_valid & ~tile_head_valid & setup_idle & ~prim_push_q & ~prim_queue_valid &
+      ~prim_head_valid &
       block_idle & quad_idle & out_idle;
 
 endmodule
