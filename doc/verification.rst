@@ -122,6 +122,11 @@ Test plan
      - ``top_id_reuse``, ``top_p512_id_reuse``, ``be_front_reuse``
    * - depth bounds with quads in flight
      - ``top_hiz_in_flight``, ``be_front_hiz``
+   * - a small flat triangle drawn with ALWAYS and again just behind it with
+       LESS (or in front with GREATER), at depths that move away from every
+       earlier pair, so the second draw passes the block test only through
+       a widening still pending in rast
+     - ``be_front_hiz_pending``
    * - 500 random triangles on a one-tile target at a read latency of 8
        cycles behind a stalling sink, so that rast's primitive queue fills
        with a push in flight

@@ -185,6 +185,61 @@ class FrontBench {
     return pass;
   }
 
+  // pairs of one small flat triangle drawn twice: first with ALWAYS at a
+  // depth level, then with LESS just below it (GREATER just above it when the
+  // levels fall). The levels move away from every earlier one, so the second
+  // triangle passes the block test only through the first one's widening,
+  // which rast has sent a few clocks before.
+  PassData make_pending_pass(int number, int buffer, bool first, bool last, uint32_t base, int width,
+                             int height, int pairs) {
+    chd::Rng& r = env_.rng;
+    PassData pass;
+    pass.number = number & 0xFF;
+    pass.buffer = buffer;
+    pass.first = first;
+    pass.last = last;
+    pass.base = base;
+    pass.rt.words[0] = uint32_t(width - 1) | (uint32_t(height - 1) << 16);
+    for (int i = 1; i < 10; ++i) pass.rt.words[size_t(i)] = r.u32();
+    bool rising = r.chance(0.5);
+    const uint32_t depth_bits[2] = {0x1F, rising ? 0x19u : 0x1Cu};  // ALWAYS, then LESS or GREATER
+    for (uint32_t bits : depth_bits) {
+      cm::Bits256 state{};
+      cm::set_bits(state, 0, 7, bits);
+      pass.states.push_back(state);
+    }
+    const int step = int(kDepthMax) / (pairs + 1);
+    for (int k = 0; k < pairs && int(pass.prims.size()) + 2 <= cfg_.prims; ++k) {
+      int level = rising ? (k + 1) * step : int(kDepthMax) - (k + 1) * step;
+      int size = int(r.range(2, 12)) * 256;
+      int cx = int(r.range(0, (width - 1) * 256));
+      int cy = int(r.range(0, (height - 1) * 256));
+      for (int copy = 0; copy < 2; ++copy) {
+        uint32_t z = uint32_t(copy == 0 ? level : (rising ? level - step / 4 : level + step / 4));
+        cm::ScreenVertex v[3];
+        v[0].x = cx;
+        v[0].y = cy;
+        v[1].x = cx + size;
+        v[1].y = cy;
+        v[2].x = cx;
+        v[2].y = cy + size;
+        for (auto& vertex : v) vertex.z = z;
+        cm::PrimRecord rec;
+        if (model_.setup(v, true, pass.rt, &rec) != 0) break;
+        rec.state_index = copy;
+        rec.state = pass.states[size_t(copy)];
+        int id = int(pass.prims.size());
+        pass.prims.push_back(rec);
+        for (const auto& t : model_.bin_tiles(rec, pass.rt)) {
+          auto& words = pass.fine[t];
+          words.resize(size_t(cfg_.groups()), 0);
+          words[size_t(id / 64)] |= uint64_t(1) << (id % 64);
+        }
+      }
+    }
+    return pass;
+  }
+
   // full-target opaque layers, two triangles each, for the rate measurement
   PassData make_layers(int number, uint32_t base, int width, int height, int layers) {
     PassData pass;
@@ -936,7 +991,7 @@ int main(int argc, char** argv) {
     bench.coarse_ready_ = 0.4;
     slave.randomize(0.4, 0.4);
   }
-  if (test == "hiz") bench.wide_bounds_ = 0.0;
+  if (test == "hiz" || test == "hiz_pending") bench.wide_bounds_ = 0.0;
   if (env.args.has("wide")) bench.wide_bounds_ = env.args.real("wide", 0.3);
 
   env.reset(8);
@@ -950,8 +1005,11 @@ int main(int argc, char** argv) {
       bool first = i == 0;
       bool last = i == passes - 1;
       uint32_t base = buffer ? base1 : base0;
-      PassData pass = bench.make_pass(number, buffer, first, last, base, rand_size(width, 240),
-                                      rand_size(height, 180), count, int(env.rng.range(1, 6)));
+      PassData pass = test == "hiz_pending"
+                          ? bench.make_pending_pass(number, buffer, first, last, base, rand_size(width, 24),
+                                                    rand_size(height, 24), count / 2)
+                          : bench.make_pass(number, buffer, first, last, base, rand_size(width, 240),
+                                            rand_size(height, 180), count, int(env.rng.range(1, 6)));
       // a pass region is rewritten only after the back end is done with it
       if (i >= 2) {
         const PassData* older = &bench.passes_[bench.passes_.size() - 2];
@@ -965,7 +1023,7 @@ int main(int argc, char** argv) {
     env.run_until([&]() { return bench.finished(); }, 2000000, "every tile of the passes");
   };
 
-  if (test == "random" || test == "stall" || test == "hiz" || test == "size") {
+  if (test == "random" || test == "stall" || test == "hiz" || test == "hiz_pending" || test == "size") {
     run_passes(int(env.args.num("passes", 2)), int(env.rng.range(0, 255)));
   } else if (test == "rate") {
     // two opaque layers over the whole target with a sink that never stalls:
