@@ -100,11 +100,6 @@ module chd_zs_blocks (
     widen_max_q   <= widen_max;
   end
 
-  // The widening compares against a cleared block's new bounds are made once,
-  // beside the per-block ones, so that the clear inputs only steer a select.
-  wire widen_below_clear = widen_min_q < clear_value[DEPTH_W-1:0];
-  wire widen_above_clear = widen_max_q > clear_value[DEPTH_W-1:0];
-
   genvar b;
   generate
     for (b = 0; b < SET_BLOCKS; b = b + 1) begin : g_block
@@ -119,21 +114,23 @@ module chd_zs_blocks (
       reg [HIT_COUNT_W-1:0] dec_hits;
       integer k;
 
-      // narrowed only at a clear; a block to be loaded takes the full range
-      wire below_old = widen_min_q < bound_min[b*DEPTH_W+:DEPTH_W];
-      wire above_old = widen_max_q > bound_max[b*DEPTH_W+:DEPTH_W];
-      wire below = clear_hit ? ~clear_load & widen_below_clear : below_old;
-      wire above = clear_hit ? ~clear_load & widen_above_clear : above_old;
+      wire below = widen_min_q < bound_min[b*DEPTH_W+:DEPTH_W];
+      wire above = widen_max_q > bound_max[b*DEPTH_W+:DEPTH_W];
 
+      // Narrowed only at a clear, and a block to be loaded takes the full
+      // range. A clear replaces the bounds whatever widening lands with it,
+      // which keeps the clear inputs off the compares. The next tile's
+      // widenings follow the block's ready bit, which wb raises with the clear
+      // or after it, so such a widening is of the tile the block held before.
       always @(*) begin
         next_min = bound_min[b*DEPTH_W+:DEPTH_W];
         next_max = bound_max[b*DEPTH_W+:DEPTH_W];
+        if (widen_hit && below) next_min = widen_min_q;
+        if (widen_hit && above) next_max = widen_max_q;
         if (clear_hit) begin
           next_min = clear_load ? {DEPTH_W{1'b0}} : clear_value[DEPTH_W-1:0];
           next_max = clear_load ? DEPTH_MAX : clear_value[DEPTH_W-1:0];
         end
-        if (widen_hit && below) next_min = widen_min_q;
-        if (widen_hit && above) next_max = widen_max_q;
       end
 
       // the hits are counted on few bits and applied in one add, because a
