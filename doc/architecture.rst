@@ -386,7 +386,10 @@ Before any quad of a primitive leaves rast, the bounds of its blocks are
 widened by the depth range that the primitive may write (the full range for
 shader depth). zs narrows the bounds of a block only while no quad of that
 block is in flight, so the bounds always contain every depth the block will
-hold.
+hold. wb's clear sets the bounds of a block to the clear value, or to the full
+range for a block that is loaded, and replaces a widening of the block that
+lands in the same clock, because such a widening can only be of the tile the
+block held before.
 
 zs takes each widening through an input register, and rast registers the
 bounds of the block that enters its depth test, so a widening that rast sends
