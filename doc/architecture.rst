@@ -388,7 +388,23 @@ Before any quad of a primitive leaves rast, the bounds of its blocks are
 widened by the depth range that the primitive may write (the full range for
 shader depth). zs narrows the bounds of a block only while no quad of that
 block is in flight, so the bounds always contain every depth the block will
-hold. A block wholly inside every edge is emitted without sample tests.
+hold. wb's clear sets the bounds of a block to the clear value, or to the full
+range for a block that is loaded, and replaces a widening of the block that
+lands in the same clock, because such a widening can only be of the tile the
+block held before.
+
+zs takes each widening through an input register, and rast registers the
+bounds of the block that enters its depth test, so a widening that rast sends
+in clock t is in the bounds that rast tests against from clock t+3. The test
+therefore treats the widening in rast's output register and those of the two
+clocks before it as pending. A block is dropped only when it fails against the
+registered bounds and against each pending widening of the same block, which
+equals a test against their union. The ready bit of the block is registered
+with its bounds. A block whose bit was still clear then is emitted without the
+depth test, because its registered bounds may predate the clear that wb makes
+with the bit.
+
+A block wholly inside every edge is emitted without sample tests.
 Other blocks are tested per sample under the top-left rule with the standard
 4x rotated-grid pattern. rast emits up to two quads of one primitive per
 clock, always one in an even and one in an odd quad column, so the two never
@@ -409,9 +425,12 @@ transfer cannot complete there, and only the ready at the pfetch port is gated
 by ``rst_n``, as the last gate before the port. The queue of tile tokens, the
 queue of primitive constants and the long delays of setup are held in
 register files, so the flip-flops of the pipelines carry only what their own
-stages use. The edge products of setup and the barycentric products use
-radix-4 Booth multipliers, and the sixteen barycentric products share one
-recoding of the primitive's area reciprocal.
+stages use. The quad stage reads the primitive constants from a register
+behind their queue, because the register file's read data comes too late in
+the clock for the adds of the quad stage's first step. The edge products of
+setup and the barycentric products use radix-4 Booth multipliers, and the
+sixteen barycentric products share one recoding of the primitive's area
+reciprocal.
 
 rast takes the abort through a register before it fans out. The stages, the
 queues, the tile credits and the input register are flushed from the second

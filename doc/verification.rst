@@ -168,6 +168,11 @@ Test plan
        ``top_t16_p512_retire_mix_held``, ``top_s1_q1_retire_mix``, and in
        ``make test-full`` ``top_t16_retire_mix``, ``top_s1_retire_mix_held``,
        ``top_q1_retire_mix``
+   * - a small flat triangle drawn with ALWAYS and again just behind it with
+       LESS (or in front with GREATER), at depths that move away from every
+       earlier pair, so the second draw passes the block test only through
+       a widening still pending in rast
+     - ``be_front_hiz_pending``
    * - 500 random triangles on a one-tile target at a read latency of 8
        cycles behind a stalling sink, so that rast's primitive queue fills
        with a push in flight
