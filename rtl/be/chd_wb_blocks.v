@@ -467,6 +467,7 @@ module chd_wb_blocks (
   // depth. A tile's rows reach the sequencer long after its slot is taken,
   // so the flag may follow the slots a clock late.
   localparam BX_W = PIXEL_BLOCK_W / 2;
+  localparam [PIXEL_BLOCKS_PER_AXIS-1:0] ONE_COLUMN = 1;
   wire [PIXEL_BLOCKS-1:0] copy_store_want = copy_set ? store_want[SET_BLOCKS-1:PIXEL_BLOCKS] :
       store_want[PIXEL_BLOCKS-1:0];
   reg [PIXEL_BLOCKS_PER_AXIS-1:0] rows_open;
@@ -480,6 +481,7 @@ module chd_wb_blocks (
   wire [PIXEL_BLOCKS_PER_AXIS*5-1:0] row_need;
   wire [PIXEL_BLOCKS_PER_AXIS*4-1:0] row_ny;
   wire [PIXEL_BLOCKS_PER_AXIS*4-1:0] column_nx;
+  wire [PIXEL_BLOCKS-1:0] column_lowest;
   wire copy_open = (rows_tile == {copy_set, copy_seq});
 
   generate
@@ -504,6 +506,8 @@ module chd_wb_blocks (
       assign row_free[g] = ~copy_flags[SF_LAST] | (rows_open[g] & copy_open);
       assign row_go[g] = (|wanting) & (row_free[g] | room);
       assign row_bx[g*BX_W+:BX_W] = lowest;
+      assign column_lowest[g*PIXEL_BLOCKS_PER_AXIS+:PIXEL_BLOCKS_PER_AXIS] = wanting &
+          (~wanting + ONE_COLUMN);
       assign row_need[g*5+:5] = need;
       assign row_ny[g*4+:4] = ny;
       assign column_nx[g*4+:4] = slot_nx[copy_index*EXTENT_W+4*g+:4];
@@ -512,9 +516,11 @@ module chd_wb_blocks (
 
   reg store_any;
   reg [BX_W-1:0] store_by;
+  reg [PIXEL_BLOCKS_PER_AXIS-1:0] row_first;
 
   always @(*) begin : row_pick
     integer i;
+    reg lower_go;
     store_any = 1'b0;
     store_by  = {BX_W{1'b0}};
     for (i = PIXEL_BLOCKS_PER_AXIS - 1; i >= 0; i = i - 1) begin
@@ -523,10 +529,16 @@ module chd_wb_blocks (
         store_by  = i[BX_W-1:0];
       end
     end
+    lower_go = 1'b0;
+    for (i = 0; i < PIXEL_BLOCKS_PER_AXIS; i = i + 1) begin
+      row_first[i] = row_go[i] & ~lower_go;
+      lower_go = lower_go | row_go[i];
+    end
   end
 
   wire [BX_W-1:0] store_bx = row_bx[store_by*BX_W+:BX_W];
-  wire store_go = store_any & store_free & copy_flags[SF_CONTINUE];
+  wire store_enable = store_free & copy_flags[SF_CONTINUE];
+  wire store_go = store_any & store_enable;
   wire [SET_BLOCK_W-1:0] store_sb = {copy_set, store_by, store_bx};
   wire store_reserves = store_go & ~row_free[store_by];
 
@@ -620,9 +632,8 @@ module chd_wb_blocks (
   wire skip_go = skip_any & copy_flags[SF_CONTINUE];
   assign prep_fire  = prep_go;
   assign store_fire = store_go;
-  wire skip_fire = skip_go & ~store_go & ~store_done_valid & ~store_finished_valid;
-  wire [SET_BLOCK_W-1:0] done_sb = store_done_valid ? {store_done_set, store_done_block} : skip_sb;
-  wire done_valid = store_done_valid | skip_fire;
+  wire skip_turn = skip_go & ~store_done_valid & ~store_finished_valid;
+  wire skip_fire = skip_turn & ~store_go;
   wire [1:0] skip_slot = slot_index(skip_sb, owner[skip_sb]);
   assign finish_valid = store_finished_valid | skip_fire;
   assign copy_advance = store_fire | skip_fire;
@@ -732,8 +743,17 @@ module chd_wb_blocks (
     for (g = 0; g < SET_BLOCKS; g = g + 1) begin : g_block
       localparam [SET_BLOCK_W-1:0] SB = g;
       localparam SET = g / PIXEL_BLOCKS;
+      localparam BY_INDEX = (g % PIXEL_BLOCKS) / PIXEL_BLOCKS_PER_AXIS;
       wire set_done = rast_tile_done_valid & (rast_tile_done_set == SET[0]) & ~fe_abort;
       wire [SEQ_W-1:0] current = done_count[SET];
+      // the store pick and the skip are decoded per block ahead of the late
+      // row choice, which follows the chunk credit
+      wire store_hit = store_enable & (copy_set == SET[0]) & row_first[BY_INDEX] &
+          column_lowest[g%PIXEL_BLOCKS];
+      wire skip_hit = skip_turn & (skip_sb == SB) & ~store_go;
+      wire stored_hit = store_done_valid & ({store_done_set, store_done_block} == SB);
+      wire done_hit = stored_hit | skip_hit;
+      wire [SEQ_W-1:0] owner_next = owner[g] + SEQ_ONE;
       wire prepared = (prep_fire & (prep_sb == SB) & ~prep_is_load) |
           (load_done_valid & ({load_done_set, load_done_block} == SB) & (phase[g] == PHASE_LOAD));
 
@@ -753,12 +773,12 @@ module chd_wb_blocks (
           if (load_done_valid && {load_done_set, load_done_block} == SB && phase[g] == PHASE_LOAD) begin
             phase[g] <= PHASE_READY;
           end
-          if (store_fire && store_sb == SB) begin
+          if (store_hit) begin
             phase[g] <= PHASE_STORE;
           end
-          if (done_valid && done_sb == SB) begin
+          if (done_hit) begin
             phase[g] <= PHASE_WAIT;
-            owner[g] <= owner[g] + SEQ_ONE;
+            owner[g] <= owner_next;
           end
           if (fe_abort || set_done) begin
             wb_block_ready[g] <= 1'b0;
