@@ -282,20 +282,34 @@ module chd_wb_load (
   // and wb_arvalid must not
   wire [$clog2(BURSTS):0] desc_level;
   wire desc_push_ready = (desc_level != BURSTS[$clog2(BURSTS):0]);
-  // rows start on 16 bytes, so the low four address bits are zero, and a
-  // row spans nine beats at most
+  // Rows start on 16 bytes, so the low four address bits are zero, and a
+  // row spans nine beats at most. Both surfaces' bursts are shaped in
+  // parallel from registers and gen_depth picks one at the end, because
+  // wb_arlen and wb_araddr leave the unit in the same clock.
+  reg [8:0] color_bytes;
+  reg [8:0] depth_bytes;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] row_addr = gen_depth ? depth_run : color_run;
-  wire [2:0] row_log2 = gen_depth ? cur_job[J_DEPTH_LOG2+:3] : cur_job[J_COLOR_LOG2+:3];
-  wire [8:0] row_bytes = {5'd0, cur_job[J_NX+:4]} << row_log2;
-  wire [9:0] row_span = {5'd0, row_addr[4], 4'd0} + {1'b0, row_bytes} + 10'd31;
+  wire [9:0] color_span_m1 = {5'd0, color_run[4], 4'd0} + {1'b0, color_bytes} - 10'd1;
+  wire [9:0] depth_span_m1 = {5'd0, depth_run[4], 4'd0} + {1'b0, depth_bytes} - 10'd1;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [3:0] row_beats = row_span[8:5];
-  wire [7:0] to_boundary = 8'd128 - {1'b0, row_addr[11:5]};
-  wire split = {4'd0, row_beats} > to_boundary;
-  wire [3:0] first_beats = split ? to_boundary[3:0] : row_beats;
-  wire [3:0] burst_beats = gen_second ? row_beats - first_beats : first_beats;
-  wire [31:0] burst_addr = gen_second ? {row_addr[31:12] + 20'd1, 12'd0} : {row_addr[31:5], 5'd0};
+  wire [3:0] color_beats_m1 = color_span_m1[8:5];
+  wire [3:0] depth_beats_m1 = depth_span_m1[8:5];
+  wire color_split = {3'd0, color_beats_m1} > ~color_run[11:5];
+  wire depth_split = {3'd0, depth_beats_m1} > ~depth_run[11:5];
+  wire [3:0] color_len = gen_second ? color_beats_m1 - ~color_run[8:5] - 4'd1 :
+      color_split ? ~color_run[8:5] : color_beats_m1;
+  wire [3:0] depth_len = gen_second ? depth_beats_m1 - ~depth_run[8:5] - 4'd1 :
+      depth_split ? ~depth_run[8:5] : depth_beats_m1;
+  wire [31:0] color_burst_addr = gen_second ? {color_run[31:12] + 20'd1, 12'd0} :
+      {color_run[31:5], 5'd0};
+  wire [31:0] depth_burst_addr = gen_second ? {depth_run[31:12] + 20'd1, 12'd0} :
+      {depth_run[31:5], 5'd0};
+  wire split = gen_depth ? depth_split : color_split;
+  wire [3:0] burst_len = gen_depth ? depth_len : color_len;
+  wire [3:0] burst_beats = burst_len + 4'd1;
+  wire [2:0] first_beats = ~row_addr[7:5] + 3'd1;
+  wire [31:0] burst_addr = gen_depth ? depth_burst_addr : color_burst_addr;
   wire row_end = gen_second | ~split;
   wire last_row = ({1'b0, gen_row} + 4'd1 == cur_job[J_NY+:4]);
   wire pair_end = gen_row[0] | last_row;
@@ -311,7 +325,7 @@ module chd_wb_load (
   assign wb_arvalid = ar_offer;
   assign wb_arid = 2'd0;
   assign wb_araddr = burst_addr;
-  assign wb_arlen = {4'd0, burst_beats - 4'd1};
+  assign wb_arlen = {4'd0, burst_len};
   assign wb_arsize = AXI_SIZE_32B;
   assign wb_arburst = AXI_BURST_INCR;
 
@@ -319,7 +333,7 @@ module chd_wb_load (
   assign desc_in[D_BLOCK+:PIXEL_BLOCK_W] = cur_job[J_BLOCK+:PIXEL_BLOCK_W];
   assign desc_in[D_ROW+:3] = gen_row;
   assign desc_in[D_DEPTH] = gen_depth;
-  assign desc_in[D_FIRST_BEAT+:3] = gen_second ? first_beats[2:0] : 3'd0;
+  assign desc_in[D_FIRST_BEAT+:3] = gen_second ? first_beats : 3'd0;
   assign desc_in[D_BEATS+:4] = burst_beats;
   assign desc_in[D_HALF] = row_addr[4];
   assign desc_in[D_NX+:4] = cur_job[J_NX+:4];
@@ -374,9 +388,11 @@ module chd_wb_load (
 
   always @(posedge clk) begin
     if (s2_move) begin
-      cur_job   <= s2_job;
-      color_run <= s2_color_a0;
-      depth_run <= s2_depth_a0;
+      cur_job     <= s2_job;
+      color_run   <= s2_color_a0;
+      depth_run   <= s2_depth_a0;
+      color_bytes <= {5'd0, s2_job[J_NX+:4]} << s2_job[J_COLOR_LOG2+:3];
+      depth_bytes <= {5'd0, s2_job[J_NX+:4]} << s2_job[J_DEPTH_LOG2+:3];
     end else if (ar_fire && row_end) begin
       if (gen_depth == pair_end) begin
         color_run <= color_run + {15'd0, cur_job[J_COLOR_PITCH+:17]};
