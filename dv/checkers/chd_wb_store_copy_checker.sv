@@ -14,6 +14,9 @@ module chd_wb_store_copy_checker #(
     input logic [1:0] alloc_next,
     input logic [3:0] allocated,
     input logic [3:0] full,
+    input logic buffer_depth[4],
+    input logic [3:0] received[4],
+    input logic [3:0] arrive[4],
     input logic [3:0] done_now,
     input logic [3:0] done_held,
     input logic cur_valid,
@@ -35,6 +38,14 @@ module chd_wb_store_copy_checker #(
   for (genvar i = 0; i < 4; i++) begin : g_port
     a_write_open :
     assert property (@(posedge clk) disable iff (!rst_n) response[i] |-> !full[tag[3*i+1+:2]]);
+  end
+
+  // a buffer is filled by exactly the reads of its row, which the fill
+  // decode of the responses relies on
+  for (genvar i = 0; i < 4; i++) begin : g_buffer
+    a_arrive_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) allocated[i] && !full[i] |->
+      5'(received[i]) + 5'(arrive[i]) <= (buffer_depth[i] ? 5'd8 : 5'd4));
   end
 
   // a finished block waiting for its report is reported before its staging

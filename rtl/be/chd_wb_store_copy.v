@@ -339,7 +339,9 @@ module chd_wb_store_copy (
     end
   endgenerate
 
-  // arrivals per staging buffer
+  // arrivals per staging buffer. The responses come late in the clock, so
+  // a buffer fills when the number arriving matches the number still
+  // missing, decoded from the registers beforehand, rather than by a sum.
   reg buffer_depth[0:STAGING-1];
   reg [PIXEL_BLOCK_W:0] buffer_block[0:STAGING-1];
   reg [3:0] received[0:STAGING-1];
@@ -348,17 +350,26 @@ module chd_wb_store_copy (
 
   always @(*) begin : arrival_count
     integer i;
+    integer p;
+    reg [PORTS-1:0] hits;
+    reg [3:0] missing;
+    reg one_or_more;
+    reg two_or_more;
+    reg three_or_more;
     for (i = 0; i < STAGING; i = i + 1) begin
       arrive[i] = 4'd0;
-    end
-    for (i = 0; i < PORTS; i = i + 1) begin
-      if (response[i]) begin
-        arrive[tag_buffer[i]] = arrive[tag_buffer[i]] + 4'd1;
+      for (p = 0; p < PORTS; p = p + 1) begin
+        hits[p] = response[p] & (tag_buffer[p] == i[STAGING_W-1:0]);
+        arrive[i] = arrive[i] + {3'd0, hits[p]};
       end
-    end
-    for (i = 0; i < STAGING; i = i + 1) begin
-      becomes_full[i] = allocated[i] & ~full[i] &
-          ((received[i] + arrive[i]) == (buffer_depth[i] ? 4'd8 : 4'd4));
+      one_or_more = |hits;
+      two_or_more = (hits[0] & (hits[1] | hits[2] | hits[3])) | (hits[1] & (hits[2] | hits[3])) |
+          (hits[2] & hits[3]);
+      three_or_more = (hits[0] & hits[1] & (hits[2] | hits[3])) | (hits[2] & hits[3] & (hits[0] | hits[1]));
+      missing = (buffer_depth[i] ? 4'd8 : 4'd4) - received[i];
+      becomes_full[i] = allocated[i] & ~full[i] & (((missing == 4'd1) & one_or_more) |
+          ((missing == 4'd2) & two_or_more) | ((missing == 4'd3) & three_or_more) |
+          ((missing == 4'd4) & (&hits)));
     end
   end
 
@@ -413,29 +424,31 @@ module chd_wb_store_copy (
   wire [STAGING-1:0] done_now = becomes_full & buffer_last;
   reg [STAGING-1:0] done_held;
   reg [PIXEL_BLOCK_W:0] done_sb[0:STAGING-1];
-  reg [STAGING_W-1:0] done_pick;
+  reg [STAGING-1:0] done_pick;
+  reg [PIXEL_BLOCK_W:0] done_report;
   wire [STAGING-1:0] done_any = done_held | done_now;
 
+  // lowest buffer first, as a one-hot choice of blocks already known
   always @(*) begin : done_select
     integer i;
-    done_pick = {STAGING_W{1'b0}};
-    for (i = STAGING - 1; i >= 0; i = i - 1) begin
-      if (done_any[i]) begin
-        done_pick = i[STAGING_W-1:0];
-      end
+    reg lower_done;
+    lower_done  = 1'b0;
+    done_report = {(PIXEL_BLOCK_W + 1) {1'b0}};
+    for (i = 0; i < STAGING; i = i + 1) begin
+      done_pick[i] = done_any[i] & ~lower_done;
+      lower_done = lower_done | done_any[i];
+      done_report = done_report | ({(PIXEL_BLOCK_W + 1) {done_pick[i]}} &
+          (done_held[i] ? done_sb[i] : buffer_block[i]));
     end
   end
 
   always @(posedge clk or negedge rst_n) begin : done_track
-    integer i;
     if (!rst_n) begin
       store_done_valid <= 1'b0;
       done_held <= {STAGING{1'b0}};
     end else begin
       store_done_valid <= |done_any;
-      for (i = 0; i < STAGING; i = i + 1) begin
-        done_held[i] <= done_any[i] & (done_pick != i[STAGING_W-1:0]);
-      end
+      done_held <= done_any & ~done_pick;
     end
   end
 
@@ -446,8 +459,7 @@ module chd_wb_store_copy (
         done_sb[i] <= buffer_block[i];
       end
     end
-    {store_done_set, store_done_block} <= done_held[done_pick] ? done_sb[done_pick] :
-        buffer_block[done_pick];
+    {store_done_set, store_done_block} <= done_report;
   end
 
   // cur_idle mirrors cur_valid for the quiet output alone, because cur_valid
