@@ -12,6 +12,8 @@ module chd_wb_intake_checker #(
     input logic [3:0] live,
     input logic walk_wb_tile_valid,
     input logic walk_wb_tile_ready,
+    input logic fe_abort,
+    input logic held_valid,
     input logic check_push_ready
 );
   /* verilator lint_on UNUSEDPARAM */
@@ -21,8 +23,16 @@ module chd_wb_intake_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> !live[take_index]);
   a_check_room :
   assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> check_push_ready);
-  a_take_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_wb_tile_ready |-> walk_wb_tile_valid);
+
+  // walk's tile is taken only into an empty hold register, and a held tile
+  // leaves it only into a slot or in an abort
+  a_ready_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_wb_tile_ready |-> !held_valid);
+  a_take_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> held_valid);
+  a_held_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) held_valid && !tile_take && !fe_abort |=>
+    held_valid);
 
 endmodule
 
