@@ -926,7 +926,8 @@ module chd_wb (
       .SOURCES(FAULT_SOURCES),
       .WIDTH  (FAULT_W),
       .DEPTH  ({FAULT_SOURCES{FAULT_DEPTH}}),
-      .SLACK  ({FAULT_SOURCES{8'd1}})
+      .SLACK  ({FAULT_SOURCES{8'd1}}),
+      .GATE_READY(0)
   ) u_fault_arb (
       .clk          (clk),
       .rst_n        (rst_n),

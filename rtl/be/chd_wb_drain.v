@@ -335,10 +335,13 @@ module chd_wb_drain (
   wire [B_W-1:0] b_entry;
   wire b_fire = wb_bvalid & wb_bready;
 
+  // the room of the response queue reaches wb_awvalid, so it comes from the
+  // queue's register without the reset term
   /* verilator lint_off PINCONNECTEMPTY */
   chd_fifo #(
       .WIDTH(B_W),
-      .DEPTH(B_DEPTH)
+      .DEPTH(B_DEPTH),
+      .GATE_READY(0)
   ) u_b_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -353,8 +356,19 @@ module chd_wb_drain (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // no response is taken in reset
-  assign wb_bready = rst_n;
+  // no response is taken in reset or in the clock after it, when no write
+  // can have been issued
+  reg drain_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_open <= 1'b0;
+    end else begin
+      drain_open <= 1'b1;
+    end
+  end
+
+  assign wb_bready = drain_open;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
