@@ -24,12 +24,14 @@ module chd_wb_intake_checker #(
   a_check_room :
   assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> check_push_ready);
 
-  // walk's tile is taken only into an empty hold register, and a held tile
-  // leaves it only into a slot or in an abort
+  // walk's tile is taken only with the hold register empty, the slot takes
+  // the held tile or else walk's, and a held tile leaves the register only
+  // into a slot or in an abort
   a_ready_empty :
   assert property (@(posedge clk) disable iff (!rst_n) walk_wb_tile_ready |-> !held_valid);
-  a_take_held :
-  assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> held_valid);
+  a_take_head :
+  assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> held_valid ||
+    walk_wb_tile_valid && walk_wb_tile_ready);
   a_held_kept :
   assert property (@(posedge clk) disable iff (!rst_n) held_valid && !tile_take && !fe_abort |=>
     held_valid);

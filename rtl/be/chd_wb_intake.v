@@ -148,9 +148,11 @@ module chd_wb_intake (
     end
   end
 
-  // The offered tile is held in a register, so that the ready comes from
-  // registers alone. A tile taken from walk in the first clock of an abort
-  // is dropped with the rest, as walk flushes its queue in the next.
+  // A tile that walk offers while no slot is free for it waits in a hold
+  // register, so that the ready comes from registers alone; a tile offered
+  // to an empty register with its slot free is taken at once. A tile taken
+  // from walk in the first clock of an abort is dropped with the rest, as
+  // walk flushes its queue in the next.
   reg intake_open;
   reg held_valid;
   reg held_set;
@@ -167,6 +169,16 @@ module chd_wb_intake (
   assign intake_quiet = ~held_valid;
 
   wire offer_take = walk_wb_tile_valid & walk_wb_tile_ready;
+  wire head_valid = held_valid | offer_take;
+  wire head_set = held_valid ? held_set : walk_wb_tile_set;
+  wire [TILE_COORD_W-1:0] head_x = held_valid ? held_x : walk_wb_tile_x;
+  wire [TILE_COORD_W-1:0] head_y = held_valid ? held_y : walk_wb_tile_y;
+  wire [7:0] head_pass = held_valid ? held_pass : walk_wb_tile_pass;
+  wire head_first = held_valid ? held_first : walk_wb_tile_first;
+  wire head_last = held_valid ? held_last : walk_wb_tile_last;
+  wire head_buffer = held_valid ? held_buffer : walk_wb_tile_buffer;
+  wire head_final = held_valid ? held_final : walk_wb_tile_final;
+  wire [RT_STATE_W-1:0] head_rt = held_valid ? held_rt : walk_wb_tile_rt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,7 +189,7 @@ module chd_wb_intake (
       if (fe_abort) begin
         held_valid <= 1'b0;
       end else if (offer_take) begin
-        held_valid <= 1'b1;
+        held_valid <= ~tile_take;
       end else if (tile_take) begin
         held_valid <= 1'b0;
       end
@@ -209,33 +221,33 @@ module chd_wb_intake (
       alloc_seq[0] <= {SEQ_W{1'b0}};
       alloc_seq[1] <= {SEQ_W{1'b0}};
     end else if (tile_take) begin
-      alloc_seq[held_set] <= alloc_seq[held_set] + SEQ_ONE;
+      alloc_seq[head_set] <= alloc_seq[head_set] + SEQ_ONE;
     end
   end
 
   // a tile takes the next slot of its set once the tile two before it in
   // the set has completed
-  assign take_seq = alloc_seq[held_set];
-  assign take_index = {held_set, take_seq[0]};
-  assign tile_take = held_valid & ~live[take_index] & ~fe_abort & ~restart;
-  assign take_final = held_final;
+  assign take_seq = alloc_seq[head_set];
+  assign take_index = {head_set, take_seq[0]};
+  assign tile_take = head_valid & ~live[take_index] & ~fe_abort & ~restart;
+  assign take_final = head_final;
 
-  assign take_tile[T_X+:TILE_COORD_W] = held_x;
-  assign take_tile[T_Y+:TILE_COORD_W] = held_y;
-  assign take_tile[T_PASS+:8] = held_pass;
-  assign take_tile[T_FIRST] = held_first;
-  assign take_tile[T_LAST] = held_last;
-  assign take_tile[T_BUFFER] = held_buffer;
-  assign take_tile[T_WIDTH+:11] = held_rt[RT_SIZE_LSB+:11];
-  assign take_tile[T_HEIGHT+:11] = held_rt[RT_SIZE_LSB+16+:11];
-  assign take_tile[T_FORMAT+:2] = held_rt[RT_FORMAT_LSB+:2];
-  assign take_tile[T_DEPTH_STORE] = held_rt[RT_FORMAT_LSB+2];
-  assign take_tile[T_PITCH+:16] = held_rt[RT_PITCH_LSB+:16];
-  assign take_tile[T_CLEAR_DEPTH+:32] = held_rt[RT_CLEAR_DEPTH_LSB+:32];
-  assign take_tile[T_COLOR_BASE+:32] = held_rt[RT_COLOR_BASE_LSB+:32];
-  assign take_tile[T_DEPTH_BASE+:32] = held_rt[RT_DEPTH_BASE_LSB+:32];
-  assign take_tile[T_SCRATCH_COLOR+:32] = held_rt[RT_SCRATCH_COLOR_LSB+:32];
-  assign take_tile[T_SCRATCH_DEPTH+:32] = held_rt[RT_SCRATCH_DEPTH_LSB+:32];
+  assign take_tile[T_X+:TILE_COORD_W] = head_x;
+  assign take_tile[T_Y+:TILE_COORD_W] = head_y;
+  assign take_tile[T_PASS+:8] = head_pass;
+  assign take_tile[T_FIRST] = head_first;
+  assign take_tile[T_LAST] = head_last;
+  assign take_tile[T_BUFFER] = head_buffer;
+  assign take_tile[T_WIDTH+:11] = head_rt[RT_SIZE_LSB+:11];
+  assign take_tile[T_HEIGHT+:11] = head_rt[RT_SIZE_LSB+16+:11];
+  assign take_tile[T_FORMAT+:2] = head_rt[RT_FORMAT_LSB+:2];
+  assign take_tile[T_DEPTH_STORE] = head_rt[RT_FORMAT_LSB+2];
+  assign take_tile[T_PITCH+:16] = head_rt[RT_PITCH_LSB+:16];
+  assign take_tile[T_CLEAR_DEPTH+:32] = head_rt[RT_CLEAR_DEPTH_LSB+:32];
+  assign take_tile[T_COLOR_BASE+:32] = head_rt[RT_COLOR_BASE_LSB+:32];
+  assign take_tile[T_DEPTH_BASE+:32] = head_rt[RT_DEPTH_BASE_LSB+:32];
+  assign take_tile[T_SCRATCH_COLOR+:32] = head_rt[RT_SCRATCH_COLOR_LSB+:32];
+  assign take_tile[T_SCRATCH_DEPTH+:32] = head_rt[RT_SCRATCH_DEPTH_LSB+:32];
 
   // pixels of each block column and row inside the render target, 0 to 8,
   // and of the tile row, worked out once as the tile is taken
@@ -258,26 +270,26 @@ module chd_wb_intake (
     end
   endfunction
 
-  wire [11:0] take_room = {1'b0, held_rt[RT_SIZE_LSB+:11]} + 12'd1 -
-      {1'b0, held_x, {TILE_SHIFT{1'b0}}};
+  wire [11:0] take_room = {1'b0, head_rt[RT_SIZE_LSB+:11]} + 12'd1 -
+      {1'b0, head_x, {TILE_SHIFT{1'b0}}};
 
   assign take_width = (take_room >= TILE_EDGE) ? TILE_EDGE[5:0] : take_room[5:0];
 
   always @(*) begin : take_extents
     integer k;
     for (k = 0; k < PIXEL_BLOCKS_PER_AXIS; k = k + 1) begin
-      take_nx[4*k+:4] = extent(held_x, k[8:0], held_rt[RT_SIZE_LSB+:11]);
-      take_ny[4*k+:4] = extent(held_y, k[8:0], held_rt[RT_SIZE_LSB+16+:11]);
+      take_nx[4*k+:4] = extent(head_x, k[8:0], head_rt[RT_SIZE_LSB+:11]);
+      take_ny[4*k+:4] = extent(head_y, k[8:0], head_rt[RT_SIZE_LSB+16+:11]);
     end
   end
 
   // the youngest live tile of the other set at the same position; the new
   // tile stores each block only after that tile has stored it, so that two
   // passes' writes of one tile reach memory in pass order
-  wire other_set = ~held_set;
+  wire other_set = ~head_set;
   wire [1:0] other_slot0 = {other_set, 1'b0};
   wire [1:0] other_slot1 = {other_set, 1'b1};
-  wire [2*TILE_COORD_W-1:0] take_position = {held_y, held_x};
+  wire [2*TILE_COORD_W-1:0] take_position = {head_y, head_x};
   wire [2*TILE_COORD_W-1:0] other_position0 = slot_tiles[other_slot0*TILE_W+T_X+:2*TILE_COORD_W];
   wire [2*TILE_COORD_W-1:0] other_position1 = slot_tiles[other_slot1*TILE_W+T_X+:2*TILE_COORD_W];
   wire [SEQ_W-1:0] other_seq0 = slot_seqs[other_slot0*SEQ_W+:SEQ_W];
@@ -340,10 +352,10 @@ module chd_wb_intake (
 
   always @(posedge clk) begin
     if (tile_take) begin
-      wb_blend_ctx_set    <= held_set;
+      wb_blend_ctx_set    <= head_set;
       wb_blend_ctx_slot   <= take_index[0];
-      wb_blend_ctx_format <= held_rt[RT_FORMAT_LSB+:2];
-      wb_blend_ctx_clear  <= held_rt[RT_CLEAR_COLOR_LSB+:64];
+      wb_blend_ctx_format <= head_rt[RT_FORMAT_LSB+:2];
+      wb_blend_ctx_clear  <= head_rt[RT_CLEAR_COLOR_LSB+:64];
     end
   end
 
