@@ -620,16 +620,16 @@ Tile preparation
 walk hands every tile it opens to wb through a tile queue of two entries
 beside the ID stream. An entry holds the tile set, the tile position, the
 pass number, the pass buffer, the frame flags, the last-tile flag of the pass
-and the render-target state. wb takes the entry into a slot of its set once
-the tile two before it in that set has completed, which is normally while
-rast is still on earlier tiles. It accepts the head entry whenever a hold
-register of its own is empty, so that its ready toward walk comes from
-registers alone. A tile whose slot is free goes into the slot at once, and
-any other waits in the register. wb then checks the tile against the
-render-target window and works out the pixel extent of every block. A tile
-accepted in the first clock of an abort is dropped, as walk flushes its queue
-in the next clock. The begin token still travels with the IDs and orders the
-tile's quads in rast, zs and order, but wb does not act on it.
+and the render-target state. walk opens the two tile buffer sets in turn,
+starting with set 0 after reset and after an abort. wb takes the entry into a
+slot of its set once the tile two before it in that set has completed, which
+is normally while rast is still on earlier tiles. Because the set of the next
+tile is known ahead, the ready toward walk is formed from registers alone. A
+tile offered in the first clock of an abort is accepted and dropped,
+as walk flushes its queue in the next clock. wb then checks the tile against
+the render-target window and works out the pixel extent of every block. The
+begin token still travels with the IDs and orders the tile's quads in rast,
+zs and order, but wb does not act on it.
 
 A block is prepared for the new tile as soon as the previous tile of the set
 has released it and the new tile has passed its window check. A tile that

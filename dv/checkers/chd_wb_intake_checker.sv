@@ -12,8 +12,8 @@ module chd_wb_intake_checker #(
     input logic [3:0] live,
     input logic walk_wb_tile_valid,
     input logic walk_wb_tile_ready,
-    input logic fe_abort,
-    input logic held_valid,
+    input logic walk_wb_tile_set,
+    input logic next_set,
     input logic check_push_ready
 );
   /* verilator lint_on UNUSEDPARAM */
@@ -23,18 +23,15 @@ module chd_wb_intake_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> !live[take_index]);
   a_check_room :
   assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> check_push_ready);
+  a_take_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> walk_wb_tile_valid &&
+    walk_wb_tile_ready);
 
-  // walk's tile is taken only with the hold register empty, the slot takes
-  // the held tile or else walk's, and a held tile leaves the register only
-  // into a slot or in an abort
-  a_ready_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_wb_tile_ready |-> !held_valid);
-  a_take_head :
-  assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> held_valid ||
-    walk_wb_tile_valid && walk_wb_tile_ready);
-  a_held_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) held_valid && !tile_take && !fe_abort |=>
-    held_valid);
+  // the ready is formed for the set that walk opens next, so every tile
+  // taken from walk must be of that set
+  a_next_set :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_wb_tile_valid && walk_wb_tile_ready |->
+    walk_wb_tile_set == next_set);
 
 endmodule
 

@@ -388,8 +388,6 @@ module chd_wb (
   wire [4*PIXEL_BLOCKS_PER_AXIS-1:0] take_nx;
   wire [4*PIXEL_BLOCKS_PER_AXIS-1:0] take_ny;
   wire [5:0] take_width;
-  wire take_final;
-  wire intake_quiet;
   wire take_dep_valid;
   wire take_dep_slot;
   wire [SEQ_W-1:0] take_dep_seq;
@@ -416,9 +414,7 @@ module chd_wb (
       .walk_wb_tile_first(walk_wb_tile_first),
       .walk_wb_tile_last(walk_wb_tile_last),
       .walk_wb_tile_buffer(walk_wb_tile_buffer),
-      .walk_wb_tile_final(walk_wb_tile_final),
       .walk_wb_tile_rt(walk_wb_tile_rt),
-      .intake_quiet(intake_quiet),
       .live(live),
       .slot_seqs(slot_seqs),
       .slot_tiles(slot_tiles),
@@ -429,7 +425,6 @@ module chd_wb (
       .take_nx(take_nx),
       .take_ny(take_ny),
       .take_width(take_width),
-      .take_final(take_final),
       .take_dep_valid(take_dep_valid),
       .take_dep_slot(take_dep_slot),
       .take_dep_seq(take_dep_seq),
@@ -488,7 +483,7 @@ module chd_wb (
       .take_nx(take_nx),
       .take_ny(take_ny),
       .take_width(take_width),
-      .take_final(take_final),
+      .take_final(walk_wb_tile_final),
       .take_dep_valid(take_dep_valid),
       .take_dep_slot(take_dep_slot),
       .take_dep_seq(take_dep_seq),
@@ -943,7 +938,7 @@ module chd_wb (
 
   assign wb_fault_prim = 16'hFFFF;
 
-  assign wb_quiet = intake_quiet & tiles_quiet & ~check_valid & ~wb_blend_ctx_valid & check_quiet & store_quiet & beat_quiet & load_quiet & fault_quiet;
+  assign wb_quiet = tiles_quiet & ~check_valid & ~wb_blend_ctx_valid & check_quiet & store_quiet & beat_quiet & load_quiet & fault_quiet;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -12,9 +12,7 @@ module chd_wb_intake (
     walk_wb_tile_first,
     walk_wb_tile_last,
     walk_wb_tile_buffer,
-    walk_wb_tile_final,
     walk_wb_tile_rt,
-    intake_quiet,
     live,
     slot_seqs,
     slot_tiles,
@@ -25,7 +23,6 @@ module chd_wb_intake (
     take_nx,
     take_ny,
     take_width,
-    take_final,
     take_dep_valid,
     take_dep_slot,
     take_dep_seq,
@@ -77,16 +74,17 @@ module chd_wb_intake (
   // tiles as walk opens them
   input wire walk_wb_tile_valid;
   output wire walk_wb_tile_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // known ahead as next_set, and compared with it by the checker
   input wire walk_wb_tile_set;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [TILE_COORD_W-1:0] walk_wb_tile_x;
   input wire [TILE_COORD_W-1:0] walk_wb_tile_y;
   input wire [7:0] walk_wb_tile_pass;
   input wire walk_wb_tile_first;
   input wire walk_wb_tile_last;
   input wire walk_wb_tile_buffer;
-  input wire walk_wb_tile_final;
   input wire [RT_STATE_W-1:0] walk_wb_tile_rt;
-  output wire intake_quiet;
 
   // slots
   input wire [SLOTS-1:0] live;
@@ -103,7 +101,6 @@ module chd_wb_intake (
   output reg [EXTENT_W-1:0] take_nx;
   output reg [EXTENT_W-1:0] take_ny;
   output wire [5:0] take_width;
-  output wire take_final;
   output wire take_dep_valid;
   output wire take_dep_slot;
   output wire [SEQ_W-1:0] take_dep_seq;
@@ -148,70 +145,10 @@ module chd_wb_intake (
     end
   end
 
-  // A tile that walk offers while no slot is free for it waits in a hold
-  // register, so that the ready comes from registers alone; a tile offered
-  // to an empty register with its slot free is taken at once. A tile taken
-  // from walk in the first clock of an abort is dropped with the rest, as
-  // walk flushes its queue in the next.
-  reg intake_open;
-  reg held_valid;
-  reg held_set;
-  reg [TILE_COORD_W-1:0] held_x;
-  reg [TILE_COORD_W-1:0] held_y;
-  reg [7:0] held_pass;
-  reg held_first;
-  reg held_last;
-  reg held_buffer;
-  reg held_final;
-  reg [RT_STATE_W-1:0] held_rt;
-
-  assign walk_wb_tile_ready = intake_open & ~held_valid;
-  assign intake_quiet = ~held_valid;
-
-  wire offer_take = walk_wb_tile_valid & walk_wb_tile_ready;
-  wire head_valid = held_valid | offer_take;
-  wire head_set = held_valid ? held_set : walk_wb_tile_set;
-  wire [TILE_COORD_W-1:0] head_x = held_valid ? held_x : walk_wb_tile_x;
-  wire [TILE_COORD_W-1:0] head_y = held_valid ? held_y : walk_wb_tile_y;
-  wire [7:0] head_pass = held_valid ? held_pass : walk_wb_tile_pass;
-  wire head_first = held_valid ? held_first : walk_wb_tile_first;
-  wire head_last = held_valid ? held_last : walk_wb_tile_last;
-  wire head_buffer = held_valid ? held_buffer : walk_wb_tile_buffer;
-  wire head_final = held_valid ? held_final : walk_wb_tile_final;
-  wire [RT_STATE_W-1:0] head_rt = held_valid ? held_rt : walk_wb_tile_rt;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      intake_open <= 1'b0;
-      held_valid  <= 1'b0;
-    end else begin
-      intake_open <= 1'b1;
-      if (fe_abort) begin
-        held_valid <= 1'b0;
-      end else if (offer_take) begin
-        held_valid <= ~tile_take;
-      end else if (tile_take) begin
-        held_valid <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (offer_take) begin
-      held_set    <= walk_wb_tile_set;
-      held_x      <= walk_wb_tile_x;
-      held_y      <= walk_wb_tile_y;
-      held_pass   <= walk_wb_tile_pass;
-      held_first  <= walk_wb_tile_first;
-      held_last   <= walk_wb_tile_last;
-      held_buffer <= walk_wb_tile_buffer;
-      held_final  <= walk_wb_tile_final;
-      held_rt     <= walk_wb_tile_rt;
-    end
-  end
-
   // sequence numbers per set
   reg [SEQ_W-1:0] alloc_seq[0:1];
+  reg intake_open;
+  reg next_set;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,33 +158,51 @@ module chd_wb_intake (
       alloc_seq[0] <= {SEQ_W{1'b0}};
       alloc_seq[1] <= {SEQ_W{1'b0}};
     end else if (tile_take) begin
-      alloc_seq[head_set] <= alloc_seq[head_set] + SEQ_ONE;
+      alloc_seq[next_set] <= alloc_seq[next_set] + SEQ_ONE;
     end
   end
 
-  // a tile takes the next slot of its set once the tile two before it in
-  // the set has completed
-  assign take_seq = alloc_seq[head_set];
-  assign take_index = {head_set, take_seq[0]};
-  assign tile_take = head_valid & ~live[take_index] & ~fe_abort & ~restart;
-  assign take_final = head_final;
+  // walk opens the sets in turn from set 0 after reset and after an abort,
+  // so the set of the next tile is known ahead and the ready comes from
+  // registers alone
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_open <= 1'b0;
+      next_set    <= 1'b0;
+    end else begin
+      intake_open <= 1'b1;
+      if (fe_abort) begin
+        next_set <= 1'b0;
+      end else if (tile_take) begin
+        next_set <= ~next_set;
+      end
+    end
+  end
 
-  assign take_tile[T_X+:TILE_COORD_W] = head_x;
-  assign take_tile[T_Y+:TILE_COORD_W] = head_y;
-  assign take_tile[T_PASS+:8] = head_pass;
-  assign take_tile[T_FIRST] = head_first;
-  assign take_tile[T_LAST] = head_last;
-  assign take_tile[T_BUFFER] = head_buffer;
-  assign take_tile[T_WIDTH+:11] = head_rt[RT_SIZE_LSB+:11];
-  assign take_tile[T_HEIGHT+:11] = head_rt[RT_SIZE_LSB+16+:11];
-  assign take_tile[T_FORMAT+:2] = head_rt[RT_FORMAT_LSB+:2];
-  assign take_tile[T_DEPTH_STORE] = head_rt[RT_FORMAT_LSB+2];
-  assign take_tile[T_PITCH+:16] = head_rt[RT_PITCH_LSB+:16];
-  assign take_tile[T_CLEAR_DEPTH+:32] = head_rt[RT_CLEAR_DEPTH_LSB+:32];
-  assign take_tile[T_COLOR_BASE+:32] = head_rt[RT_COLOR_BASE_LSB+:32];
-  assign take_tile[T_DEPTH_BASE+:32] = head_rt[RT_DEPTH_BASE_LSB+:32];
-  assign take_tile[T_SCRATCH_COLOR+:32] = head_rt[RT_SCRATCH_COLOR_LSB+:32];
-  assign take_tile[T_SCRATCH_DEPTH+:32] = head_rt[RT_SCRATCH_DEPTH_LSB+:32];
+  // A tile takes the next slot of its set once the tile two before it in
+  // the set has completed. A tile offered in the first clock of an abort is
+  // accepted and dropped, as walk flushes its queue in the next.
+  assign take_seq = alloc_seq[next_set];
+  assign take_index = {next_set, take_seq[0]};
+  assign walk_wb_tile_ready = intake_open & ~abort_q & ~live[take_index];
+  assign tile_take = walk_wb_tile_valid & walk_wb_tile_ready & ~fe_abort;
+
+  assign take_tile[T_X+:TILE_COORD_W] = walk_wb_tile_x;
+  assign take_tile[T_Y+:TILE_COORD_W] = walk_wb_tile_y;
+  assign take_tile[T_PASS+:8] = walk_wb_tile_pass;
+  assign take_tile[T_FIRST] = walk_wb_tile_first;
+  assign take_tile[T_LAST] = walk_wb_tile_last;
+  assign take_tile[T_BUFFER] = walk_wb_tile_buffer;
+  assign take_tile[T_WIDTH+:11] = walk_wb_tile_rt[RT_SIZE_LSB+:11];
+  assign take_tile[T_HEIGHT+:11] = walk_wb_tile_rt[RT_SIZE_LSB+16+:11];
+  assign take_tile[T_FORMAT+:2] = walk_wb_tile_rt[RT_FORMAT_LSB+:2];
+  assign take_tile[T_DEPTH_STORE] = walk_wb_tile_rt[RT_FORMAT_LSB+2];
+  assign take_tile[T_PITCH+:16] = walk_wb_tile_rt[RT_PITCH_LSB+:16];
+  assign take_tile[T_CLEAR_DEPTH+:32] = walk_wb_tile_rt[RT_CLEAR_DEPTH_LSB+:32];
+  assign take_tile[T_COLOR_BASE+:32] = walk_wb_tile_rt[RT_COLOR_BASE_LSB+:32];
+  assign take_tile[T_DEPTH_BASE+:32] = walk_wb_tile_rt[RT_DEPTH_BASE_LSB+:32];
+  assign take_tile[T_SCRATCH_COLOR+:32] = walk_wb_tile_rt[RT_SCRATCH_COLOR_LSB+:32];
+  assign take_tile[T_SCRATCH_DEPTH+:32] = walk_wb_tile_rt[RT_SCRATCH_DEPTH_LSB+:32];
 
   // pixels of each block column and row inside the render target, 0 to 8,
   // and of the tile row, worked out once as the tile is taken
@@ -270,26 +225,26 @@ module chd_wb_intake (
     end
   endfunction
 
-  wire [11:0] take_room = {1'b0, head_rt[RT_SIZE_LSB+:11]} + 12'd1 -
-      {1'b0, head_x, {TILE_SHIFT{1'b0}}};
+  wire [11:0] take_room = {1'b0, walk_wb_tile_rt[RT_SIZE_LSB+:11]} + 12'd1 -
+      {1'b0, walk_wb_tile_x, {TILE_SHIFT{1'b0}}};
 
   assign take_width = (take_room >= TILE_EDGE) ? TILE_EDGE[5:0] : take_room[5:0];
 
   always @(*) begin : take_extents
     integer k;
     for (k = 0; k < PIXEL_BLOCKS_PER_AXIS; k = k + 1) begin
-      take_nx[4*k+:4] = extent(head_x, k[8:0], head_rt[RT_SIZE_LSB+:11]);
-      take_ny[4*k+:4] = extent(head_y, k[8:0], head_rt[RT_SIZE_LSB+16+:11]);
+      take_nx[4*k+:4] = extent(walk_wb_tile_x, k[8:0], walk_wb_tile_rt[RT_SIZE_LSB+:11]);
+      take_ny[4*k+:4] = extent(walk_wb_tile_y, k[8:0], walk_wb_tile_rt[RT_SIZE_LSB+16+:11]);
     end
   end
 
   // the youngest live tile of the other set at the same position; the new
   // tile stores each block only after that tile has stored it, so that two
   // passes' writes of one tile reach memory in pass order
-  wire other_set = ~head_set;
+  wire other_set = ~next_set;
   wire [1:0] other_slot0 = {other_set, 1'b0};
   wire [1:0] other_slot1 = {other_set, 1'b1};
-  wire [2*TILE_COORD_W-1:0] take_position = {head_y, head_x};
+  wire [2*TILE_COORD_W-1:0] take_position = {walk_wb_tile_y, walk_wb_tile_x};
   wire [2*TILE_COORD_W-1:0] other_position0 = slot_tiles[other_slot0*TILE_W+T_X+:2*TILE_COORD_W];
   wire [2*TILE_COORD_W-1:0] other_position1 = slot_tiles[other_slot1*TILE_W+T_X+:2*TILE_COORD_W];
   wire [SEQ_W-1:0] other_seq0 = slot_seqs[other_slot0*SEQ_W+:SEQ_W];
@@ -352,10 +307,10 @@ module chd_wb_intake (
 
   always @(posedge clk) begin
     if (tile_take) begin
-      wb_blend_ctx_set    <= head_set;
+      wb_blend_ctx_set    <= next_set;
       wb_blend_ctx_slot   <= take_index[0];
-      wb_blend_ctx_format <= head_rt[RT_FORMAT_LSB+:2];
-      wb_blend_ctx_clear  <= head_rt[RT_CLEAR_COLOR_LSB+:64];
+      wb_blend_ctx_format <= walk_wb_tile_rt[RT_FORMAT_LSB+:2];
+      wb_blend_ctx_clear  <= walk_wb_tile_rt[RT_CLEAR_COLOR_LSB+:64];
     end
   end
 
