@@ -919,9 +919,9 @@ module chd_wb (
   // a report can be on its way from a response taken last cycle
   chd_fault_arb #(
       .SOURCES(FAULT_SOURCES),
-      .WIDTH  (FAULT_W),
-      .DEPTH  ({FAULT_SOURCES{FAULT_DEPTH}}),
-      .SLACK  ({FAULT_SOURCES{8'd1}}),
+      .WIDTH(FAULT_W),
+      .DEPTH({FAULT_SOURCES{FAULT_DEPTH}}),
+      .SLACK({FAULT_SOURCES{8'd1}}),
       .GATE_READY(0)
   ) u_fault_arb (
       .clk          (clk),

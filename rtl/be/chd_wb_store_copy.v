@@ -359,7 +359,7 @@ module chd_wb_store_copy (
     for (i = 0; i < STAGING; i = i + 1) begin
       arrive[i] = 4'd0;
       for (p = 0; p < PORTS; p = p + 1) begin
-        hits[p] = response[p] & (tag_buffer[p] == i[STAGING_W-1:0]);
+        hits[p]   = response[p] & (tag_buffer[p] == i[STAGING_W-1:0]);
         arrive[i] = arrive[i] + {3'd0, hits[p]};
       end
       one_or_more = |hits;
