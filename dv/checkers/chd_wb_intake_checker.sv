@@ -12,6 +12,8 @@ module chd_wb_intake_checker #(
     input logic [3:0] live,
     input logic walk_wb_tile_valid,
     input logic walk_wb_tile_ready,
+    input logic walk_wb_tile_set,
+    input logic next_set,
     input logic check_push_ready
 );
   /* verilator lint_on UNUSEDPARAM */
@@ -21,8 +23,15 @@ module chd_wb_intake_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> !live[take_index]);
   a_check_room :
   assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> check_push_ready);
-  a_take_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_wb_tile_ready |-> walk_wb_tile_valid);
+  a_take_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> walk_wb_tile_valid &&
+    walk_wb_tile_ready);
+
+  // the ready is formed for the set that walk opens next, so every tile
+  // taken from walk must be of that set
+  a_next_set :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_wb_tile_valid && walk_wb_tile_ready |->
+    walk_wb_tile_set == next_set);
 
 endmodule
 

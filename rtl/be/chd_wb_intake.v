@@ -74,7 +74,10 @@ module chd_wb_intake (
   // tiles as walk opens them
   input wire walk_wb_tile_valid;
   output wire walk_wb_tile_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // known ahead as next_set, and compared with it by the checker
   input wire walk_wb_tile_set;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [TILE_COORD_W-1:0] walk_wb_tile_x;
   input wire [TILE_COORD_W-1:0] walk_wb_tile_y;
   input wire [7:0] walk_wb_tile_pass;
@@ -144,6 +147,8 @@ module chd_wb_intake (
 
   // sequence numbers per set
   reg [SEQ_W-1:0] alloc_seq[0:1];
+  reg intake_open;
+  reg next_set;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,16 +158,34 @@ module chd_wb_intake (
       alloc_seq[0] <= {SEQ_W{1'b0}};
       alloc_seq[1] <= {SEQ_W{1'b0}};
     end else if (tile_take) begin
-      alloc_seq[walk_wb_tile_set] <= alloc_seq[walk_wb_tile_set] + SEQ_ONE;
+      alloc_seq[next_set] <= alloc_seq[next_set] + SEQ_ONE;
     end
   end
 
-  // a tile takes the next slot of its set once the tile two before it in
-  // the set has completed
-  assign take_seq = alloc_seq[walk_wb_tile_set];
-  assign take_index = {walk_wb_tile_set, take_seq[0]};
-  assign tile_take = walk_wb_tile_valid & ~live[take_index] & ~fe_abort & ~restart;
-  assign walk_wb_tile_ready = tile_take;
+  // walk opens the sets in turn from set 0 after reset and after an abort,
+  // so the set of the next tile is known ahead and the ready comes from
+  // registers alone
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_open <= 1'b0;
+      next_set    <= 1'b0;
+    end else begin
+      intake_open <= 1'b1;
+      if (fe_abort) begin
+        next_set <= 1'b0;
+      end else if (tile_take) begin
+        next_set <= ~next_set;
+      end
+    end
+  end
+
+  // A tile takes the next slot of its set once the tile two before it in
+  // the set has completed. A tile offered in the first clock of an abort is
+  // accepted and dropped, as walk flushes its queue in the next.
+  assign take_seq = alloc_seq[next_set];
+  assign take_index = {next_set, take_seq[0]};
+  assign walk_wb_tile_ready = intake_open & ~abort_q & ~live[take_index];
+  assign tile_take = walk_wb_tile_valid & walk_wb_tile_ready & ~fe_abort;
 
   assign take_tile[T_X+:TILE_COORD_W] = walk_wb_tile_x;
   assign take_tile[T_Y+:TILE_COORD_W] = walk_wb_tile_y;
@@ -218,7 +241,7 @@ module chd_wb_intake (
   // the youngest live tile of the other set at the same position; the new
   // tile stores each block only after that tile has stored it, so that two
   // passes' writes of one tile reach memory in pass order
-  wire other_set = ~walk_wb_tile_set;
+  wire other_set = ~next_set;
   wire [1:0] other_slot0 = {other_set, 1'b0};
   wire [1:0] other_slot1 = {other_set, 1'b1};
   wire [2*TILE_COORD_W-1:0] take_position = {walk_wb_tile_y, walk_wb_tile_x};
@@ -284,7 +307,7 @@ module chd_wb_intake (
 
   always @(posedge clk) begin
     if (tile_take) begin
-      wb_blend_ctx_set    <= walk_wb_tile_set;
+      wb_blend_ctx_set    <= next_set;
       wb_blend_ctx_slot   <= take_index[0];
       wb_blend_ctx_format <= walk_wb_tile_rt[RT_FORMAT_LSB+:2];
       wb_blend_ctx_clear  <= walk_wb_tile_rt[RT_CLEAR_COLOR_LSB+:64];
