@@ -358,7 +358,8 @@ Tile walk and fetch
 ~~~~~~~~~~~~~~~~~~~
 
 walk visits every tile of the render target in block order. For each tile it
-opens a tile buffer set, reads the tile coarse word, runs the 32-bit iterator
+opens a tile buffer set, the two sets in turn from set 0 after reset and
+after an abort, reads the tile coarse word, runs the 32-bit iterator
 over the set groups and asks pfetch for each fine word. The 64-bit iterator
 yields up to two IDs per clock, lowest first. Tile begin and end tokens travel
 in order with the IDs. walk and pfetch run at least one tile ahead of rast to
