@@ -72,5 +72,6 @@ be/chd_zs_blocks.v
 be/chd_zs_lane.v
 be/chd_zs_order_out.v
 be/chd_zs_positions.v
+be/chd_zs_retire.v
 be/chd_zs_test.v
 be/chd_zs_tiles.v

@@ -269,7 +269,6 @@ module chd_zs (
   output reg zs_progress;
 
   genvar l;
-  integer k;
 
   // abort, registered where it enters
   reg zs_abort;
@@ -324,7 +323,7 @@ module chd_zs (
   wire [LANES*QUAD_COVERAGE_W-1:0] e_coverage;
   wire [LANES*QUAD_DEPTHS_W-1:0] e_depth;
   wire [LANES*QUAD_BARY_W-1:0] s2_bary;
-  reg [RAMS-1:0] r_ram_use;
+  wire [RAMS-1:0] r_ram_use;
 
   chd_zs_early #(
       .TILE_SIZE(TILE_SIZE),
@@ -394,57 +393,62 @@ module chd_zs (
       .progress(early_progress)
   );
 
-  // retire stage 0; lane l holds quad column parity l when there are two
+  // retire stage r and its handshake
   wire [LANES-1:0] r_fire;
+  wire [LANES-1:0] r_lane_late;
   wire [LANES-1:0] r_lane_test;
+  wire [LANES-1:0] r_lane_set;
   wire [LANES-1:0] r_lane_bank;
-  wire [LANES-1:0] r_lane_hold;
   wire [LANES*POS_W-1:0] r_lane_pos;
+  wire [LANES*ZS_ADDR_W-1:0] r_lane_addr;
   wire [LANES*QUAD_COVERAGE_W-1:0] r_lane_coverage;
   wire [LANES*QUAD_DEPTHS_W-1:0] r_lane_depth;
+  wire [LANES*ZS_STATE_W-1:0] r_lane_state;
+  wire [LANES*RETIRE_PAYLOAD_W-1:0] r_payload;
+  wire [RAMS-1:0] wb_read_claim_next;
+  wire [LANES-1:0] blend_room;
+  wire [LANES-1:0] blend_room_next;
+  wire retire_busy;
 
-  generate
-    for (l = 0; l < LANES; l = l + 1) begin : g_retire
-      localparam [0:0] BANK = l[0];
-
-      wire [QUAD_COORD_W-1:0] ret_x = ord_ret_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W];
-      wire [QUAD_COORD_W-1:0] ret_y = ord_ret_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W];
-      wire [SR_USED_W-1:0] ret_state = ord_ret_state[l*SR_USED_W+:SR_USED_W];
-      wire ret_late = ord_ret_late[l];
-      wire [QUAD_COVERAGE_W-1:0] ret_coverage = ord_ret_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W];
-      wire [QUAD_PIXELS-1:0] kill = ord_ret_kill[l*QUAD_PIXELS+:QUAD_PIXELS];
-      wire ret_test = ret_late & (ret_state[SR_DEPTH_TEST_EN] | ret_state[SR_STENCIL_EN]);
-      reg [QUAD_COVERAGE_W-1:0] kill_mask;
-      reg [QUAD_DEPTHS_W-1:0] shader_depth;
-      integer p;
-
-      // killed pixels drop all their samples, shader depth covers the pixel
-      always @(*) begin
-        for (p = 0; p < QUAD_COVERAGE_W; p = p + 1) begin
-          kill_mask[p] = kill[p/4];
-          shader_depth[p*DEPTH_W+:DEPTH_W] =
-              ord_ret_shader_depth[l*QUAD_SHADER_DEPTH_W+(p/4)*DEPTH_W+:DEPTH_W];
-        end
-      end
-
-      assign r_lane_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W] =
-          (ret_late & ret_state[SR_SHADER_DISCARD]) ? ret_coverage & ~kill_mask : ret_coverage;
-      assign r_lane_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W] =
-          (ret_late & ret_state[SR_SHADER_DEPTH]) ?
-          shader_depth : ord_ret_depth[l*QUAD_DEPTHS_W+:QUAD_DEPTHS_W];
-      assign r_lane_test[l] = r_fire[l] & ret_test;
-      assign r_lane_bank[l] = (LANES > 1) ? BANK : ret_x[0];
-      assign r_lane_hold[l] = ret_test & wb_read_claim[{ord_ret_set[l], r_lane_bank[l]}];
-      assign r_lane_pos[l*POS_W+:POS_W] = {ord_ret_set[l], ret_y, ret_x};
-    end
-  endgenerate
-
-  always @(*) begin
-    r_ram_use = {RAMS{1'b0}};
-    for (k = 0; k < LANES; k = k + 1) begin
-      if (r_lane_test[k]) r_ram_use[{ord_ret_set[k], r_lane_bank[k]}] = 1'b1;
-    end
-  end
+  chd_zs_retire #(
+      .TILE_SIZE(TILE_SIZE),
+      .PASS_PRIMS(PASS_PRIMS),
+      .SAMPLES(SAMPLES),
+      .QUADS_PER_CLOCK(QUADS_PER_CLOCK)
+  ) u_retire (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ord_ret_valid(ord_ret_valid),
+      .zs_ret_ready(zs_ret_ready),
+      .ord_ret_set(ord_ret_set),
+      .ord_ret_quad_x(ord_ret_quad_x),
+      .ord_ret_quad_y(ord_ret_quad_y),
+      .ord_ret_coverage(ord_ret_coverage),
+      .ord_ret_late(ord_ret_late),
+      .ord_ret_depth(ord_ret_depth),
+      .ord_ret_kill(ord_ret_kill),
+      .ord_ret_shader_depth(ord_ret_shader_depth),
+      .ord_ret_color(ord_ret_color),
+      .ord_ret_state(ord_ret_state),
+      .ord_ret_blend_const(ord_ret_blend_const),
+      .wb_read_claim(wb_read_claim),
+      .wb_read_claim_next(wb_read_claim_next),
+      .room(blend_room),
+      .room_next(blend_room_next),
+      .fire(r_fire),
+      .lane_late(r_lane_late),
+      .lane_test(r_lane_test),
+      .lane_set(r_lane_set),
+      .lane_bank(r_lane_bank),
+      .lane_pos(r_lane_pos),
+      .lane_addr(r_lane_addr),
+      .coverage(r_lane_coverage),
+      .depth(r_lane_depth),
+      .state(r_lane_state),
+      .payload(r_payload),
+      .ram_use(r_ram_use),
+      .busy(retire_busy)
+  );
 
   // test pipes: early lanes first, then retire lanes, whose payload goes
   // straight to the blend queues
@@ -467,7 +471,6 @@ module chd_zs (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [RAMS*ZS_QUAD_W-1:0] ram_view;
   wire [LANES*EARLY_PAYLOAD_W-1:0] e_out_payload;
-  wire [LANES*RETIRE_PAYLOAD_W-1:0] r_payload;
 
   generate
     for (l = 0; l < PIPES; l = l + 1) begin : g_pipe
@@ -487,26 +490,15 @@ module chd_zs (
       wire s1_bank;
 
       if (RETIRE) begin : g_retire
-        wire [QUAD_COORD_W-1:0] quad_x = ord_ret_quad_x[LANE*QUAD_COORD_W+:QUAD_COORD_W];
-        wire [QUAD_COORD_W-1:0] quad_y = ord_ret_quad_y[LANE*QUAD_COORD_W+:QUAD_COORD_W];
-
         assign p_in_valid[l] = r_fire[LANE];
         assign p_in_test[l] = r_lane_test[LANE];
-        assign p_in_set[l] = ord_ret_set[LANE];
+        assign p_in_set[l] = r_lane_set[LANE];
         assign p_in_bank[l] = r_lane_bank[LANE];
-        assign p_in_addr[l*ZS_ADDR_W+:ZS_ADDR_W] = {quad_y, quad_x[QUAD_COORD_W-1:1]};
+        assign p_in_addr[l*ZS_ADDR_W+:ZS_ADDR_W] = r_lane_addr[LANE*ZS_ADDR_W+:ZS_ADDR_W];
         assign coverage = r_lane_coverage[LANE*QUAD_COVERAGE_W+:QUAD_COVERAGE_W];
         assign depth = r_lane_depth[LANE*QUAD_DEPTHS_W+:QUAD_DEPTHS_W];
-        assign state = ord_ret_state[LANE*SR_USED_W+:ZS_STATE_W];
+        assign state = r_lane_state[LANE*ZS_STATE_W+:ZS_STATE_W];
         assign payload = 1'b0;
-        assign r_payload[LANE*RETIRE_PAYLOAD_W+:RETIRE_PAYLOAD_W] = {
-          ord_ret_set[LANE],
-          quad_x,
-          quad_y,
-          ord_ret_color[LANE*QUAD_COLOR_W+:QUAD_COLOR_W],
-          ord_ret_state[LANE*SR_USED_W+:SR_USED_W],
-          ord_ret_blend_const[LANE*BLEND_CONST_W+:BLEND_CONST_W]
-        };
       end else begin : g_early
         assign p_in_valid[l] = e_lane_go[LANE];
         assign p_in_test[l] = e_lane_test[LANE];
@@ -587,6 +579,7 @@ module chd_zs (
       .p_s1_mask(p_s1_mask),
       .ram_view(ram_view),
       .wb_read_claim(wb_read_claim),
+      .wb_read_claim_next(wb_read_claim_next),
       .write_test(write_test),
       .write_addr(write_addr),
       .clear_flag(clear_flag),
@@ -611,7 +604,7 @@ module chd_zs (
 
   // late counts and clear flags per position
   wire [LANES-1:0] e_late_inc = e_lane_go & e_lane_late;
-  wire [LANES-1:0] r_late_dec = r_fire & ord_ret_late;
+  wire [LANES-1:0] r_late_dec = r_fire & r_lane_late;
 
   chd_zs_positions #(
       .TILE_SIZE(TILE_SIZE),
@@ -742,11 +735,10 @@ module chd_zs (
   ) u_blend_out (
       .clk(clk),
       .rst_n(rst_n),
-      .ord_ret_valid(ord_ret_valid),
-      .zs_ret_ready(zs_ret_ready),
-      .retire_hold(r_lane_hold),
       .retire_fire(r_fire),
       .retire_payload(r_payload),
+      .room(blend_room),
+      .room_next(blend_room_next),
       .in_valid(p_out_valid[PIPES-1:LANES]),
       .in_coverage(p_out_coverage[PIPES*QUAD_COVERAGE_W-1:LANES*QUAD_COVERAGE_W]),
       .zs_blend_valid(zs_blend_valid),
@@ -764,7 +756,7 @@ module chd_zs (
   );
 
   // quiet and progress
-  assign zs_quiet = ~early_busy & ~order_busy & ~blend_busy & wb_idle;
+  assign zs_quiet = ~early_busy & ~order_busy & ~retire_busy & ~blend_busy & wb_idle;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,11 +1,10 @@
 module chd_zs_blend_out (
     clk,
     rst_n,
-    ord_ret_valid,
-    zs_ret_ready,
-    retire_hold,
     retire_fire,
     retire_payload,
+    room,
+    room_next,
     in_valid,
     in_coverage,
     zs_blend_valid,
@@ -41,13 +40,12 @@ module chd_zs_blend_out (
   input wire clk;
   input wire rst_n;
 
-  // retire handshake, with room reserved for every quad in the test pipes,
-  // held while a copy read takes the quad's buffer
-  input wire [LANES-1:0] ord_ret_valid;
-  output wire [LANES-1:0] zs_ret_ready;
-  input wire [LANES-1:0] retire_hold;
-  output wire [LANES-1:0] retire_fire;
+  // quads entering the retire test pipes, which go only while there is room
+  // for every quad in the pipes, now and in the next clock
+  input wire [LANES-1:0] retire_fire;
   input wire [LANES*RETIRE_PAYLOAD_W-1:0] retire_payload;
+  output wire [LANES-1:0] room;
+  output wire [LANES-1:0] room_next;
 
   // retire lanes leaving the test pipes
   input wire [LANES-1:0] in_valid;
@@ -97,8 +95,10 @@ module chd_zs_blend_out (
       wire [LEVEL_W-1:0] coverage_level;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign zs_ret_ready[l] = (level < QUEUE_ROOM) & ~retire_hold[l];
-      assign retire_fire[l]  = ord_ret_valid[l] & zs_ret_ready[l];
+      wire [LEVEL_W-1:0] level_next = level + retire_fire[l] - blend_pop[l];
+
+      assign room[l] = level < QUEUE_ROOM;
+      assign room_next[l] = level_next < QUEUE_ROOM;
 
       chd_fifo #(
           .WIDTH(RETIRE_PAYLOAD_W),

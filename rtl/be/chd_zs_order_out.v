@@ -154,12 +154,16 @@ module chd_zs_order_out (
   // the head. It is written and read in every clock, which keeps its enables,
   // each on 33 macros, off the control paths. The word at the write pointer
   // never holds a queued beat, because the queue holds eight in sixteen words.
+  // The ready from order only selects the read address, the read pointer or
+  // the one after it. The read pointer takes its own increment rather than
+  // that address, which is slow because it drives all 33 macros.
   wire early_push = e_s2_valid & ((e_s2_kind != TTOK_PRIM) | (|keep));
   wire early_pop = zs_ord_valid & zs_ord_ready;
   reg [QUEUE_ADDR_W-1:0] write_ptr;
   reg [QUEUE_ADDR_W-1:0] read_ptr;
   reg head_valid;
-  wire [QUEUE_ADDR_W-1:0] head_ptr = read_ptr + early_pop;
+  wire [QUEUE_ADDR_W-1:0] read_ptr_plus = read_ptr + 1'b1;
+  wire [QUEUE_ADDR_W-1:0] head_ptr = early_pop ? read_ptr_plus : read_ptr;
   wire [LEVEL_W-1:0] written_level = early_level - early_pop;
   wire [ORDER_W-1:0] early_pop_data;
 
@@ -171,7 +175,7 @@ module chd_zs_order_out (
       head_valid <= 1'b0;
     end else begin
       write_ptr <= write_ptr + early_push;
-      read_ptr <= head_ptr;
+      read_ptr <= read_ptr + early_pop;
       early_level <= written_level + early_push;
       head_valid <= (written_level != 0);
     end

@@ -14,6 +14,7 @@ module chd_zs_tiles (
     p_s1_mask,
     ram_view,
     wb_read_claim,
+    wb_read_claim_next,
     write_test,
     write_addr,
     clear_flag,
@@ -85,8 +86,10 @@ module chd_zs_tiles (
   // each buffer's stage 1 contents: clear value or ram, under newer writes
   output wire [RAMS*ZS_QUAD_W-1:0] ram_view;
 
-  // buffers that wb reads this clock, and the test writes to each buffer
+  // buffers that wb reads this clock and in the next, and the test writes to
+  // each buffer
   output wire [RAMS-1:0] wb_read_claim;
+  output wire [RAMS-1:0] wb_read_claim_next;
   output wire [RAMS-1:0] write_test;
   output wire [RAMS*ZS_ADDR_W-1:0] write_addr;
 
@@ -234,7 +237,10 @@ module chd_zs_tiles (
       wire wb_read = rd_s0_valid[BANK] & (rd_s0_set[BANK] == INDEX[1]);
       wire wb_write = wb_wr_grant[BANK] & (wr_s0_set[BANK] == INDEX[1]);
 
+      // the read skid never stalls, so a read taken now owns its ram next clock
       assign wb_read_claim[r] = wb_read;
+      assign wb_read_claim_next[r] = wb_zs_rd_valid[BANK] & zs_wb_rd_ready[BANK] &
+          (wb_zs_rd_set[BANK] == INDEX[1]);
 
       // stage 0 read select
       reg pipe_read;
