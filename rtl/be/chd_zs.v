@@ -408,6 +408,11 @@ module chd_zs (
   wire [RAMS-1:0] wb_read_claim_next;
   wire [LANES-1:0] blend_room;
   wire [LANES-1:0] blend_room_next;
+  wire [LANES-1:0] r_drop_valid;
+  wire [LANES-1:0] r_drop_set;
+  wire [LANES*QUAD_COORD_W-1:0] r_drop_x;
+  wire [LANES*QUAD_COORD_W-1:0] r_drop_y;
+  wire [LANES-1:0] r_drop_late;
   wire retire_busy;
 
   chd_zs_retire #(
@@ -431,6 +436,11 @@ module chd_zs (
       .ord_ret_color(ord_ret_color),
       .ord_ret_state(ord_ret_state),
       .ord_ret_blend_const(ord_ret_blend_const),
+      .ord_drop_valid(ord_drop_valid),
+      .ord_drop_set(ord_drop_set),
+      .ord_drop_quad_x(ord_drop_quad_x),
+      .ord_drop_quad_y(ord_drop_quad_y),
+      .ord_drop_late(ord_drop_late),
       .wb_read_claim(wb_read_claim),
       .wb_read_claim_next(wb_read_claim_next),
       .room(blend_room),
@@ -447,6 +457,11 @@ module chd_zs (
       .state(r_lane_state),
       .payload(r_payload),
       .ram_use(r_ram_use),
+      .drop_valid(r_drop_valid),
+      .drop_set(r_drop_set),
+      .drop_x(r_drop_x),
+      .drop_y(r_drop_y),
+      .drop_late(r_drop_late),
       .busy(retire_busy)
   );
 
@@ -621,10 +636,10 @@ module chd_zs (
       .late_inc(e_late_inc),
       .retire_pos(r_lane_pos),
       .late_dec(r_late_dec),
-      .drop_valid(ord_drop_valid & ord_drop_late),
-      .drop_set(ord_drop_set),
-      .drop_quad_x(ord_drop_quad_x),
-      .drop_quad_y(ord_drop_quad_y),
+      .drop_valid(r_drop_valid & r_drop_late),
+      .drop_set(r_drop_set),
+      .drop_quad_x(r_drop_x),
+      .drop_quad_y(r_drop_y),
       .wr_valid(write_test),
       .wr_addr(write_addr),
       .clear_valid(wb_zs_clear_valid),
@@ -639,14 +654,15 @@ module chd_zs (
   wire [LANES-1:0] blend_pop;
   wire [LANES*PIXEL_BLOCK_W-1:0] e_drop_block;
   wire e_drop_set;
-  wire [LANES*PIXEL_BLOCK_W-1:0] blend_pop_block;
+  wire [LANES-1:0] blend_left;
+  wire [LANES-1:0] blend_left_set;
+  wire [LANES*PIXEL_BLOCK_W-1:0] blend_left_block;
   wire [LANES*PIXEL_BLOCK_W-1:0] drop_block;
 
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_drop_block
       assign drop_block[l*PIXEL_BLOCK_W+:PIXEL_BLOCK_W] = block_of(
-          ord_drop_quad_x[l*QUAD_COORD_W+:QUAD_COORD_W],
-          ord_drop_quad_y[l*QUAD_COORD_W+:QUAD_COORD_W]
+          r_drop_x[l*QUAD_COORD_W+:QUAD_COORD_W], r_drop_y[l*QUAD_COORD_W+:QUAD_COORD_W]
       );
     end
   endgenerate
@@ -674,9 +690,9 @@ module chd_zs (
       .inc_valid(e_lane_go),
       .inc_set({LANES{e_set}}),
       .inc_block(e_lane_block),
-      .dec_valid({blend_pop, ord_drop_valid, e_drop}),
-      .dec_set({zs_blend_set, ord_drop_set, {LANES{e_drop_set}}}),
-      .dec_block({blend_pop_block, drop_block, e_drop_block}),
+      .dec_valid({blend_left, r_drop_valid, e_drop}),
+      .dec_set({blend_left_set, r_drop_set, {LANES{e_drop_set}}}),
+      .dec_block({blend_left_block, drop_block, e_drop_block}),
       .bound_min(zs_bound_min),
       .bound_max(zs_bound_max),
       .block_clear_value(block_clear_value),
@@ -751,7 +767,9 @@ module chd_zs (
       .zs_blend_state(zs_blend_state),
       .zs_blend_blend_const(zs_blend_blend_const),
       .blend_pop(blend_pop),
-      .blend_pop_block(blend_pop_block),
+      .left(blend_left),
+      .left_set(blend_left_set),
+      .left_block(blend_left_block),
       .busy(blend_busy)
   );
 

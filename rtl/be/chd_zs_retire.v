@@ -14,6 +14,11 @@ module chd_zs_retire (
     ord_ret_color,
     ord_ret_state,
     ord_ret_blend_const,
+    ord_drop_valid,
+    ord_drop_set,
+    ord_drop_quad_x,
+    ord_drop_quad_y,
+    ord_drop_late,
     wb_read_claim,
     wb_read_claim_next,
     room,
@@ -30,6 +35,11 @@ module chd_zs_retire (
     state,
     payload,
     ram_use,
+    drop_valid,
+    drop_set,
+    drop_x,
+    drop_y,
+    drop_late,
     busy
 );
 
@@ -70,6 +80,13 @@ module chd_zs_retire (
   input wire [LANES*SR_USED_W-1:0] ord_ret_state;
   input wire [LANES*BLEND_CONST_W-1:0] ord_ret_blend_const;
 
+  // quads order discarded on abort before issue
+  input wire [LANES-1:0] ord_drop_valid;
+  input wire [LANES-1:0] ord_drop_set;
+  input wire [LANES*QUAD_COORD_W-1:0] ord_drop_quad_x;
+  input wire [LANES*QUAD_COORD_W-1:0] ord_drop_quad_y;
+  input wire [LANES-1:0] ord_drop_late;
+
   // copy reads that own a tile RAM now and in the next clock, and blend queue
   // room now and in the next clock
   input wire [RAMS-1:0] wb_read_claim;
@@ -90,6 +107,13 @@ module chd_zs_retire (
   output wire [LANES*ZS_STATE_W-1:0] state;
   output wire [LANES*RETIRE_PAYLOAD_W-1:0] payload;
   output reg [RAMS-1:0] ram_use;
+
+  // the discards a clock later, for the late and block counts
+  output reg [LANES-1:0] drop_valid;
+  output reg [LANES-1:0] drop_set;
+  output reg [LANES*QUAD_COORD_W-1:0] drop_x;
+  output reg [LANES*QUAD_COORD_W-1:0] drop_y;
+  output reg [LANES-1:0] drop_late;
   output wire busy;
 
   reg [LANES-1:0] r_valid;
@@ -158,9 +182,9 @@ module chd_zs_retire (
 
       assign fire[l] = r_valid[l] & room[l] & ~hold;
 
-      // The ready is high only when stage r will be empty or will go in the
-      // next clock, so a quad taken is never held there. The copy reads and
-      // queue room of that clock are known now.
+      // The ready is set only when stage r will be empty in the next clock or
+      // will pass its quad on then, so a quad taken never lands on one that
+      // waits. The copy reads and queue room of that clock are known now.
       wire next_valid = take | (r_valid[l] & ~fire[l]);
       wire next_test = take ? port_test : r_test;
       wire next_set = take ? ord_ret_set[l] : r_set;
@@ -199,6 +223,21 @@ module chd_zs_retire (
     end
   end
 
-  assign busy = |r_valid;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_valid <= {LANES{1'b0}};
+    end else begin
+      drop_valid <= ord_drop_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    drop_set  <= ord_drop_set;
+    drop_x    <= ord_drop_quad_x;
+    drop_y    <= ord_drop_quad_y;
+    drop_late <= ord_drop_late;
+  end
+
+  assign busy = (|r_valid) | (|drop_valid);
 
 endmodule
