@@ -8,6 +8,8 @@ module chd_zs_blend_out_checker #(
     input logic clk,
     input logic rst_n,
     input logic [QUADS_PER_CLOCK-1:0] retire_fire,
+    input logic [QUADS_PER_CLOCK-1:0] room,
+    input logic [QUADS_PER_CLOCK-1:0] room_next,
     input logic [QUADS_PER_CLOCK-1:0] in_valid,
     input logic [QUADS_PER_CLOCK-1:0] payload_push_ready,
     input logic [QUADS_PER_CLOCK-1:0] coverage_push_ready,
@@ -21,6 +23,10 @@ module chd_zs_blend_out_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (retire_fire & ~payload_push_ready) == 0);
   a_coverage_room :
   assert property (@(posedge clk) disable iff (!rst_n) (in_valid & ~coverage_push_ready) == 0);
+
+  // the room of the next clock is known a clock ahead
+  a_room_next :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> room == $past(room_next));
 
   // a quad's coverage never leaves without its payload
   a_payload_first :

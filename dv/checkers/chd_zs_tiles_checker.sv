@@ -17,6 +17,8 @@ module chd_zs_tiles_checker #(
     input logic [3:0] pipe_owns,
     input logic [1:0] rd_s0_valid,
     input logic [1:0] rd_s0_set,
+    input logic [3:0] wb_read_claim,
+    input logic [3:0] wb_read_claim_next,
     input logic [1:0] wb_wr_grant,
     input logic [1:0] wr_s0_set,
     input logic [1:0] zs_wb_rd_valid,
@@ -79,6 +81,11 @@ module chd_zs_tiles_checker #(
         wb_wr_grant[b], 2
     ));
   end
+
+  // a copy read's claim on its ram is known a clock ahead
+  a_claim_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n |=> wb_read_claim == $past(wb_read_claim_next));
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
