@@ -452,6 +452,21 @@ not see. Quads that pass the early test wait for order in an eight-entry
 queue held in a RAM, which is read one clock ahead so that its output is the
 head.
 
+Each lane takes a quad retired by order into a register stage, where the
+kills and depth of the shader are applied. The quad goes on to its test pipe
+in a clock in which its blend queue has room and no copy read takes its
+RAM. The ready to order is a register. It is set only when the
+stage will be empty or will pass its quad on in the next clock, which zs
+knows a clock ahead: a copy read owns its RAM in the clock after wb's request
+is taken, and the room in the blend queue of the next clock follows from its
+level and this clock's push and pop. The late count of a position falls when
+its late quad leaves the stage for the test pipe, so an early quad tested at
+that position afterwards reads the RAM after the late one. The count of
+quads in flight in a block falls in the clock after blend takes the quad,
+and the quads that order discards in an abort lower both counts a clock after
+the discard, which keeps the ports of zs off the paths into the counts. zs
+is quiet only while the stage and these registers are empty.
+
 wb reaches the tile RAMs through one read and one write port per bank.
 
 .. list-table::

@@ -379,9 +379,10 @@ miss setup:
      - -333.2
      - ``walk_wb_tile_set`` to ``walk_wb_tile_ready``, input to output
    * - chd_zs
-     - -326.5
-     - ``rast_widen_min`` into the block bounds, and ``ord_ret_set`` to
-       ``zs_ret_ready``, input to output
+     - -281.9
+     - ``rast_widen_min`` into the block bounds, 26 cells, and
+       ``wb_zs_clear_value`` into them (-74.5), with every other endpoint
+       met
    * - chd_pfetch
      - -182.4
      - ``rst_n`` into the fill queue, and ``rst_n`` to ``pfetch_rready``
