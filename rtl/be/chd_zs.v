@@ -654,9 +654,7 @@ module chd_zs (
   wire [LANES-1:0] blend_pop;
   wire [LANES*PIXEL_BLOCK_W-1:0] e_drop_block;
   wire e_drop_set;
-  wire [LANES-1:0] blend_left;
-  wire [LANES-1:0] blend_left_set;
-  wire [LANES*PIXEL_BLOCK_W-1:0] blend_left_block;
+  wire [LANES*PIXEL_BLOCK_W-1:0] blend_pop_block;
   wire [LANES*PIXEL_BLOCK_W-1:0] drop_block;
 
   generate
@@ -673,7 +671,8 @@ module chd_zs (
       .SAMPLES(SAMPLES),
       .QUADS_PER_CLOCK(QUADS_PER_CLOCK),
       .INC_PORTS(LANES),
-      .DEC_PORTS(3 * LANES)
+      .DEC_PORTS(2 * LANES),
+      .LATE_PORTS(LANES)
   ) u_blocks (
       .clk(clk),
       .rst_n(rst_n),
@@ -690,9 +689,12 @@ module chd_zs (
       .inc_valid(e_lane_go),
       .inc_set({LANES{e_set}}),
       .inc_block(e_lane_block),
-      .dec_valid({blend_left, r_drop_valid, e_drop}),
-      .dec_set({blend_left_set, r_drop_set, {LANES{e_drop_set}}}),
-      .dec_block({blend_left_block, drop_block, e_drop_block}),
+      .dec_valid({r_drop_valid, e_drop}),
+      .dec_set({r_drop_set, {LANES{e_drop_set}}}),
+      .dec_block({drop_block, e_drop_block}),
+      .late_valid(blend_pop),
+      .late_set(zs_blend_set),
+      .late_block(blend_pop_block),
       .bound_min(zs_bound_min),
       .bound_max(zs_bound_max),
       .block_clear_value(block_clear_value),
@@ -767,9 +769,7 @@ module chd_zs (
       .zs_blend_state(zs_blend_state),
       .zs_blend_blend_const(zs_blend_blend_const),
       .blend_pop(blend_pop),
-      .left(blend_left),
-      .left_set(blend_left_set),
-      .left_block(blend_left_block),
+      .blend_pop_block(blend_pop_block),
       .busy(blend_busy)
   );
 

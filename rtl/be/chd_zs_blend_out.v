@@ -17,9 +17,7 @@ module chd_zs_blend_out (
     zs_blend_state,
     zs_blend_blend_const,
     blend_pop,
-    left,
-    left_set,
-    left_block,
+    blend_pop_block,
     busy
 );
 
@@ -64,11 +62,8 @@ module chd_zs_blend_out (
   output wire [LANES*SR_USED_W-1:0] zs_blend_state;
   output wire [LANES*BLEND_CONST_W-1:0] zs_blend_blend_const;
 
-  // quads blend took, and the same a clock later for the block counts
   output wire [LANES-1:0] blend_pop;
-  output reg [LANES-1:0] left;
-  output reg [LANES-1:0] left_set;
-  output reg [LANES*PIXEL_BLOCK_W-1:0] left_block;
+  output wire [LANES*PIXEL_BLOCK_W-1:0] blend_pop_block;
   output wire busy;
 
   reg  [LANES-1:0] r_s1_valid;
@@ -84,16 +79,10 @@ module chd_zs_blend_out (
     if (!rst_n) begin
       r_s1_valid <= {LANES{1'b0}};
       r_s2_valid <= {LANES{1'b0}};
-      left <= {LANES{1'b0}};
     end else begin
       r_s1_valid <= retire_fire;
       r_s2_valid <= r_s1_valid;
-      left <= blend_pop;
     end
-  end
-
-  always @(posedge clk) begin
-    left_set <= zs_blend_set;
   end
 
   // The payload waits in its queue from the retire, beside the test pipes,
@@ -151,16 +140,13 @@ module chd_zs_blend_out (
       );
 
       assign blend_pop[l] = zs_blend_valid[l] & blend_ready[l];
-
-      always @(posedge clk) begin
-        left_block[l*PIXEL_BLOCK_W+:PIXEL_BLOCK_W] <= {
-          zs_blend_quad_y[l*QUAD_COORD_W+2+:QUAD_COORD_W-2],
-          zs_blend_quad_x[l*QUAD_COORD_W+2+:QUAD_COORD_W-2]
-        };
-      end
+      assign blend_pop_block[l*PIXEL_BLOCK_W+:PIXEL_BLOCK_W] = {
+        zs_blend_quad_y[l*QUAD_COORD_W+2+:QUAD_COORD_W-2],
+        zs_blend_quad_x[l*QUAD_COORD_W+2+:QUAD_COORD_W-2]
+      };
     end
   endgenerate
 
-  assign busy = (|r_s1_valid) | (|r_s2_valid) | (|payload_valid) | (|left);
+  assign busy = (|r_s1_valid) | (|r_s2_valid) | (|payload_valid);
 
 endmodule

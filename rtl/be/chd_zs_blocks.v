@@ -17,6 +17,9 @@ module chd_zs_blocks (
     dec_valid,
     dec_set,
     dec_block,
+    late_valid,
+    late_set,
+    late_block,
     bound_min,
     bound_max,
     block_clear_value,
@@ -28,7 +31,8 @@ module chd_zs_blocks (
   parameter SAMPLES = 4;
   parameter QUADS_PER_CLOCK = 2;
   parameter INC_PORTS = 2;
-  parameter DEC_PORTS = 6;
+  parameter DEC_PORTS = 4;
+  parameter LATE_PORTS = 2;
 
   /* verilator lint_off UNUSEDPARAM */
   `include "chd_params.vh"
@@ -43,6 +47,7 @@ module chd_zs_blocks (
   localparam BLOCK_COUNT_W = 11;
   localparam HIT_PORTS = (INC_PORTS > DEC_PORTS) ? INC_PORTS : DEC_PORTS;
   localparam HIT_COUNT_W = $clog2(HIT_PORTS + 1);
+  localparam LATE_W = $clog2(LATE_PORTS + 1);
 
   input wire clk;
   input wire rst_n;
@@ -69,6 +74,11 @@ module chd_zs_blocks (
   input wire [DEC_PORTS-1:0] dec_set;
   input wire [DEC_PORTS*PIXEL_BLOCK_W-1:0] dec_block;
 
+  // quads leaving whose valid comes late in the clock, at blocks known early
+  input wire [LATE_PORTS-1:0] late_valid;
+  input wire [LATE_PORTS-1:0] late_set;
+  input wire [LATE_PORTS*PIXEL_BLOCK_W-1:0] late_block;
+
   output reg [SET_BLOCKS*DEPTH_W-1:0] bound_min;
   output reg [SET_BLOCKS*DEPTH_W-1:0] bound_max;
   output reg [SET_BLOCKS*ZS_SAMPLE_W-1:0] block_clear_value;
@@ -93,6 +103,9 @@ module chd_zs_blocks (
       reg [BLOCK_COUNT_W-1:0] next_count;
       reg [HIT_COUNT_W-1:0] inc_hits;
       reg [HIT_COUNT_W-1:0] dec_hits;
+      reg [BLOCK_COUNT_W-1:0] base_count;
+      reg [LATE_PORTS-1:0] late_match;
+      reg [LATE_W-1:0] late_hits;
       integer k;
 
       // narrowed only at a clear; a block to be loaded takes the full range
@@ -129,8 +142,22 @@ module chd_zs_blocks (
             dec_hits = dec_hits + 1'b1;
           end
         end
-        next_count = count[b] + {{(BLOCK_COUNT_W - HIT_COUNT_W) {1'b0}}, inc_hits} -
+        base_count = count[b] + {{(BLOCK_COUNT_W - HIT_COUNT_W) {1'b0}}, inc_hits} -
             {{(BLOCK_COUNT_W - HIT_COUNT_W) {1'b0}}, dec_hits};
+      end
+
+      // The late decrements pick one of the counts made ahead of them, so
+      // that their valids reach the count through a short select alone.
+      always @(*) begin
+        late_hits = {LATE_W{1'b0}};
+        for (k = 0; k < LATE_PORTS; k = k + 1) begin
+          late_match[k] = {late_set[k], late_block[k*PIXEL_BLOCK_W+:PIXEL_BLOCK_W]} == INDEX;
+          if (late_valid[k] && late_match[k]) late_hits = late_hits + 1'b1;
+        end
+        next_count = base_count;
+        for (k = 1; k <= LATE_PORTS; k = k + 1) begin
+          if (late_hits == k[LATE_W-1:0]) next_count = base_count - k[BLOCK_COUNT_W-1:0];
+        end
       end
 
       always @(posedge clk or negedge rst_n) begin
