@@ -86,7 +86,10 @@ module chd_zs_blend_out (
   end
 
   // The payload waits in its queue from the retire, beside the test pipes,
-  // and leaves with the coverage that the test gives two clocks later.
+  // and leaves with the coverage that the test gives two clocks later. The
+  // coverage goes to blend straight from the test pipe when none waits ahead
+  // of it, which saves the clock the retire input register costs, and waits
+  // in a queue of its own when blend does not take it.
   genvar l;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_blend
@@ -94,6 +97,10 @@ module chd_zs_blend_out (
       /* verilator lint_off UNUSEDSIGNAL */
       wire [LEVEL_W-1:0] coverage_level;
       /* verilator lint_on UNUSEDSIGNAL */
+      wire coverage_queued;
+      wire [QUAD_COVERAGE_W-1:0] coverage_head;
+      wire [QUAD_COVERAGE_W-1:0] coverage_tested = in_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W];
+      wire coverage_push = in_valid[l] & (coverage_queued | ~blend_ready[l]);
 
       wire [LEVEL_W-1:0] level_next = level + retire_fire[l] - blend_pop[l];
 
@@ -130,14 +137,18 @@ module chd_zs_blend_out (
           .clk(clk),
           .rst_n(rst_n),
           .flush(1'b0),
-          .push_valid(in_valid[l]),
+          .push_valid(coverage_push),
           .push_ready(coverage_push_ready[l]),
-          .push_data(in_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W]),
-          .pop_valid(zs_blend_valid[l]),
-          .pop_ready(blend_pop[l]),
-          .pop_data(zs_blend_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W]),
+          .push_data(coverage_tested),
+          .pop_valid(coverage_queued),
+          .pop_ready(blend_ready[l]),
+          .pop_data(coverage_head),
           .level(coverage_level)
       );
+
+      assign zs_blend_valid[l] = coverage_queued | in_valid[l];
+      assign zs_blend_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W] =
+          coverage_queued ? coverage_head : coverage_tested;
 
       assign blend_pop[l] = zs_blend_valid[l] & blend_ready[l];
       assign blend_pop_block[l*PIXEL_BLOCK_W+:PIXEL_BLOCK_W] = {
