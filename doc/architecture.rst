@@ -459,13 +459,18 @@ RAM. The ready to order is a register. It is set only when the
 stage will be empty or will pass its quad on in the next clock, which zs
 knows a clock ahead: a copy read owns its RAM in the clock after wb's request
 is taken, and the room in the blend queue of the next clock follows from its
-level and this clock's push and pop. The late count of a position falls when
-its late quad leaves the stage for the test pipe, so an early quad tested at
-that position afterwards reads the RAM after the late one. The count of
-quads in flight in a block falls in the clock after blend takes the quad,
-and the quads that order discards in an abort lower both counts a clock after
-the discard, which keeps the ports of zs off the paths into the counts. zs
-is quiet only while the stage and these registers are empty.
+level and this clock's push and pop. The coverage of a retired quad goes to
+blend straight from its test pipe when no older coverage waits for blend,
+which makes up for the clock of the stage.
+
+The late count of a position falls when its late quad leaves the stage for
+the test pipe, so an early quad tested at that position afterwards reads the
+RAM after the late one. The count of quads in flight in a block falls as
+blend takes the quad. Every other change of the count is applied ahead, and
+blend's takes only select that result or a count one or two below it,
+because they follow blend's ready late in the clock. The quads that order
+discards in an abort lower both counts a clock after the discard, from a
+register. zs is quiet only while the stage and that register are empty.
 
 wb reaches the tile RAMs through one read and one write port per bank.
 

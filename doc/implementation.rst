@@ -379,9 +379,9 @@ miss setup:
      - -333.2
      - ``walk_wb_tile_set`` to ``walk_wb_tile_ready``, input to output
    * - chd_zs
-     - -281.9
+     - -268.1
      - ``rast_widen_min`` into the block bounds, 26 cells, and
-       ``wb_zs_clear_value`` into them (-74.5), with every other endpoint
+       ``wb_zs_clear_value`` into them (-85.2), with every other endpoint
        met
    * - chd_pfetch
      - -182.4
