@@ -107,6 +107,7 @@ module chd_zs_blocks (
       reg [LATE_PORTS-1:0] late_match;
       reg [LATE_W-1:0] late_hits;
       integer k;
+      integer j;
 
       // narrowed only at a clear; a block to be loaded takes the full range
       wire below_old = widen_min < bound_min[b*DEPTH_W+:DEPTH_W];
@@ -150,13 +151,13 @@ module chd_zs_blocks (
       // that their valids reach the count through a short select alone.
       always @(*) begin
         late_hits = {LATE_W{1'b0}};
-        for (k = 0; k < LATE_PORTS; k = k + 1) begin
-          late_match[k] = {late_set[k], late_block[k*PIXEL_BLOCK_W+:PIXEL_BLOCK_W]} == INDEX;
-          if (late_valid[k] && late_match[k]) late_hits = late_hits + 1'b1;
+        for (j = 0; j < LATE_PORTS; j = j + 1) begin
+          late_match[j] = {late_set[j], late_block[j*PIXEL_BLOCK_W+:PIXEL_BLOCK_W]} == INDEX;
+          if (late_valid[j] && late_match[j]) late_hits = late_hits + 1'b1;
         end
         next_count = base_count;
-        for (k = 1; k <= LATE_PORTS; k = k + 1) begin
-          if (late_hits == k[LATE_W-1:0]) next_count = base_count - k[BLOCK_COUNT_W-1:0];
+        for (j = 1; j <= LATE_PORTS; j = j + 1) begin
+          if (late_hits == j[LATE_W-1:0]) next_count = base_count - j[BLOCK_COUNT_W-1:0];
         end
       end
 
