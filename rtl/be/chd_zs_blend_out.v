@@ -1,11 +1,10 @@
 module chd_zs_blend_out (
     clk,
     rst_n,
-    ord_ret_valid,
-    zs_ret_ready,
-    retire_hold,
     retire_fire,
     retire_payload,
+    room,
+    room_next,
     in_valid,
     in_coverage,
     zs_blend_valid,
@@ -41,13 +40,12 @@ module chd_zs_blend_out (
   input wire clk;
   input wire rst_n;
 
-  // retire handshake, with room reserved for every quad in the test pipes,
-  // held while a copy read takes the quad's buffer
-  input wire [LANES-1:0] ord_ret_valid;
-  output wire [LANES-1:0] zs_ret_ready;
-  input wire [LANES-1:0] retire_hold;
-  output wire [LANES-1:0] retire_fire;
+  // quads entering the retire test pipes, which go only while there is room
+  // for every quad in the pipes, now and in the next clock
+  input wire [LANES-1:0] retire_fire;
   input wire [LANES*RETIRE_PAYLOAD_W-1:0] retire_payload;
+  output wire [LANES-1:0] room;
+  output wire [LANES-1:0] room_next;
 
   // retire lanes leaving the test pipes
   input wire [LANES-1:0] in_valid;
@@ -88,7 +86,10 @@ module chd_zs_blend_out (
   end
 
   // The payload waits in its queue from the retire, beside the test pipes,
-  // and leaves with the coverage that the test gives two clocks later.
+  // and leaves with the coverage that the test gives two clocks later. The
+  // coverage goes to blend straight from the test pipe when none waits ahead
+  // of it, which saves the clock the retire input register costs, and waits
+  // in a queue of its own when blend does not take it.
   genvar l;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_blend
@@ -96,9 +97,15 @@ module chd_zs_blend_out (
       /* verilator lint_off UNUSEDSIGNAL */
       wire [LEVEL_W-1:0] coverage_level;
       /* verilator lint_on UNUSEDSIGNAL */
+      wire coverage_queued;
+      wire [QUAD_COVERAGE_W-1:0] coverage_head;
+      wire [QUAD_COVERAGE_W-1:0] coverage_tested = in_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W];
+      wire coverage_push = in_valid[l] & (coverage_queued | ~blend_ready[l]);
 
-      assign zs_ret_ready[l] = (level < QUEUE_ROOM) & ~retire_hold[l];
-      assign retire_fire[l]  = ord_ret_valid[l] & zs_ret_ready[l];
+      wire [LEVEL_W-1:0] level_next = level + retire_fire[l] - blend_pop[l];
+
+      assign room[l] = level < QUEUE_ROOM;
+      assign room_next[l] = level_next < QUEUE_ROOM;
 
       chd_fifo #(
           .WIDTH(RETIRE_PAYLOAD_W),
@@ -130,14 +137,18 @@ module chd_zs_blend_out (
           .clk(clk),
           .rst_n(rst_n),
           .flush(1'b0),
-          .push_valid(in_valid[l]),
+          .push_valid(coverage_push),
           .push_ready(coverage_push_ready[l]),
-          .push_data(in_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W]),
-          .pop_valid(zs_blend_valid[l]),
-          .pop_ready(blend_pop[l]),
-          .pop_data(zs_blend_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W]),
+          .push_data(coverage_tested),
+          .pop_valid(coverage_queued),
+          .pop_ready(blend_ready[l]),
+          .pop_data(coverage_head),
           .level(coverage_level)
       );
+
+      assign zs_blend_valid[l] = coverage_queued | in_valid[l];
+      assign zs_blend_coverage[l*QUAD_COVERAGE_W+:QUAD_COVERAGE_W] =
+          coverage_queued ? coverage_head : coverage_tested;
 
       assign blend_pop[l] = zs_blend_valid[l] & blend_ready[l];
       assign blend_pop_block[l*PIXEL_BLOCK_W+:PIXEL_BLOCK_W] = {

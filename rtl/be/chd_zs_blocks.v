@@ -17,6 +17,9 @@ module chd_zs_blocks (
     dec_valid,
     dec_set,
     dec_block,
+    late_valid,
+    late_set,
+    late_block,
     bound_min,
     bound_max,
     block_clear_value,
@@ -28,7 +31,8 @@ module chd_zs_blocks (
   parameter SAMPLES = 4;
   parameter QUADS_PER_CLOCK = 2;
   parameter INC_PORTS = 2;
-  parameter DEC_PORTS = 6;
+  parameter DEC_PORTS = 4;
+  parameter LATE_PORTS = 2;
 
   /* verilator lint_off UNUSEDPARAM */
   `include "chd_params.vh"
@@ -43,6 +47,7 @@ module chd_zs_blocks (
   localparam BLOCK_COUNT_W = 11;
   localparam HIT_PORTS = (INC_PORTS > DEC_PORTS) ? INC_PORTS : DEC_PORTS;
   localparam HIT_COUNT_W = $clog2(HIT_PORTS + 1);
+  localparam LATE_W = $clog2(LATE_PORTS + 1);
 
   input wire clk;
   input wire rst_n;
@@ -68,6 +73,11 @@ module chd_zs_blocks (
   input wire [DEC_PORTS-1:0] dec_valid;
   input wire [DEC_PORTS-1:0] dec_set;
   input wire [DEC_PORTS*PIXEL_BLOCK_W-1:0] dec_block;
+
+  // quads leaving whose valid comes late in the clock, at blocks known early
+  input wire [LATE_PORTS-1:0] late_valid;
+  input wire [LATE_PORTS-1:0] late_set;
+  input wire [LATE_PORTS*PIXEL_BLOCK_W-1:0] late_block;
 
   output reg [SET_BLOCKS*DEPTH_W-1:0] bound_min;
   output reg [SET_BLOCKS*DEPTH_W-1:0] bound_max;
@@ -112,7 +122,11 @@ module chd_zs_blocks (
       reg [BLOCK_COUNT_W-1:0] next_count;
       reg [HIT_COUNT_W-1:0] inc_hits;
       reg [HIT_COUNT_W-1:0] dec_hits;
+      reg [BLOCK_COUNT_W-1:0] base_count;
+      reg [LATE_PORTS-1:0] late_match;
+      reg [LATE_W-1:0] late_hits;
       integer k;
+      integer j;
 
       wire below = widen_min_q < bound_min[b*DEPTH_W+:DEPTH_W];
       wire above = widen_max_q > bound_max[b*DEPTH_W+:DEPTH_W];
@@ -150,8 +164,22 @@ module chd_zs_blocks (
             dec_hits = dec_hits + 1'b1;
           end
         end
-        next_count = count[b] + {{(BLOCK_COUNT_W - HIT_COUNT_W) {1'b0}}, inc_hits} -
+        base_count = count[b] + {{(BLOCK_COUNT_W - HIT_COUNT_W) {1'b0}}, inc_hits} -
             {{(BLOCK_COUNT_W - HIT_COUNT_W) {1'b0}}, dec_hits};
+      end
+
+      // The late decrements pick one of the counts made ahead of them, so
+      // that their valids reach the count through a short select alone.
+      always @(*) begin
+        late_hits = {LATE_W{1'b0}};
+        for (j = 0; j < LATE_PORTS; j = j + 1) begin
+          late_match[j] = {late_set[j], late_block[j*PIXEL_BLOCK_W+:PIXEL_BLOCK_W]} == INDEX;
+          if (late_valid[j] && late_match[j]) late_hits = late_hits + 1'b1;
+        end
+        next_count = base_count;
+        for (j = 1; j <= LATE_PORTS; j = j + 1) begin
+          if (late_hits == j[LATE_W-1:0]) next_count = base_count - j[BLOCK_COUNT_W-1:0];
+        end
       end
 
       always @(posedge clk or negedge rst_n) begin
