@@ -91,318 +91,190 @@ an unconditional arc that the slow library lacks. That arc is dropped, and
 the conditional arcs, which both libraries have, are timed from the fast
 library at BC.
 
-The netlists below are of the RTL before the unit ports took their abort,
-progress, quiet and reset terms through registers to meet the half-period
-port budget (7234ed3 holds that RTL). The present RTL has not been
-synthesized as a whole, and the units timed alone since that change are
-given at the end of this section. Every netlist below was made by ``make
-synth-<unit>``, two at a time with one core each, on a machine running
-layouts and test runs beside them. The netlist column names the commit each
-was made at. Made again at a1147e3, every unit but chd_blend gave the cell
-count of its earlier netlist. The slack column is the worst setup slack
-of the endpoints inside the unit, from any startpoint (``rst_n`` and other
-units included), in the ``make timing`` that linked them. The report groups
-the endpoints of chd_wb's parts with chd_wb, so its figure stands for all of
-them. The column at 935d31d gives the unit's cells in the previous full
-``make synth``.
+Every netlist below is of the present RTL. Each was made by ``make
+synth-<unit>`` with two cores, at most two large units at a time, on a
+machine running layouts and test runs beside them, and ``make synth`` then
+found every netlist up to date. The slack column is the worst setup slack at
+WC of the unit timed alone under the port constraints (``make timing
+CHD_TOP=<unit>``). chd_wb's parts are timed inside chd_wb linked with its
+parts, because they are never laid out alone, and chd_top's row is its own
+logic with the pins of the units as ports.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells at 935d31d
-     - Netlist of, cells
+     - Cells
      - Area (um2)
      - Flip-flops
      - Macros
-     - Largest flip-flop arrays (bits)
-     - Worst slack (ps)
+     - Worst setup slack alone (ps)
      - Synthesis (min, peak GB)
    * - chd_cmd
-     - 20,844
-     - a1147e3, 20,844
-     - 2,930
-     - 3,712
+     - 20,407
+     - 2,895
+     - 3,721
      - none
-     - fetch.beats.entries 1,040, regs.fault_log 768, fetch.beats.pop_data 260
-     - +277.9
-     - 0.8, 0.19
+     - +91.7
+     - 3.0, 0.19
    * - chd_clip
-     - 115,311
-     - a1147e3, 115,796
-     - 18,917
-     - 14,737
+     - 114,558
+     - 18,793
+     - 14,739
      - 2 fakeregfile_128x64, 18 fakeregfile_32x46, 5 fakeregfile_64x64
-     - polygon.fan.corners 1,400, expand.out_data 455, output_skid.out_data 455
-     - +207.3
-     - 9.5, 0.51
+     - +134.6
+     - 18.8, 0.51
    * - chd_setup
-     - 111,496
-     - a1147e3, 111,123
-     - 16,682
-     - 12,065
+     - 118,572
+     - 17,782
+     - 13,625
      - 21 fakeregfile_32x46, 1 fakeregfile_64x64
-     - u_writer.head_beat 768, u_writer.u_responses.entries 704, carry_s2 593
-     - +43.1
-     - 13.2, 0.51
+     - +104.8
+     - 12.1, 0.53
    * - chd_bin
-     - 24,942
-     - a1147e3, 24,942
-     - 3,460
-     - 4,000
+     - 23,351
+     - 3,398
+     - 4,002
      - none
-     - desc 748, u_input.out_data 674, u_input.skid_data 674
-     - +509.2
-     - 1.2, 0.20
+     - +313.9
+     - 1.0, 0.20
    * - chd_mask
-     - 59,624
-     - a1147e3, 59,624
-     - 20,890
-     - 9,687
+     - 59,857
+     - 20,947
+     - 9,763
      - 4 fakeram7_256x256, 8 fakeregfile_64x64
-     - u_evict.u_w.entries 2,080, u_coarse.row_valid 1,024, u_wcb.entry_key 960
-     - +442.0
-     - 4.8, 0.28
+     - +332.4
+     - 6.7, 0.28
    * - chd_fe_faults
-     - 21,772
-     - a1147e3, 21,772
-     - 2,978
-     - 3,907
+     - 21,506
+     - 2,944
+     - 3,910
      - none
-     - u_fault_arb.g_source[1].u_queue.entries 1,024, u_fault_arb.g_source[2].u_queue.entries 1,024, u_fault_arb.g_source[3].u_queue.entries 1,024
-     - +739.7
-     - 0.9, 0.17
+     - +456.7
+     - 0.6, 0.17
    * - chd_walk
-     - 29,981
-     - a1147e3, 29,981
-     - 4,286
-     - 6,088
+     - 29,442
+     - 4,294
+     - 6,089
      - none
-     - u_coarse_rsp.entries 1,024, u_wb_tiles.entries 690, table_rt 640
-     - +369.6
-     - 1.5, 0.20
+     - +187.9
+     - 0.8, 0.19
    * - chd_pfetch
-     - 53,030
-     - a1147e3, 52,675
-     - 12,445
-     - 10,366
+     - 52,876
+     - 12,491
+     - 10,368
      - 38 fakeregfile_32x46, 8 fakeregfile_64x64
-     - u_read.u_source.entries 1,632, u_states.u_fill.u_ram.g_flop.entries 1,536, u_out_skid.out_data 806
-     - +174.5
-     - 3.7, 0.23
+     - +149.0
+     - 4.8, 0.23
    * - chd_rast
-     - 236,694
-     - a1147e3, 239,304
-     - 36,986
-     - 27,783
+     - 243,654
+     - 37,629
+     - 28,601
      - 54 fakeregfile_32x46, 1 fakeregfile_64x64
-     - u_out.u_slice.out_data 1,824, u_out.u_slice.skid_data 1,824, u_quad.u_offsets.out_so 1,245
-     - +48.8
-     - 25.3, 1.16
+     - +142.2
+     - 17.9, 1.20
    * - chd_zs
-     - 178,112
-     - a1147e3, 178,112
-     - 36,409
-     - 23,721
+     - 187,673
+     - 37,797
+     - 25,406
      - 32 fakeregfile_128x64, 45 fakeregfile_32x46
-     - u_positions.late_count 2,048, u_blend_out.g_blend[0].u_payload_queue.entries 1,600, u_blend_out.g_blend[1].u_payload_queue.entries 1,600
-     - +70.5
-     - 23.3, 1.26
+     - +54.5
+     - 22.4, 1.24
    * - chd_order
-     - 106,784
-     - a1147e3, 106,784
-     - 34,267
-     - 17,988
+     - 109,219
+     - 34,754
+     - 18,574
      - 72 fakeregfile_128x64
-     - g_response_queue[0].g_lane[0].u_response_queue.entries 1,456, g_response_queue[0].g_lane[1].u_response_queue.entries 1,456, g_response_queue[1].g_lane[0].u_response_queue.entries 1,456
-     - +301.7
-     - 3.2, 0.55
+     - +48.8
+     - 10.9, 0.66
    * - chd_blend
-     - 242,402
-     - e048535, 242,602
-     - 50,984
+     - 242,687
+     - 51,027
      - 35,592
      - 64 fakeregfile_128x64
-     - g_bank[0].u_window.entry_data 1,452, g_bank[1].u_window.entry_data 1,452, g_bank[0].u_bank.dst_quad_r1 1,024
-     - +160.6
-     - 9.8, 1.59
+     - +151.3
+     - 17.5, 1.59
    * - chd_wb, own logic
-     - 43,479
-     - e048535, 43,479
-     - 7,064
-     - 8,080
+     - 43,543
+     - 7,073
+     - 8,083
      - 4 fakeregfile_128x64
-     - u_drain.u_b_queue.entries 2,368, u_drain.u_burst_queue.entries 1,888, u_drain.u_w_queue.entries 1,156;
-       black boxes chd_wb_beat, chd_wb_check, chd_wb_load, chd_wb_store, chd_wb_tiles
-     - +264.0 (all of wb)
-     - 0.8, 0.21
+     - +62.3 (with its parts)
+     - 1.5, 0.22
    * - chd_wb_tiles
-     - 15,463
-     - a1147e3, 15,669
-     - 2,136
-     - 2,351
+     - 15,144
+     - 2,090
+     - 2,352
      - none
-     - tile 896, tile_addr 512, u_blocks.store_job 128
-     - in chd_wb
-     - 0.8, 0.18
+     - +97.8
+     - 1.2, 0.18
    * - chd_wb_check
-     - 6,785
-     - a1147e3, 6,785
-     - 1,086
-     - 1,459
+     - 6,984
+     - 1,121
+     - 1,523
      - none
-     - result_end 136, check_done_addr 128, result_start 128
-     - in chd_wb
-     - 1.2, 0.17
+     - +446.5
+     - 1.0, 0.17
    * - chd_wb_store
-     - 160,658
-     - a1147e3, 178,300
-     - 25,122
-     - 33,067
+     - 175,945
+     - 24,974
+     - 33,063
      - none
-     - u_copy.g_staging[0].u_color.g_flop.entries 4,096, u_copy.g_staging[1].u_color.g_flop.entries 4,096, u_copy.g_staging[2].u_color.g_flop.entries 4,096
-     - in chd_wb
+     - -453.5 alone, in chd_wb
      - 4.6, 0.56
    * - chd_wb_beat
-     - 108,559
-     - a1147e3, 108,671
+     - 108,671
      - 14,227
      - 12,435
      - 6 fakeregfile_32x46
-     - color_row 2,048, ram_wr_data 256, g_half.g_lane[0].u_resolve.u_pair01.y 32
-     - in chd_wb
-     - 19.2, 0.72
+     - +348.7
+     - 12.8, 0.72
    * - chd_wb_load
-     - 45,093
-     - e048535, 45,173
-     - 6,154
-     - 7,893
+     - 45,227
+     - 6,165
+     - 7,907
      - none
-     - row 2,048, w_bottom 2,048, w_top 2,048
-     - in chd_wb
-     - 0.8, 0.23
+     - +100.6
+     - 1.5, 0.23
    * - chd_top, own logic
-     - 37,563
-     - e048535, 37,563
-     - 5,582
-     - 8,298
+     - 37,208
+     - 5,577
+     - 8,306
      - none
-     - u_be.u_write_arb.g_requester[0].u_w_skid.out_data 289, u_be.u_write_arb.g_requester[0].u_w_skid.skid_data 289, u_be.u_write_arb.u_w_out.out_data 289;
-       black boxes chd_bin, chd_blend, chd_clip, chd_cmd, chd_fe_faults, chd_mask, chd_order, chd_pfetch, chd_rast, chd_setup, chd_walk, chd_wb, chd_zs
-     - +778.7 (fe), +664.1 (be)
-     - 0.5, 0.24
+     - +489.8
+     - 1.3, 0.22
    * - total
-     - 1,618,592
-     - 1,639,199
-     - 302,608
-     - 243,229
+     - 1,656,524
+     - 305,979
+     - 248,059
      -
      -
-     -
-     - 125.1 min
+     - 140.4 min
 
-Under the earlier port budgets, which gave each side of a boundary 70% of
-the period and credited inputs with an early arrival of 87 ps, the linked
-chd_top had 276,645 endpoints and none failed (``make timing``, 220 s and
-8.4 GB, with the netlists of chd_blend, chd_wb, chd_wb_load and chd_top made
-at e048535, where blend's load ready became one per set, and the others at
-a1147e3). The closest
-are in chd_setup (+43.1 ps, in u_dzy), chd_rast (+48.8 ps, from its primitive
-RAM) and chd_zs (+70.5 ps, from ``rst_n``). blend's worst endpoint is the read
-address of its tile RAM macros (+160.6 ps). Timed alone under the port
-constraints (``make timing CHD_TOP=chd_blend``), its load ports reach the
-write address of the macros with +609.2 ps, and the worst write pin of the
-macros has +545.0 ps. A first version of the load path looked up a read's
-clear flag behind the read address that drives all 32 macros of a bank and
-missed the clock there by 375 ps, so each reader now looks up the flag from
-its own address.
+chd_wb_store timed alone misses setup at 59 endpoints, worst -453.5 ps, on
+paths from its inputs to its outputs (``tile_started`` to ``burst_valid``) and
+from its sequencer's buffer choice to the burst and beat fields that it
+hands to chd_wb_beat and the drain. With the other parts linked in chd_wb
+those paths meet setup, and no endpoint of chd_wb with its parts fails.
+Closing them alone would add a register stage to the store sequencer.
 
-Three paths were closed in the RTL before that. blend's reorder window
-registers the head entry's word as it chooses the head, so the read address
-of the bank's 32 tile RAM macros comes from a register (-25.2 ps before).
-rast's quad stage carries the flag that its last stage holds a beat in
-flip-flops beside the tail RAM, because the stall of every stage follows that
-flag, and before it the RAM's read data and the coverage compare sat in front
-of a fanout that synthesis drove with one BUFx2 (-26.5 ps). wb's copy reader
-has an idle flag of its own for the quiet output of the back end, because the
-job register's valid also drives about 130 staging enables through a chain of
-13 buffers, and the quiet term reaches chd_cmd's register write enables
-(-18.5 ps).
+Linked into one chd_top and timed before placement (``make timing``, 293 s
+and 8.5 GB), the netlists meet setup at all 281,465 endpoints. The worst
+path (+91.7 ps) runs from the input ``s_axil_bready`` through 15 cells to
+chd_cmd's fault log, and the worst inside a unit (+104.8 ps) from setup's
+record payload RAM to its record writer. The closest units are chd_setup,
+chd_clip (+134.6 ps), chd_rast (+142.2 ps), chd_blend (+160.6 ps) and
+chd_zs (+163.0 ps). Hold fails at 12,768 endpoints, worst -22.3 ps, 11,322
+of them at macro input pins and 1,446 at output ports, and every one is
+left to layout repair. No endpoint misses hold beyond that.
 
-The area budget of the default build is 1.2 million cells outside the macros,
-with no unit above 250,000. The total above, 1,639,199, misses it
+The area budget of the default build is 1.2 million cells outside the
+macros, with no unit above 250,000. The total above, 1,656,524, misses it
 (``dv/known_issues.txt``, target:area), and every unit is under 250,000.
-chd_blend had 256,767 cells at ea62602, because its tile RAMs split by set
-added a load register of 1,048 bits and a second write multiplexer of data
-and mask per bank. The load is now written from the port in the clock it is
-taken, which drops the register. The bank's operand registers before the
-sample units and its store read data register load in every clock without an
-enable, and blend reads and store reads share one substitution of the clear
-value. Together these give 242,602 cells. The second write multiplexer
-remains. chd_wb_store grew
-by 17,642 cells, 12,078 of them when its copy reader began to start a job's
-first row from the job register, and chd_rast by 2,610, with 2,774 cells more
-than its netlist of 7ce94d0 for the beat flag of its quad stage, which adds 14
-flip-flops. chd_wb_store holds its
-eight staging RAMs of four words (24,576 bits) in flip-flops by the wrapper's ``ALLOW_MACROS`` parameter, because as
+chd_wb_store holds its eight staging RAMs of four words (24,576 bits) in
+flip-flops by the wrapper's ``ALLOW_MACROS`` parameter, because as
 fakeregfile macros they would use four of 32 rows and put the late read
-address on 140 macros. As macros they made chd_wb_store 15,282 cells.
-
-The same netlists, of 7234ed3, linked and timed under the present SDC (``make
-timing``, 356 s and 8.4 GB) miss setup at 1,049 of 276,645 endpoints, worst
--332.8 ps, and every one of them starts at ``rst_n``: 557 end in chd_pfetch,
-297 in chd_cmd, 185 in chd_zs and 10 at the block's AXI read and write
-response readies. No path from one unit to another fails. Hold fails at
-12,617 endpoints, worst -22.3 ps, 11,171 of them at fakeregfile pins and
-1,446 at output ports, and all of them are left to layout repair. No
-endpoint misses hold beyond that.
-
-Each unit was then timed alone while its abort, progress, quiet and reset
-terms were taken through registers (``make timing CHD_TOP=<unit>``, each on a
-netlist made during that change, setup at WC). Six units and parts still
-miss setup:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Worst setup slack (ps)
-     - Worst path
-   * - chd_rast
-     - -590.4
-     - ``zs_bound_max`` through the depth-bound select into the block's output
-       skid, 35 cells
-   * - chd_wb_store
-     - -480.3
-     - ``started_seq`` to ``burst_valid``, input to output
-   * - chd_wb with its parts
-     - -333.2
-     - ``walk_wb_tile_set`` to ``walk_wb_tile_ready``, input to output
-   * - chd_zs
-     - -326.5
-     - ``rast_widen_min`` into the block bounds, and ``ord_ret_set`` to
-       ``zs_ret_ready``, input to output
-   * - chd_wb_load
-     - -7.9
-     - ``gen_depth`` to ``wb_arlen``
-   * - chd_wb_tiles
-     - -3.4
-     - ``chunk_credit`` through the block pick to ``owner``
-
-chd_clip (+134.6 ps), chd_setup (+24.9), chd_bin (+313.9), chd_mask (+332.4),
-chd_fe_faults (+456.7), chd_walk (+187.9), chd_order (+48.8), chd_blend
-(+151.3) and chd_wb_check (+446.5) meet setup alone. chd_wb_beat has not been
-timed alone since the change.
-
-chd_cmd and chd_pfetch hold their port readies low in reset and in the clock
-after it by a register, and pfetch's inner queues are not gated by the reset.
-Timed alone, chd_cmd meets setup with +91.7 ps (``s_axil_bready`` to the fault
-log, 15 cells) and chd_pfetch with +149.0 ps (``pfetch_fault_ready`` to the
-record fill queue), and no path from ``rst_n`` comes within 200 ps of failing
-in either. chd_top's own logic (``make synth-chd_top`` and ``make timing
-CHD_TOP=chd_top``) meets setup with +489.8 ps, from ``rst_n`` into the
-back-end write arbiter, and its 1,907 failing hold endpoints are output ports
-left to layout repair.
+address on 140 macros.
 
 Reduced build
 -------------
@@ -414,14 +286,19 @@ synthesized unit by unit and timed linked in the same way as the default
 build, in folders of its own (``make synth CHD_PARAMS=...`` and ``make timing
 CHD_PARAMS=...``).
 
+Every figure of this section is of an earlier RTL under the earlier port
+constraints, which gave each side of a boundary 70% of the period and
+credited inputs with an early arrival of 87 ps. The reduced build has not been
+synthesized or timed since, and its column at full size gives the cells of
+that earlier RTL.
+
 Every netlist below is of the RTL at 850afa1, where blend's loads are written
 from the port in the clock they are taken. The netlists of chd_blend, chd_wb,
 chd_wb_load and chd_top were made at that commit, and the others at a1147e3
 and 294fdc8, whose RTL differs from 850afa1 only in modules of those four
 (``make synth`` found every netlist up to date). Each was made by ``make
 SYNTH_CORES=1 CHD_PARAMS=... synth-<unit>``, at most two at a time, on a
-machine running other jobs beside them. The column at full size
-repeats the cells of the table of Synthesis and timing. The slack column is
+machine running other jobs beside them. The slack column is
 the worst setup slack of the endpoints inside the unit in the linked timing
 below, from any startpoint, with the endpoints of chd_wb's parts taken apart
 by their instance in chd_wb.
@@ -804,9 +681,9 @@ chd_wb 22,290 box pins as ports and chd_top 41,550, which no die of the flow's
 utilization holds. The reduced chd_wb, tried that way, had 11,574 ports for
 5,708 positions on its die edge, and the flow's port placer stopped. Every
 port of the layout gets the delays of ``syn/constraint.sdc``: a box output
-arrives 522 ps after the clock at one of the block's flip-flops, and a box
-input must be reached 522 ps before the next edge, so the box keeps 30% of
-the period on its side of each path, as a unit does.
+arrives 869.5 ps after the clock at one of the block's flip-flops, and a box
+input must be reached 869.5 ps before the next edge, so the box keeps half
+of the period on its side of each path, as a unit does.
 
 The flow sets the die from a utilization of 40% and places the ports two
 routing tracks apart (0.096 um) on M4 and M5 along its edge. The ports fit in
@@ -855,77 +732,15 @@ those of the boxes are timed only by ``make timing``, on the linked netlists
 before placement, and the wires from box to box are not laid out at all
 (``dv/known_issues.txt``, weakness:layout-port-clock).
 
-The step has been run on the reduced build of Netlist simulation below,
-synthesized again at a1147e3 (the RTL is unchanged since) with ``make
-synth-chd_wb`` and ``make synth-chd_top``, and the flow was stopped after
-global placement (the flow's target ``3_3_place_gp`` with the settings of
-``make pnr`` and ``NUM_CORES=2``, on a machine running other layouts and
-tests). No resizing, clock tree, routing or sign-off has been run on either
-block, and the default build's own logic has not been laid out.
-
-The step took 9 s and 0.44 GB for each block. The figures below are those of
-the flow's logs, and the last row is the flow's ``make`` as a whole, from
-reading the netlist to the end of global placement, measured with
-``/usr/bin/time -v``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage (s, peak GB)
-     - chd_wb, reduced
-     - chd_top, reduced
-   * - floorplan (``2_1_floorplan``)
-     - 41, 0.52
-     - 38, 0.50
-   * - macro placement (``2_2_floorplan_macro``)
-     - 157, 0.48
-     - 9, 0.36
-   * - tap cells and power grid
-     - 13, 0.39
-     - 16, 0.38
-   * - global placement without the ports (``3_1_place_gp_skip_io``)
-     - 26, 0.44
-     - 21, 0.42
-   * - port placement (``3_2_place_iop``)
-     - 5, 0.37
-     - 9, 0.37
-   * - global placement (``3_3_place_gp``)
-     - 186, 1.03
-     - 161, 0.89
-   * - whole run
-     - 461, 1.03
-     - 289, 0.89
-
-The port placer put every port on the die edge (1,553 of 5,568 positions for
-chd_wb and 3,919 of 4,944 for chd_top), with an I/O net wire length of
-36,411 um and 127,241 um (23 um and 32 um a port). Global placement left 142
-routing tiles of chd_wb overflowing (0.25%) and none of chd_top, and its
-timing-driven estimate of the worst setup slack was +28.9 ps for chd_wb and
-+307.0 ps for chd_top. Timed once more on the placed database of chd_wb with
-the placement's parasitics, by an OpenSTA script outside the make targets,
-the worst setup slack was +25.4 ps at WC, on a path from the input
-walk_wb_tile_set through the own logic to the pin take_dep_seq of
-chd_wb_tiles, which has 30% of the period at each end. The worst hold slack
-was -4.7 ps at BC, at a read address of the drain's RAM macro under the ideal
-clock. The flow first repairs hold in its clock tree stage, which was not run.
-
-chd_top's own logic of the default build has since been laid out whole
-(``make pnr CHD_TOP=chd_top``, the last column of the table in Layout). It
-meets every sign-off check with +172.5 ps of setup slack at WC and +21.5 ps
-of hold slack at BC, and clock tree synthesis found no hold violation. Its
-netlist was made at a1147e3. The own logic that ``syn/own_logic.tcl`` makes
-from the netlist of e048535 is the same file, because the load ready that
-widened there passes from chd_blend to chd_wb without a cell. The same step
-on chd_wb's netlists of both commits gives the same cells and connections,
-with eight pass-through buffers numbered in another order. A layout of
-chd_wb's own logic from its netlist of e048535 was stopped in detailed
-routing for want of machine time, after the router's first pass had left
-10,019 violations, so it gives no sign-off figure. After global routing the
-flow's repair had brought setup from -15.9 ps to +6.9 ps at WC, on the path
-from an input to the pin take_dep_seq of chd_wb_tiles, and hold repair had
-stopped short. It found 228 endpoints with hold violations, the worst -89.1 ps at the read address of a drain RAM macro, and
-after 60 hold buffers the write data pins of those macros still missed by up
-to 16.9 ps (-40.4 ps in all). That layout would fail hold as it stands.
+Neither own logic has been laid out under the present constraints. ``make
+timing CHD_TOP=chd_top`` times chd_top's own logic of the present RTL as its
+layout would see it and meets setup with +489.8 ps, and ``make timing
+CHD_TOP=chd_wb`` times chd_wb with its parts linked (+62.3 ps). Under the
+earlier constraints chd_top's own logic, from its netlist of a1147e3, passed
+every sign-off check (+172.5 ps of setup slack at WC, +21.5 ps of hold slack
+at BC, 13.7 GB), and a layout of chd_wb's own logic was stopped in detailed
+routing with hold still failing at the write data pins of its drain RAM
+macros (-16.9 ps after 60 hold buffers).
 
 Netlist simulation
 ------------------

@@ -669,9 +669,10 @@ The two failures were the first versions of the load-offer abort tests at
 other cores shares memory and caches with the run, so a quiet machine of the
 same kind should be no slower. The earlier run of 0cd45e2, pinned the same way on a
 machine whose other six cores ran a layout, two syntheses and six test runs,
-took 142 minutes with a longer list. The ``.ci/run`` of 74873ab took 26
-minutes on eight cores with one layout beside it (test stage 1,253 s, mutants
-320 s) and passed, 401 of 401.
+took 142 minutes with a longer list. The ``.ci/run`` of 51adb0a in a clean
+clone with an empty HOME and ``JOBS=6``, beside two layouts, a synthesis and
+timing runs, took 44 minutes (test stage 2,171 s, mutants 476 s) and passed,
+447 of 447. A two-core run of the present list has not been made.
 
 ``make test-full`` of the same tree (``JOBS=4``, on the loaded machine) ran
 433 tests in 55 minutes, with 2,880 processor seconds of builds and 7,511 of
