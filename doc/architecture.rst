@@ -387,9 +387,9 @@ blocks must still update stencil or may pass by the depth the shader writes.
 
 Before any quad of a primitive leaves rast, the bounds of its blocks are
 widened by the depth range that the primitive may write (the full range for
-shader depth). zs narrows the bounds of a block only while no quad of that
-block is in flight, so the bounds always contain every depth the block will
-hold. wb's clear sets the bounds of a block to the clear value, or to the full
+shader depth). zs narrows the bounds of a block only at the clear that
+prepares the block for a new tile, when no quad of the block is in flight,
+so the bounds always contain every depth the block will hold. wb's clear sets the bounds of a block to the clear value, or to the full
 range for a block that is loaded, and replaces a widening of the block that
 lands in the same clock, because such a widening can only be of the tile the
 block held before.
@@ -400,10 +400,11 @@ in clock t is in the bounds that rast tests against from clock t+3. The test
 therefore treats the widening in rast's output register and those of the two
 clocks before it as pending. A block is dropped only when it fails against the
 registered bounds and against each pending widening of the same block, which
-equals a test against their union. The ready bit of the block is registered
-with its bounds. A block whose bit was still clear then is emitted without the
-depth test, because its registered bounds may predate the clear that wb makes
-with the bit.
+equals a test against their union. A block waits at the test until its ready
+bit is set, so none of its widenings leaves rast before wb's clear of the
+block. The ready bit is also registered with the bounds, and a block whose
+bit was still clear then is emitted without the depth test, because its
+registered bounds may predate that clear.
 
 A block wholly inside every edge is emitted without sample tests.
 Other blocks are tested per sample under the top-left rule with the standard
@@ -641,11 +642,11 @@ the end token of a tile and every quad of an 8x8 block has retired, wb copies
 the block out of the color tile buffer, and out of the depth/stencil buffer
 where that surface is stored, into its store buffer. The copy reads two quads
 a clock from each buffer, one per parity bank, and its reads take the color
-buffer's read port ahead of blend's reads. The block is released (its ready
-bit for the next tile of the set rises) as soon as the last read of the copy
-has returned, so a release never waits for a burst or a write response. The
-next tile may enter the block once it is released and prepared, as the next
-section describes. In a pass that loads, the copy of a tile starts only after
+buffer's read port ahead of blend's reads. The block is released as soon as
+the last read of the copy has returned, so a release never waits for a burst
+or a write response. The next tile may enter the block once it is released
+and prepared, and its ready bit for rast rises only then, as the next section
+describes. In a pass that loads, the copy of a tile starts only after
 the whole tile has been loaded.
 
 Tiles are copied in the order walk opened them, and the blocks of a tile as
@@ -1185,8 +1186,10 @@ Reset
 
 The single reset clears all control state. While it is asserted every valid
 and ready output is low and no port accepts a transfer. The readies come
-from registers, so they rise on the first rising edge after reset, and an
-access presented in the first cycle after reset is accepted one edge later.
+from registers. The AXI4-Lite readies rise on the first rising edge after
+reset, so an access presented in the first cycle after reset is accepted on
+the second. The other readies follow their own rules from then on (the
+vertex stream's waits for an open draw).
 
 Timing budget
 -------------
@@ -1194,7 +1197,9 @@ Timing budget
 At 575 MHz the cycle is 1.74 ns. At the ASAP7 slow corner a 32-bit add takes
 1.1 ns and a 16x16 multiply 1.5 ns, and a pipeline stage holds at most one
 of them. Products wider than 16 bits and FP32 operations are split over
-stages. The following functions are each split over at least two stages with
+stages. Each side of a unit boundary has half of the cycle (870 ps), so an
+add never sits next to a unit port, and no path runs from an input of a unit
+to an output of the same unit. The following functions are each split over at least two stages with
 forwarding between them:
 
 * the WCB lookup;
