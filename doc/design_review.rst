@@ -15,8 +15,10 @@ path between wb and blend (loads, copies and store reads) made from the
 specification alone found R8-1, R8-3 and R8-4 and worked R8-2. The same
 review of blend writing a load from its port in the clock it is taken found
 R8-6 to R8-8 and R8-10, worked R8-5 and lists in R8-9 the runs that the
-change still needs. The last column gives the state of the test or run that covers each
-finding.
+change still needs. A review of the registered readies and the half-period
+port budget at every unit boundary found R9-1 to R9-4 and lists in R9-5 to
+R9-9 the points that the plan must still decide. The last column gives the
+state of the test or run that covers each finding.
 
 .. list-table::
    :header-rows: 1
@@ -671,3 +673,143 @@ finding.
      - ``blend_held_word`` and ``blend_q1_t16_held_word`` passed. Blend
        and writeback now states that the word is held for the quad's
        other slices
+   * - R9-1
+     - A clear cannot meet a widening of the tile the block held before.
+       That tile's widenings precede its end token, and the block is
+       released only after rast has passed the token and the copy's last
+       read has returned, more than ten clocks later. A widening that lands
+       with the clear is therefore of the new tile. Case: P (shader depth,
+       full-range widening) covers blocks 0 and 5 of tile N+2 in set 0.
+       Block 0 is ready, but block 5 waits for the late quads of tile N.
+       Block 5's bit is clear, so it leaves the depth test untested, and
+       its widening is sent at t and lands at t+1. The clear lands at
+       c > t+1 and sets the bounds to the clear value 0.5. P+1 (LESS at
+       0.6) then fails block 5 from c+2, although P writes 0.9 there. Holding
+       the widening until the quad stage does not help, because the block
+       test of P+1 runs ahead of P's quads and would not see it pending.
+     - high
+     - Open. Either zs widens the clear value by every widening of the
+       block taken since its release, the one in the clock of the clear
+       included, or rast holds a block whose registered ready bit is clear
+       at the depth test and sends its widening once the bit is seen set.
+     - none yet
+     - not run
+   * - R9-2
+     - Blend and writeback says that a released block's ready bit rises
+       when the copy's last read returns. Tile preparation raises the bit
+       for rast in the clock after the clear. The depth test of
+       Rasterization is safe only under the second. Case: block 5 is
+       released at r, the next tile passes its window check at r+10 and is
+       cleared then. A bit read set at r+1 would pair with the old tile's
+       bounds (0.1 to 0.2), and a LESS block at 0.5 over a clear of 1.0
+       would be dropped.
+     - medium, specification
+     - Blend and writeback should say that the release lets wb prepare
+       the block, and that the ready bit rises only in the clock after the
+       clear, or once the last load write is reported.
+     - none yet
+     - not run
+   * - R9-3
+     - One ``bready`` serves setup and mask on the front-end master, and
+       one ``rready`` serves cmd and mask there and pfetch and wb on the
+       back end. Faults and abort holds only one requester's responses.
+       Case: setup's report queue reaches its slack in clock n, and mask's
+       has room. In n+1 the memory presents a record-write response. The
+       registered ``bready`` of n+1 was fixed before ``bid`` was seen. If
+       it is high, setup takes a report past its slack. If it is low,
+       mask's fine-segment responses are held as well. Holding by ID would
+       make ``bready`` follow ``bid`` in the same cycle, which Interface,
+       Clock and reset forbids. wb's hold of the last beat of a row's
+       burst likewise needs ``rid`` and ``rlast``.
+     - medium, specification
+     - Each master has one registered ``bready`` and one ``rready``, low
+       while any requester on that channel holds, so a hold stops every
+       ID. wb lowers ``rready`` from the clock in which the next beat
+       could be the waiting row's last. Recompute the slack of setup and
+       the mask sources if the ready is formed a clock ahead.
+     - none yet
+     - not run
+   * - R9-4
+     - The Reset section of the architecture says that an access presented
+       in the first cycle after reset is accepted one edge later. A stream
+       beat presented then waits until a draw is open in clip, which needs
+       CONTROL.enable and a ring read. A first-cycle test written from that
+       sentence fails on the vertex stream.
+     - low, specification
+     - The Reset section should say that the AXI4-Lite readies rise on the
+       first rising edge with ``rst_n`` high and accept the access on the
+       second, and that the other readies follow their own rules.
+     - none yet
+     - not run
+   * - R9-5
+     - A narrowing meets a widening that has landed for a primitive whose
+       quads zs has not yet counted. Case: the last quad of P0 in block 5
+       is taken by blend at u, so the block's count is zero from u+1. P1
+       (shader depth) widened block 5 at u-1, and its quads are still in
+       rast's quad stage. If zs narrows at u+1 to the range of the quads it
+       has tested, P1's range is gone, and P2 (LESS) fails the block while
+       P1 writes beyond it. The plan does not say what a narrowing writes,
+       when a quad starts to count as in flight, or which write wins when a
+       narrowing and a widening land in one clock.
+     - high until shown otherwise, specification
+     - Open
+     - none yet
+     - not run
+   * - R9-6
+     - The retire stage passes its quad to the test pipe when the blend
+       queue has room by its level. Case: blend's ready is low for 16
+       clocks during a load stop, and the queue holds one entry less than
+       its depth. Lane 0 retires quads at three positions in clocks n to
+       n+2, and each sees the same level, because none has reached the
+       queue yet. At the pipe's end two find the queue full. The plan gives
+       neither the queue's depth nor whether room counts the quads in the
+       pipe. It also gives no winner when an early beat and a retiring
+       late quad need one tile RAM in one clock, which the ready to order
+       must know a clock ahead.
+     - medium, specification
+     - Open
+     - none yet
+     - not run
+   * - R9-7
+     - The abort clears the tile slots, and walk restarts at set 0. The
+       plan does not say what the blocks' ready bits and owner numbers
+       hold after the abort, or which number the first tile of each set
+       takes. Case: in a pass that loads, tile 32 (set 0, number 0 modulo
+       16) has blocks 0 to 7 loaded and ready, and blocks 8 to 15 wait for
+       tile 30. A bus error aborts. After the fault clear the first tile of
+       the new frame opens set 0. If the bits survive and the numbers
+       restart, rast enters blocks 0 to 7 with the aborted pass's data and
+       bounds. If blocks 8 to 15 stay unreleased, their preparation never
+       starts and the block hangs.
+     - high until shown otherwise, specification
+     - Open
+     - none yet
+     - not run
+   * - R9-8
+     - Only a tile offered in the first clock of an abort is said to be
+       dropped. Case: walk's queue holds two tiles at abort clock a, and wb
+       takes the first. If walk acts on the abort through a register, the
+       second is still valid in a+1, and wb's ready for a+1 was formed in
+       a. If it is taken and not dropped, its window check can raise a
+       fault in the abort, which Interface, Abort excludes, or start a
+       load.
+     - medium, specification
+     - Open. State the clock in which walk's valid falls, or that wb drops
+       every tile it takes from the first clock of the abort on, unchecked.
+     - none yet
+     - not run
+   * - R9-9
+     - Timing budget gives the cycle, the add and the multiply, but not the
+       port budget, which is 870 ps on each side of a boundary. A 32-bit
+       add (1.1 ns) therefore cannot sit next to a boundary. The zs count
+       selects and readies respect that. Rasterization says that
+       register-file read data comes too late for an add, so later than
+       0.64 ns. order offers a retired quad straight from its arrays' read
+       registers. If those are the macro outputs, at most 0.23 ns of the
+       output budget is left. The load path of R8-9, +609.2 ps at an input
+       delay of 522 ps, has +261.2 ps at 870 ps.
+     - medium, specification
+     - Open. State the port budget once in Timing budget, and whether order
+       registers the array data ahead of its retire output.
+     - none yet
+     - not run
