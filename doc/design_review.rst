@@ -16,8 +16,8 @@ specification alone found R8-1, R8-3 and R8-4 and worked R8-2. The same
 review of blend writing a load from its port in the clock it is taken found
 R8-6 to R8-8 and R8-10, worked R8-5 and lists in R8-9 the runs that the
 change still needs. A review of the registered readies and the half-period
-port budget at every unit boundary found R9-1 to R9-4 and lists in R9-5 to
-R9-9 the points that the plan must still decide. The last column gives the
+port budget at every unit boundary raised R9-1 to R9-4 and R9-5 to R9-9, of
+which R9-6 to R9-8 are points that the plan must still decide. The last column gives the
 state of the test or run that covers each finding.
 
 .. list-table::
@@ -688,12 +688,15 @@ state of the test or run that covers each finding.
        the widening until the quad stage does not help, because the block
        test of P+1 runs ahead of P's quads and would not see it pending.
      - high
-     - Open. Either zs widens the clear value by every widening of the
-       block taken since its release, the one in the clock of the clear
-       included, or rast holds a block whose registered ready bit is clear
-       at the depth test and sends its widening once the bit is seen set.
-     - none yet
-     - not run
+     - None needed. A block waits at rast's depth test until its live ready
+       bit is set, and only the choice to skip the test follows the
+       registered bit, so block 5 of the case sends no widening before its
+       clear. Rasterization now states the wait
+     - assertions ``a_ready_before_visit`` and ``a_bounds_hold_widenings``
+       (rast block checker, against a shadow of every widening sent) and
+       ``a_widen_apart_from_clear`` (zs blocks checker), in every test;
+       ``be_front_hiz_pending``, ``top_hiz_steps_*``
+     - held in the ``.ci/run`` of 51adb0a
    * - R9-2
      - Blend and writeback says that a released block's ready bit rises
        when the copy's last read returns. Tile preparation raises the bit
@@ -704,11 +707,10 @@ state of the test or run that covers each finding.
        bounds (0.1 to 0.2), and a LESS block at 0.5 over a clear of 1.0
        would be dropped.
      - medium, specification
-     - Blend and writeback should say that the release lets wb prepare
-       the block, and that the ready bit rises only in the clock after the
-       clear, or once the last load write is reported.
-     - none yet
-     - not run
+     - Blend and writeback now says that the ready bit for the next tile
+       rises only once the block is released and prepared.
+     - as R9-1
+     - text changed
    * - R9-3
      - One ``bready`` serves setup and mask on the front-end master, and
        one ``rready`` serves cmd and mask there and pfetch and wb on the
@@ -722,13 +724,13 @@ state of the test or run that covers each finding.
        Clock and reset forbids. wb's hold of the last beat of a row's
        burst likewise needs ``rid`` and ``rlast``.
      - medium, specification
-     - Each master has one registered ``bready`` and one ``rready``, low
-       while any requester on that channel holds, so a hold stops every
-       ID. wb lowers ``rready`` from the clock in which the next beat
-       could be the waiting row's last. Recompute the slack of setup and
-       the mask sources if the ready is formed a clock ahead.
-     - none yet
-     - not run
+     - None needed. A master's ready is the register-only ready of its
+       arbiter's response skid, and a response for a requester that holds
+       waits in that skid, which then holds every ID until the requester
+       takes it, so no requester takes a response past its slack.
+     - ``fault_fe_mask_read_held``, ``_evict`` and ``_alone``, the store
+       hold tests, ``common_axi_rd_arb_*`` and ``common_axi_wr_arb_*``
+     - passed in the ``.ci/run`` of 51adb0a
    * - R9-4
      - The Reset section of the architecture says that an access presented
        in the first cycle after reset is accepted one edge later. A stream
@@ -736,11 +738,10 @@ state of the test or run that covers each finding.
        CONTROL.enable and a ring read. A first-cycle test written from that
        sentence fails on the vertex stream.
      - low, specification
-     - The Reset section should say that the AXI4-Lite readies rise on the
-       first rising edge with ``rst_n`` high and accept the access on the
-       second, and that the other readies follow their own rules.
-     - none yet
-     - not run
+     - The Reset section now says so.
+     - ``fault_top_reset_first_cycle``, ``fault_top_reset_mid_traffic``
+       and their ``t16_p512_s1_q1`` versions
+     - passed in the ``.ci/run`` of 51adb0a
    * - R9-5
      - A narrowing meets a widening that has landed for a primitive whose
        quads zs has not yet counted. Case: the last quad of P0 in block 5
@@ -752,9 +753,12 @@ state of the test or run that covers each finding.
        when a quad starts to count as in flight, or which write wins when a
        narrowing and a widening land in one clock.
      - high until shown otherwise, specification
-     - Open
-     - none yet
-     - not run
+     - None needed. zs narrows a block only at the clear that prepares it
+       for a new tile, which Rasterization now states, so no narrowing can
+       meet a pending widening
+     - ``top_hiz_narrow``, ``top_hiz_narrow_held`` (no narrowing within a
+       tile is seen, ``dv/known_issues.txt``, weakness:hiz-narrow)
+     - passed in the ``.ci/run`` of 51adb0a
    * - R9-6
      - The retire stage passes its quad to the test pipe when the blend
        queue has room by its level. Case: blend's ready is low for 16
@@ -809,7 +813,9 @@ state of the test or run that covers each finding.
        output budget is left. The load path of R8-9, +609.2 ps at an input
        delay of 522 ps, has +261.2 ps at 870 ps.
      - medium, specification
-     - Open. State the port budget once in Timing budget, and whether order
-       registers the array data ahead of its retire output.
-     - none yet
-     - not run
+     - Timing budget now states the port budget. The path from order's
+       retire output into zs is timed linked.
+     - ``make timing`` (linked chd_top) and ``make timing
+       CHD_TOP=<unit>``
+     - linked chd_top meets setup at every endpoint (+91.7 ps), chd_order
+       alone +48.8 ps and chd_zs alone +54.5 ps
