@@ -590,51 +590,95 @@ unit violated hold by that delay: the earlier layout of chd_bin added 5,263
 hold buffers at clock tree synthesis and stopped at the flow's buffer limit,
 and with the reference its clock tree synthesis found no hold violation.
 
-A layout may take about 18 GB of the project's 24 GB machines. From the peak
-memory measured (13.7 GB for the 37,563 cells of chd_top's own logic,
-9.9 GB for chd_walk's 29,981 cells, 8.9 GB for chd_bin's 24,942, 7.5 GB for
-chd_cmd's 20,844, 6.2 GB for chd_wb_tiles' 15,669 and 2.7 GB for
-chd_wb_check's 6,785, all under the earlier constraints) that is estimated at
-about 50,000 to 60,000 cells.
+A layout may take about 18 GB of the project's 24 GB machines. The peak
+memory measured under the present constraints is 10.6 GB for chd_walk's
+29,442 cells, 7.8 GB for chd_bin's 23,351 and 3.1 GB for chd_wb_check's
+6,984, and under the earlier ones 13.7 GB for the 37,563 cells of chd_top's
+own logic, so a layout is estimated to fit up to about 50,000 to 60,000
+cells.
 
-Under the present constraints chd_wb_check is the only unit laid out. Its
-netlist is of its present RTL, and it passes every sign-off check:
+The units below are laid out under the present constraints from netlists of
+their present RTL, and each passes every sign-off check. The figures are
+those printed by ``scripts/layout_report.py`` for ``make pnr
+CHD_TOP=<unit>``, two layouts at a time on a machine running syntheses and
+test runs beside them, which accounts for the run times. Clock tree
+synthesis and the hold repair after global routing added the hold buffers,
+for example 786 in chd_walk's clock tree stage.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - chd_cmd
+     - chd_bin
+     - chd_fe_faults
+     - chd_walk
+     - chd_wb_tiles
      - chd_wb_check
    * - area (um2), utilization
+     - 3,103.5, 43.1%
+     - 3,573.8, 42.1%
+     - 3,030.8, 41.3%
+     - 4,597.2, 42.9%
+     - 2,388.1, 45.8%
      - 1,248.3, 44.8%
    * - worst setup slack WC, BC (ps)
+     - +38.1, +430.4
+     - +67.6, +443.3
+     - +66.7, +447.8
+     - +31.6, +459.4
+     - +13.7, +437.4
      - +266.2, +656.7
    * - worst hold slack WC, BC (ps)
+     - +38.5, +14.2
+     - +40.7, +18.6
+     - +42.1, +16.5
+     - +37.6, +14.9
+     - +31.7, +15.8
      - +21.3, +14.4
    * - worst recovery slack WC, BC (ps)
+     - +63.7, +430.4
+     - +639.0, +742.2
+     - +606.4, +708.7
+     - +605.8, +715.6
+     - +216.0, +539.1
      - +697.1, +787.4
    * - worst removal slack WC, BC (ps)
+     - +65.9, +32.2
+     - +40.7, +23.6
+     - +42.1, +36.3
+     - +37.6, +25.5
+     - +31.7, +20.9
      - +55.2, +27.9
    * - total negative setup and hold slack
      - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
    * - router DRC violations, routed signal nets
+     - 0, 21,860 of 21,860
+     - 0, 24,026 of 24,026
+     - 0, 20,565 of 20,565
+     - 0, 30,664 of 30,664
+     - 0, 18,385 of 18,385
      - 0, 8,030 of 8,030
    * - run time, peak memory
+     - 1 h 46 min, 7.1 GB
+     - 1 h 43 min, 7.8 GB
+     - 2 h 59 min, 7.2 GB
+     - 3 h 30 min, 10.6 GB
+     - 1 h 06 min, 6.0 GB
      - 56 min, 3.1 GB
 
-The figures are those printed by ``scripts/layout_report.py`` for ``make pnr
-CHD_TOP=chd_wb_check``, on a machine running other jobs. An earlier layout of
-chd_wb_check under the same constraints, before the window registers were
-taken through registers at its input, missed setup at WC by 16.5 ps on the
-path from ``fe_rt_win_limit`` to the window compare and met hold, with 587
-hold buffers added at clock tree synthesis. A layout of chd_walk from its
-present RTL and one of chd_fe_faults were started and not finished for want
-of machine time. chd_cmd, chd_bin, chd_wb_tiles and chd_top's own logic,
-which passed under the earlier constraints, have not been laid out under the
-present ones. A unit that misses setup alone (Synthesis and timing) cannot
-pass a layout. The units too large for these machines at full size, by their
-cells in the table of Synthesis and timing, are chd_blend, chd_rast, chd_zs,
-chd_wb_store, chd_clip, chd_setup, chd_wb_beat and chd_order.
+chd_top's own logic, which passed under the earlier constraints, has not
+been laid out under the present ones for want of machine time (Own logic of
+chd_wb and chd_top gives its timing alone). No layout needed an ECO or a
+metal change, so no such script or patch exists. The units too large for
+these machines at full size, by their cells in the table of Synthesis and
+timing, are chd_blend, chd_rast, chd_zs, chd_wb_store, chd_clip, chd_setup,
+chd_wb_beat and chd_order.
 
 Own logic of chd_wb and chd_top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -745,9 +789,28 @@ macros (-16.9 ps after 60 hold buffers).
 Netlist simulation
 ------------------
 
-Every netlist simulation below is of an earlier RTL, before the unit ports
-took their abort, progress, quiet and reset terms through registers, and none
-has been run on the present RTL.
+On the netlists of the present RTL, ``make gls-test`` passed both of its
+tests on chd_top linked from the 19 unit netlists, each in the same clocks
+as the RTL in ``make test`` (top_tile_corner and top_fault_fine_read). The
+libraries were flattened and built one at a time beside two layouts and a
+test run, in 52 minutes with a peak of 4.0 GB (chd_rast's flattening).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Clocks (netlist and RTL)
+     - Run (s, peak GB)
+   * - tile_corner, seed 1
+     - 5,204
+     - 78, 0.12
+   * - fault_fine_read, first pass, seed 1
+     - 13,791
+     - 204, 0.13
+
+@@GLS@@ The figures in the rest of this section are of an earlier RTL,
+before the unit ports took their abort, progress, quiet and reset terms
+through registers.
 
 ``make gls`` compiles a synthesized netlist in Icarus with the PDK's Verilog
 cell models and the project's models of the fakeram and fakeregfile macros
@@ -950,29 +1013,8 @@ chd_clip's 215,415 cells took in Icarus, the linked chd_top would need about
 13 GB there, more than the shared machine had free, so the reset check from X
 has not run on it.
 
-``make gls-test JOBS=2`` of the default build passed on chd_top linked from
-the unit netlists of the RTL at 850afa1. chd_blend, chd_wb, chd_wb_load and
-chd_top were synthesized at e048535 and the other units at a1147e3, and no
-unit's RTL differs between the commit it was synthesized at and 850afa1. The
-19 netlists hold 1,639,199 cells. Both tests ran with no error and took the
-same number of clocks as the RTL (top_tile_corner and top_fault_fine_read of
-``make test`` at the same RTL), and in fault_fine_read the interrupt rose 166
-clocks after the read error on both.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Clocks (netlist and RTL)
-     - Run (s, peak GB)
-   * - tile_corner, seed 1
-     - 5,201
-     - 58, 0.12
-   * - fault_fine_read, first pass, seed 1
-     - 13,730
-     - 150, 0.13
-
-The libraries were built one at a time as the netlists were made, with two
+For the netlists of 850afa1 the libraries were built one at a time as the
+netlists were made, with two
 compile jobs, on a machine running syntheses, a layout and test runs beside
 them. The table gives each build's time and the peak of its largest process.
 chd_top's own netlist was flattened in 12 s and 0.57 GB, and the test program
