@@ -808,7 +808,9 @@ test run, in 52 minutes with a peak of 4.0 GB (chd_rast's flattening).
      - 13,791
      - 204, 0.13
 
-@@GLS@@ The figures in the rest of this section are of an earlier RTL,
+``make gls`` passed on the same linked chd_top: all 19 control outputs were
+known in the last reset cycle and in the 64 cycles after it. Compiling and
+running the 1,656,524 cells in Icarus took 543 s with a peak of 17.4 GB. The figures in the rest of this section are of an earlier RTL,
 before the unit ports took their abort, progress, quiet and reset terms
 through registers.
 
