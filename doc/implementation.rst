@@ -96,9 +96,9 @@ synth-<unit>`` with two cores, at most two large units at a time, on a
 machine running layouts and test runs beside them, and ``make synth`` then
 found every netlist up to date. The slack column is the worst setup slack at
 WC of the unit timed alone under the port constraints (``make timing
-CHD_TOP=<unit>``). chd_wb's parts are timed inside chd_wb linked with its
-parts, because they are never laid out alone, and chd_top's row is its own
-logic with the pins of the units as ports.
+CHD_TOP=<unit>``). chd_wb's row is chd_wb linked with its parts, each part
+is also timed alone, and chd_top's row is its own logic with the pins of the
+units as ports.
 
 .. list-table::
    :header-rows: 1
