@@ -672,7 +672,12 @@ machine whose other six cores ran a layout, two syntheses and six test runs,
 took 142 minutes with a longer list. The ``.ci/run`` of 51adb0a in a clean
 clone with an empty HOME and ``JOBS=6``, beside two layouts, a synthesis and
 timing runs, took 44 minutes (test stage 2,171 s, mutants 476 s) and passed,
-447 of 447. A two-core run of the present list has not been made.
+447 of 447. The same tree pinned to two cores (``taskset -c 0,1``,
+``JOBS=2``) took 95 minutes (test stage 4,598 s, mutants 1,108 s) and passed,
+447 of 447. For its first hour other jobs (a layout's detailed routing, the
+netlist library builds of ``make gls-test`` and an Icarus compile) were also
+scheduled on those two cores, so a quiet two-core machine should take
+less.
 
 ``make test-full`` of the same tree (``JOBS=4``, on the loaded machine) ran
 433 tests in 55 minutes, with 2,880 processor seconds of builds and 7,511 of
