@@ -672,9 +672,11 @@ for example 786 in chd_walk's clock tree stage.
      - 1 h 06 min, 6.0 GB
      - 56 min, 3.1 GB
 
-chd_top's own logic, which passed under the earlier constraints, has not
-been laid out under the present ones for want of machine time (Own logic of
-chd_wb and chd_top gives its timing alone). No layout needed an ECO or a
+chd_top's own logic, which passed under the earlier constraints, has no
+layout under the present ones. One was started from its present netlist and
+stopped for want of machine time in detailed routing, with 2,373 violations
+left 80% through the router's second pass, at 13.3 GB, so it gives no
+sign-off figure (Own logic of chd_wb and chd_top gives its timing alone). No layout needed an ECO or a
 metal change, so no such script or patch exists. The units too large for
 these machines at full size, by their cells in the table of Synthesis and
 timing, are chd_blend, chd_rast, chd_zs, chd_wb_store, chd_clip, chd_setup,
